@@ -1,0 +1,493 @@
+Illimani-MIMO interface specification
+=====================================
+
+Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
+
+This release carries the uplink in LMMSE mode. The downlink port ``s_axis_dl`` holds ``tready`` low, ``m_axis_tx`` never asserts ``tvalid``, downlink descriptors are dropped at commit with reason DIRECTION, and downlink symbols in the symbol map are treated as empty. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Content
+   * - ``clk``
+     - in
+     - 1
+     - 368.64 MHz clock. APB runs on it.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset, released synchronously inside the block.
+   * - ``s_axis_ce_*``
+     - in
+     - 256
+     - Channel-estimate blocks. ``tuser`` is 24 bits.
+   * - ``s_axis_rx_*``
+     - in
+     - 256
+     - Uplink received samples. ``tuser`` is 8 bits.
+   * - ``s_axis_dl_*``
+     - in
+     - 256
+     - Downlink layer symbols. ``tuser`` is 8 bits.
+   * - ``m_axis_llr_*``
+     - out
+     - 128
+     - LLRs to the decoder, with ``tkeep`` (16), ``tdest`` (4), ``tuser`` (8) and ``tlast``.
+   * - ``m_axis_tx_*``
+     - out
+     - 256
+     - Precoded downlink samples. ``tuser`` is 8 bits.
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
+     - in
+     - 
+     - APB4 request.
+   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - out
+     - 
+     - APB4 response.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+
+Every stream follows AXI4-Stream: a beat transfers in a cycle where ``tvalid`` and ``tready`` are both high, a source holds ``tvalid`` and its payload until the transfer, and ``tready`` may change at any time.
+
+Sample packing
+~~~~~~~~~~~~~~
+
+A 256-bit beat holds eight complex values. Value ``i`` occupies bits ``[32i+31:32i]``, with the in-phase part in ``[32i+15:32i]`` and the quadrature part in ``[32i+31:32i+16]``, both two's complement. On ``s_axis_rx`` and ``m_axis_tx`` value ``i`` of beat ``b`` of a vector is port ``8b+i``. A vector is ``P/8`` beats (4 in the reference configuration, 1 in the implementation configuration), and a symbol is ``12N`` vectors in ascending subcarrier order.
+
+Data stream framing
+~~~~~~~~~~~~~~~~~~~
+
+``s_axis_rx`` and ``s_axis_dl`` carry one symbol per packet. ``tlast`` marks the last beat of a symbol. ``tuser`` is read on the first beat of a symbol:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[3:0]``
+     - ``symbol``
+     - Symbol index in the slot, 0 to 13.
+   * - ``[4]``
+     - ``sos``
+     - Start of slot. Set on the first beat of the first symbol a source sends for a slot.
+   * - ``[7:5]``
+     - 
+     - Zero.
+
+A beat with ``sos`` set is always taken as the first beat of a new symbol, so a source must drive ``tuser[4]`` low on every other beat. The first beat after a ``tlast`` beat is also the first beat of a symbol. The block ignores ``tuser`` on other beats.
+
+Channel-estimate blocks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each estimate block carries the estimates of one PRB for one slot and one direction. The block is ``L`` layer columns of ``P/8`` beats, column by column, where ``L`` is the layer count of the allocation group that owns the PRB. Value ``i`` of beat ``b`` of column ``c`` is the estimate of port ``8b+i`` for column ``c``. Columns follow the allocation group's layer order (UE index, then the UE's own layer index). ``tlast`` marks the last beat. ``tuser`` is read on the first beat of a block:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[8:0]``
+     - ``prb``
+     - PRB index, 0 to ``N-1``.
+   * - ``[9]``
+     - ``dir``
+     - 0 uplink (DMRS), 1 downlink (SRS).
+   * - ``[15:10]``
+     - ``exponent``
+     - Signed block exponent ``e``. A mantissa ``m`` stands for ``m * 2^e`` (see the numerics specification).
+   * - ``[23:16]``
+     - ``tag``
+     - Slot tag of the slot the estimates belong to, as returned by ``LAST_TAG`` after its commit.
+
+LLR stream
+~~~~~~~~~~
+
+``m_axis_llr`` carries sixteen signed 8-bit LLRs per beat. LLR ``j`` occupies ``tdata[8j+7:8j]`` and is valid where ``tkeep[j]`` is set. Every beat is full except a UE's last beat of a slot, which may be partial. A partial beat keeps its LLRs in the low bytes, so ``tkeep`` is a run of ones from bit 0. ``tdest`` is the UE index, ``tuser`` the slot tag, and ``tlast`` is set on each UE's last beat of the slot and nowhere else.
+
+A positive LLR favours bit value 0. The bits of a UE leave in this order: symbols in slot order, subcarriers ascending within a symbol, the UE's layers in its own layer order at each subcarrier, and each QAM symbol's bits ``b(0)`` to ``b(Qm-1)`` in the order of TS 38.211 Section 5.1. Beats of one UE leave in order. Beats of different UEs interleave in an order that is not specified.
+
+Reset
+-----
+
+``rst_n`` resets the whole block, which is one clock domain. Reset clears every register in the register map to its reset value, frees all three descriptor pages, invalidates both weight banks and empties every FIFO. RAM contents are not cleared and are never read before they are written. While ``rst_n`` is low, and in the two cycles after it rises, ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low and ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low. An APB access or a stream beat offered in the first cycle after that is served normally.
+
+An upstream source is not reset with the block. After reset each data port discards beats with FRAMING until a beat with ``sos`` set, and the estimate port accepts blocks only once a slot is committed.
+
+Slot model
+----------
+
+Software describes a slot in a descriptor page and commits it. The block then computes the slot's weights from its channel estimates, and afterwards applies them to the slot's symbols. Slots are processed strictly in commit order.
+
+Pages
+~~~~~
+
+There are three pages. Each is in one of four states, read from ``STATUS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - State
+     - Meaning
+   * - 0
+     - FREE
+     - Not committed. One free page is the write page.
+   * - 1
+     - QUEUED
+     - Committed, waiting behind the pending slot.
+   * - 2
+     - PENDING
+     - The weight engine's slot. Its jobs write the bank that the datapath does not read.
+   * - 3
+     - ACTIVE
+     - The datapath's slot.
+
+After reset every page is FREE and page 0 is the write page. Every access to the page registers (``0x080`` to ``0x17C``) goes to the write page. When a write page is committed, the lowest-numbered other free page becomes the write page. When every page is committed there is no write page: writes to page registers return ``PSLVERR`` and change nothing, reads of them return zero without error, and COMMIT is refused with OVERFLOW and changes nothing. A page that is freed starts with every descriptor invalid and its slot configuration at reset values.
+
+COMMIT
+~~~~~~
+
+Writing 1 to ``CTRL.COMMIT`` commits the write page. The write is held with ``pready`` low until the commit is decided, at most 64 cycles. The outcome is visible from the cycle after the transfer completes:
+
+* No write page: OVERFLOW is raised and nothing changes.
+* A symbol map with a reserved code, an uplink symbol before a downlink symbol, or a reserved ``GROUP_SIZE`` code: MALFORMED is raised, ``MAL_INFO`` records reason SYMMAP or GROUP with index 0, and the page stays the write page with its contents.
+* Otherwise the commit succeeds. The page gets the next slot tag (``LAST_TAG`` increments, modulo 256, starting from 0 for the first commit after reset) and becomes PENDING if no page is PENDING, or QUEUED otherwise. Malformed descriptors are dropped during the commit as described below, each raising MALFORMED.
+
+Descriptors
+~~~~~~~~~~~
+
+Descriptor ``n`` (0 to 15) describes UE ``n``. Its words are at ``0x100 + 8n`` (``DESC_LO``) and ``0x104 + 8n`` (``DESC_HI``).
+
+.. list-table:: ``DESC_LO``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[8:0]``
+     - ``prb_start``
+     - First PRB.
+   * - ``[17:9]``
+     - ``prb_count``
+     - Number of PRBs, at least 1.
+   * - ``[21:18]``
+     - ``layers``
+     - Layer count, 1 to ``Lmax``.
+   * - ``[23:22]``
+     - ``mode``
+     - 0 LMMSE, 1 decision feedback, 2 Chase list; 3 is reserved.
+   * - ``[27:24]``
+     - ``list_size``
+     - 1 to 8.
+   * - ``[28]``
+     - ``dir``
+     - 0 uplink, 1 downlink.
+   * - ``[30:29]``
+     - 
+     - Zero.
+   * - ``[31]``
+     - ``valid``
+     - The descriptor takes part in the slot.
+
+``DESC_HI[4k+3:4k]`` is the code of the UE's layer ``k``. For uplink it is the modulation: 1 QPSK, 2 16QAM, 3 64QAM, 4 256QAM. For downlink it is the layer amplitude code ``a``, amplitude ``(16-a)/16``. Codes of layers at or above ``layers`` are ignored.
+
+At commit the valid descriptors are checked in index order. A descriptor is dropped with MALFORMED for the first of these reasons that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Rule
+   * - 10
+     - DIRECTION
+     - Downlink descriptor, while the downlink path is not built.
+   * - 1
+     - LAYERS
+     - ``layers`` is 0 or above ``Lmax``.
+   * - 2
+     - MOD
+     - Uplink, and a layer below ``layers`` has a code other than 1 to 4.
+   * - 3
+     - MODE
+     - Uplink, and ``mode`` is 3.
+   * - 4
+     - LIST
+     - Uplink, and ``list_size`` is 0 or above 8.
+   * - 5
+     - RANGE
+     - ``prb_count`` is 0 or ``prb_start + prb_count`` exceeds ``N``.
+   * - 6
+     - ALIGN
+     - ``prb_start`` is not a multiple of the group size ``G``, or ``prb_count`` is not a multiple of ``G`` and the range does not end at PRB ``N-1``.
+   * - 7
+     - OVERLAP
+     - The range overlaps, without being identical to, the range of an earlier surviving descriptor of the same direction.
+   * - 8
+     - COSCHED
+     - The range is identical to that of an earlier surviving descriptor of the same direction, and mode or list size differ from it.
+   * - 9
+     - LAYER_SUM
+     - As for COSCHED, and the layers of the descriptors sharing the range would total more than ``Lmax``.
+
+``MAL_INFO`` records the index and reason of the lowest-numbered descriptor dropped by the commit and a mask of every dropped descriptor. The surviving descriptors with identical ranges form one allocation group and are detected jointly. Its layers are ordered by UE index, then by each UE's own layer index. This is the column order of the channel matrix and of the estimate blocks.
+
+Groups and jobs
+~~~~~~~~~~~~~~~
+
+``GROUP_SIZE`` sets the PRB group size ``G`` (1, 2 or 4). Group ``g`` covers PRBs ``gG`` to ``gG+G-1``, and the last group of the carrier is short where ``N`` is not a multiple of ``G``. One set of weights is computed per allocated group, from the average of the estimates of its PRBs. Each allocated group is one job. A slot's jobs are its downlink groups in ascending order, then its uplink groups in ascending order.
+
+Channel estimates
+~~~~~~~~~~~~~~~~~
+
+``s_axis_ce_tready`` is high only while a slot is PENDING and has jobs whose estimates are not all loaded. The block walks the pending slot's PRBs in job order (downlink, then uplink, each PRB ascending), and each block is taken against that walk:
+
+* A block whose tag is the pending slot's tag and whose direction and PRB are the next expected ones is loaded.
+* A block whose tag is the pending slot's and whose position is later in the walk is taken after every PRB skipped over is loaded as zero estimates with FRAMING (MISSING). If the block's PRB is not allocated in that direction, it is then discarded with FRAMING (UNMATCHED).
+* A block whose tag is the pending slot's and whose position is earlier in the walk, or not allocated, is discarded with FRAMING (UNMATCHED).
+* A block whose tag is older than the pending slot's (tag minus pending tag, modulo 256, is 128 or more) is discarded with FRAMING (STALE).
+* A block whose tag is newer than the pending slot's (tag minus pending tag, modulo 256, from 1 to 127) ends the walk: every PRB not yet loaded is loaded as zero estimates with FRAMING (MISSING). The block is not taken, and waits until a slot with its tag is pending.
+* A block that is shorter or longer than ``L * P/8`` beats raises FRAMING (LENGTH) and is padded with zeros or truncated at ``tlast``.
+
+A group whose PRBs are all zero estimates yields zero weights, so its LLRs are zero.
+
+A slot's jobs are late if they have not all retired ``DEADLINE`` cycles after the slot's first accepted estimate beat. LATE_JOB is then raised once for the slot and ``LATE_TAG`` records its tag. Nothing is dropped. A job that retires in the cycle the count reaches ``DEADLINE`` is on time.
+
+Bank swap
+~~~~~~~~~
+
+The banks swap, the PENDING page becomes ACTIVE, the old ACTIVE page is freed and the oldest QUEUED page becomes PENDING, in the first cycle in which all of these hold:
+
+* a page is PENDING and all of its jobs have retired;
+* no page is ACTIVE, or the active slot is finished: every uplink symbol of its map has been taken or zero-filled, its last vector has reached the LLR output FIFO and every UE's last LLR beat has been written to that FIFO.
+
+The swap does not wait for the output FIFO to empty. A commit that completes in the cycle of a swap sees the page states after the swap.
+
+Uplink symbols
+~~~~~~~~~~~~~~
+
+The active slot expects its uplink symbols in symbol-map order. After reset, and after each swap, ``s_axis_rx`` discards beats with FRAMING (NO_SOS) until a beat with ``sos`` set. The slot has then started, and each symbol is handled by its index:
+
+* The expected index: the symbol is processed.
+* A later uplink index of the map: each skipped symbol is zero-filled (FRAMING, INDEX), then the symbol is processed in its own place.
+* An earlier index, or an index that is not an uplink symbol of the map: the symbol is discarded up to its ``tlast`` with FRAMING (INDEX).
+* A symbol with ``sos`` set after the slot has started: the slot is closed (FRAMING, EARLY_SOS). Every symbol not yet taken is zero-filled, and the beat is held until the next slot takes it as its first beat.
+
+A symbol whose ``tlast`` comes early is padded with erased vectors to its full length (FRAMING, SHORT). A vector cut by ``tlast`` is erased. A symbol with no ``tlast`` at its last beat is truncated: the extra beats up to ``tlast`` are discarded (FRAMING, LONG). If ``IDLE_TIMEOUT`` is nonzero and the active slot still expects an uplink symbol, ``s_axis_rx_tready`` is high and no beat arrives for ``IDLE_TIMEOUT`` consecutive cycles, the slot is closed as for an early start of slot (FRAMING, TIMEOUT).
+
+Zero-filled symbols and erased vectors yield LLRs of value 0 for every allocated resource element, so every UE's LLR count and ``tlast`` position stay as committed. Vectors of PRBs that are not allocated in uplink produce no LLRs. When the slot's last uplink symbol has been taken, ``s_axis_rx_tready`` stays low until the next swap.
+
+Throughput
+~~~~~~~~~~
+
+The datapath takes one vector every 4 cycles. It applies backpressure only at ``s_axis_rx``: a vector is taken only when the LLR FIFO has room for every LLR in flight. With ``m_axis_llr_tready`` high and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``; a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero. Except for COMMIT, every access completes with ``pready`` high in its access phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x494C4D01``
+     - Block identifier and revision.
+   * - ``0x004``
+     - ``CONFIG``
+     - RO
+     - by configuration
+     - ``[7:0]`` ports, ``[11:8]`` layers, ``[20:12]`` PRBs, ``[25:21]`` UEs, ``[27:26]`` QR lanes.
+   * - ``0x008``
+     - ``CTRL``
+     - WO
+     - 0
+     - ``[0]`` COMMIT. Reads return zero.
+   * - ``0x00C``
+     - ``STATUS``
+     - RO
+     - ``0x00000100``
+     - ``[1:0]``, ``[3:2]``, ``[5:4]`` state of pages 0, 1, 2. ``[7:6]`` write page. ``[8]`` write page valid. ``[9]`` a page is ACTIVE. ``[10]`` a page is PENDING. ``[11]`` bank read by the datapath. ``[23:16]`` active slot tag. ``[31:24]`` pending slot tag.
+   * - ``0x010``
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - ``[0]`` LATE_JOB, ``[1]`` OVERFLOW, ``[2]`` MALFORMED, ``[3]`` FRAMING.
+   * - ``0x014``
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Enable per ``IRQ_STATUS`` bit.
+   * - ``0x018``
+     - ``DEADLINE``
+     - RW
+     - 64000
+     - ``[23:0]`` job deadline in cycles.
+   * - ``0x01C``
+     - ``IDLE_TIMEOUT``
+     - RW
+     - 368640
+     - ``[23:0]`` idle cycles before an uplink slot is closed. 0 disables.
+   * - ``0x020``
+     - ``MAL_INFO``
+     - RO
+     - 0
+     - ``[3:0]`` descriptor index, ``[7:4]`` reason code, ``[31:16]`` dropped-descriptor mask, of the last commit that raised MALFORMED.
+   * - ``0x024``
+     - ``LATE_TAG``
+     - RO
+     - 0
+     - ``[7:0]`` tag of the last slot that raised LATE_JOB.
+   * - ``0x028``
+     - ``LAST_TAG``
+     - RO
+     - 0
+     - ``[7:0]`` tag given by the last successful commit. ``[8]`` set once a commit has succeeded.
+   * - ``0x02C``
+     - ``FRAMING_INFO``
+     - RO
+     - 0
+     - ``[3:0]`` cause of the last FRAMING event.
+   * - ``0x030``
+     - ``SFA_SAT``
+     - RO, write clears
+     - 0
+     - Saturated combiner outputs.
+   * - ``0x034``
+     - ``LLR_CLIP``
+     - RO, write clears
+     - 0
+     - Clipped LLRs.
+   * - ``0x038``
+     - ``TX_CLIP``
+     - RO, write clears
+     - 0
+     - Clipped downlink samples.
+   * - ``0x03C``
+     - ``WEIGHT_SAT``
+     - RO, write clears
+     - 0
+     - Saturations inside the weight engine.
+   * - ``0x040``
+     - ``PAGE_TAGS``
+     - RO
+     - 0
+     - ``[7:0]``, ``[15:8]``, ``[23:16]`` slot tags of pages 0, 1, 2.
+   * - ``0x080``
+     - ``SYMBOL_MAP``
+     - RW, page
+     - 0
+     - ``[2s+1:2s]`` kind of symbol ``s``: 0 none, 1 downlink, 2 uplink, 3 reserved.
+   * - ``0x084``
+     - ``GROUP_SIZE``
+     - RW, page
+     - 0
+     - ``[1:0]`` 0 for 1 PRB, 1 for 2, 2 for 4; 3 is reserved.
+   * - ``0x088``
+     - ``SIGMA``
+     - RW, page
+     - 0
+     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of the noise level sigma.
+   * - ``0x08C``
+     - ``ALPHA``
+     - RW, page
+     - 0
+     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of the RZF regularization.
+   * - ``0x090``
+     - ``LLR_SCALE``
+     - RW, page
+     - 256
+     - ``[11:0]`` LLR scale in units of 1/256.
+   * - ``0x094``
+     - ``DL_SCALE``
+     - RW, page
+     - 32768
+     - ``[15:0]`` downlink output scale in units of 1/32768.
+   * - ``0x098``
+     - ``POWER_LIMIT``
+     - RW, page
+     - 65535
+     - ``[15:0]`` per-port power limit.
+   * - ``0x100`` + 8n
+     - ``DESC_LO[n]``
+     - RW, page
+     - 0
+     - Descriptor ``n``, see above.
+   * - ``0x104`` + 8n
+     - ``DESC_HI[n]``
+     - RW, page
+     - 0
+     - Layer codes of descriptor ``n``.
+
+A counter saturates at ``2^32-1``. Any write to it clears it.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Raised by
+   * - 0
+     - LATE_JOB
+     - A slot's jobs not all retired ``DEADLINE`` cycles after its first accepted estimate beat.
+   * - 1
+     - OVERFLOW
+     - COMMIT with no write page.
+   * - 2
+     - MALFORMED
+     - A dropped descriptor or a refused commit.
+   * - 3
+     - FRAMING
+     - Any framing event of the estimate or data ports.
+
+``FRAMING_INFO`` codes: 1 UNMATCHED, 2 STALE, 3 MISSING, 4 LENGTH (estimate port); 5 NO_SOS, 6 EARLY_SOS, 7 INDEX, 8 SHORT, 9 LONG, 10 TIMEOUT (data port).
+
+Simultaneous events
+-------------------
+
+APB serves one access at a time, so a descriptor write and COMMIT never meet in one cycle. Where internal events meet an access or each other, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle that raises the same bit
+     - The bit stays set.
+   * - A write to a counter in a cycle with increments
+     - The counter holds that cycle's increments.
+   * - Estimate-port and data-port FRAMING in one cycle
+     - ``FRAMING_INFO`` keeps the estimate port's cause.
+   * - A commit completing in the cycle of a bank swap
+     - The swap takes effect first. The committed page becomes PENDING if the swap left no page PENDING.
+   * - A write to ``DEADLINE`` while a slot is timed
+     - The running count is compared with the new value from the next cycle.
+   * - The last job of a slot retiring in the cycle the deadline count is reached
+     - Not late.
+   * - Two descriptors dropped by one commit
+     - ``MAL_INFO`` keeps the lower index and reason, and the mask shows both.
+   * - Page-register writes while a COMMIT is held
+     - Not possible, the bus is held.

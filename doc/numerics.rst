@@ -1,0 +1,80 @@
+Illimani-MIMO numerics specification
+====================================
+
+Every value in the datapath and the weight engine is a two's-complement integer with a stated scale. This specification fixes each format, each rounding and saturation point, and the order of every accumulation whose result depends on it. Accumulators are exact between rounding points, so a bit-accurate model gives the same result for any schedule.
+
+Conventions
+-----------
+
+``rnd(x, n)`` rounds an integer ``x`` right by ``n`` bits, half toward plus infinity: ``floor((x + 2^(n-1)) / 2^n)`` for ``n >= 1``, and ``x`` for ``n = 0``. ``sat_w(x)`` clamps ``x`` to ``[-2^(w-1), 2^(w-1)-1]``, and ``usat_w(x)`` to ``[0, 2^w-1]``. Complex values are rounded and saturated part by part. ``floor`` of a negative value goes toward minus infinity, so an arithmetic right shift is ``floor``.
+
+Signal model
+------------
+
+The received vector of one subcarrier is ``y = H x + n``. Received samples ``y`` are 16-bit integers, as they arrive on ``s_axis_rx``. ``H`` is in the same units per unit-energy symbol: a channel-estimate mantissa ``m`` with block exponent ``e`` stands for ``m * 2^e``. Every layer symbol ``x_k`` has unit average energy. The noise ``n`` has variance ``sigma^2`` per port, with ``sigma = SIGMA.mantissa * 2^SIGMA.exponent`` in the units of ``y``.
+
+Constellations are taken on an odd-integer grid. A layer of modulation order ``M`` has grid points with odd real and imaginary parts, and ``x_k = s / sqrt(c_M)`` for grid point ``s``, with ``c_M`` equal to 2, 10, 42 and 170 for QPSK, 16QAM, 64QAM and 256QAM. Bits map to grid points as in TS 38.211 Section 5.1: even-numbered bits ``b(0), b(2), ...`` select the real part and odd-numbered bits the imaginary part.
+
+Formats between units
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Quantity
+     - Format
+     - Meaning
+   * - Received sample
+     - 16-bit complex integer
+     - ``y`` as received.
+   * - Channel estimate
+     - 16-bit complex mantissa, 6-bit signed exponent per PRB
+     - ``m * 2^e``.
+   * - QR exponent ``E``
+     - 8-bit signed
+     - The lane's extended matrix is ``A = Â * 2^E``, where ``Â`` is the normalized matrix.
+   * - Normalized matrix entry ``â``
+     - 24-bit complex, 23 fraction bits
+     - Entries of ``Â`` lie in ``[-1, 1)`` per part.
+   * - Inserted ``ŝ``
+     - 24-bit unsigned, 23 fraction bits
+     - The diagonal value inserted below ``H`` in ``Â``, so that ``ŝ * 2^E`` approximates ``sigma`` (uplink) or ``sqrt(alpha)`` (downlink).
+   * - ``R`` entry ``r̂``
+     - 24-bit complex, 19 fraction bits
+     - Row ``k`` holds ``r̂_kj`` for ``j >= k`` in sorted column order, zero below the diagonal. ``r̂_kk`` is real and positive.
+   * - ``1/r̂_kk``
+     - 24-bit unsigned mantissa in ``[2^23, 2^24)``, 8-bit signed exponent ``f``
+     - ``1/r̂_kk = mantissa * 2^(f-23)``.
+   * - ``Q1`` entry ``q̂``
+     - 24-bit complex, 23 fraction bits
+     - Row ``i`` (port ``i``) holds ``q̂_ik`` for sorted column ``k``.
+   * - Permutation
+     - 3 bits per position
+     - ``perm[k]`` is the natural column (layer) at sorted position ``k``.
+   * - Filter coefficient ``f``
+     - 18-bit complex
+     - With the group's filter shift ``s_F`` (8-bit signed), ``F_kp = f_kp * 2^(s_F-9)`` in grid units per unit of ``y``. Rows are in natural layer order and include the constellation scale ``sqrt(c_M)``.
+   * - Layer output ``z``
+     - 16-bit complex, 9 fraction bits
+     - Unbiased estimate of the layer's grid point.
+   * - LLR weight
+     - 16-bit unsigned mantissa ``w_m``, 6-bit shift ``w_s``
+     - ``w = w_m * 2^-w_s`` approximates ``SINR_k / c_M``.
+   * - LLR
+     - 8-bit signed
+     - Log-likelihood ratio times ``LLR_SCALE / 256``, positive for bit value 0.
+
+Combining
+---------
+
+For each vector and each layer ``k`` of the group, ``ilm_sfa`` forms the exact complex sum ``acc_k = sum_p f_kp * y_p`` over the ports and returns ``z_k = sat_16(rnd(acc_k, s_F))`` for ``s_F >= 0``, or ``z_k = sat_16(acc_k * 2^-s_F)`` for ``s_F < 0``. Each saturated part counts once in ``SFA_SAT``.
+
+LLRs in LMMSE mode
+------------------
+
+Each part of ``z_k`` is a PAM value ``t`` with ``sqrt(M)`` levels on the odd integers. For a bit ``b`` carried by that part, ``D = min (t - s)^2 over levels s with b = 1, minus min (t - s)^2 over levels s with b = 0``, computed exactly in units of ``2^-18``. With ``S = LLR_SCALE``, the output is ``LLR = sat_8(rnd(D * w_m * S, 26 + w_s))``. A clipped LLR counts once in ``LLR_CLIP``. Erased vectors give ``LLR = 0`` for every bit and count nothing.
+
+.. include:: numerics/weight_engine.rst
+
+.. include:: numerics/order.rst

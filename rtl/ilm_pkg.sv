@@ -1,0 +1,469 @@
+package ilm_pkg;
+
+  // configuration
+
+  typedef struct packed {
+    int unsigned ports;
+    int unsigned layers;
+    int unsigned prbs;
+    int unsigned ues;
+    int unsigned qr_lanes;
+  } ilm_cfg_t;
+
+  localparam ilm_cfg_t IlmCfgRef = '{ports: 32, layers: 8, prbs: 273, ues: 16, qr_lanes: 1};
+  localparam ilm_cfg_t IlmCfgImpl = '{ports: 8, layers: 4, prbs: 24, ues: 16, qr_lanes: 1};
+
+  localparam int unsigned MaxPorts = 32;
+  localparam int unsigned MaxLayers = 8;
+  localparam int unsigned MaxPrbs = 273;
+  localparam int unsigned MaxUes = 16;
+  localparam int unsigned NumDesc = 16;
+  localparam int unsigned NumPages = 3;
+  localparam int unsigned NumSymbols = 14;
+  localparam int unsigned ScPerPrb = 12;
+  localparam int unsigned PortsPerBeat = 8;
+  localparam int unsigned VectorPeriod = 4;
+  localparam int unsigned LlrPerBeat = 16;
+  localparam int unsigned MaxBitsPerSymbol = 8;
+
+  localparam int unsigned PrbW = 9;
+  localparam int unsigned GroupW = 9;
+  localparam int unsigned SeqW = 9;
+  localparam int unsigned TagW = 8;
+  localparam int unsigned UeW = 4;
+  localparam int unsigned LayerW = 3;
+  localparam int unsigned LayerCntW = 4;
+  localparam int unsigned SymW = 4;
+  localparam int unsigned ScW = 12;
+  localparam int unsigned PageW = 2;
+
+  localparam int unsigned SampleW = 16;
+  localparam int unsigned CoefW = 18;
+  localparam int unsigned QrW = 24;
+  localparam int unsigned LlrW = 8;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned CeExpW = 6;
+  localparam int unsigned AxisW = 256;
+  localparam int unsigned LlrAxisW = 128;
+  localparam int unsigned WordW = PortsPerBeat * 2 * CoefW;
+
+  localparam int unsigned RxUserW = 8;
+  localparam int unsigned CeUserW = 24;
+  localparam int unsigned LlrUserW = 8;
+  localparam int unsigned TxUserW = 8;
+
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned CounterW = 32;
+  localparam int unsigned DeadlineW = 24;
+  localparam int unsigned TimeoutW = 24;
+
+  function automatic int unsigned beats_per_vector(ilm_cfg_t cfg);
+    return cfg.ports / PortsPerBeat;
+  endfunction
+
+  function automatic int unsigned sfa_macs(ilm_cfg_t cfg);
+    return cfg.ports * cfg.layers / 4;
+  endfunction
+
+  function automatic int unsigned vectors_per_symbol(ilm_cfg_t cfg);
+    return cfg.prbs * ScPerPrb;
+  endfunction
+
+  function automatic int unsigned extended_rows(ilm_cfg_t cfg);
+    return cfg.ports + cfg.layers;
+  endfunction
+
+  // weight store layout, in 288-bit words per PRB group
+  function automatic int unsigned ws_filter_words(ilm_cfg_t cfg);
+    return cfg.layers * cfg.ports / PortsPerBeat;
+  endfunction
+
+  function automatic int unsigned ws_feedback_words(ilm_cfg_t cfg);
+    return cfg.layers;
+  endfunction
+
+  localparam int unsigned WsRecordWords = 2;
+
+  function automatic int unsigned ws_precoder_words(ilm_cfg_t cfg);
+    return cfg.layers * cfg.ports / PortsPerBeat;
+  endfunction
+
+  function automatic int unsigned ws_feedback_base(ilm_cfg_t cfg);
+    return ws_filter_words(cfg);
+  endfunction
+
+  function automatic int unsigned ws_record_base(ilm_cfg_t cfg);
+    return ws_filter_words(cfg) + ws_feedback_words(cfg);
+  endfunction
+
+  function automatic int unsigned ws_precoder_base(ilm_cfg_t cfg);
+    return ws_record_base(cfg) + WsRecordWords;
+  endfunction
+
+  function automatic int unsigned ws_stride(ilm_cfg_t cfg);
+    return ws_precoder_base(cfg) + ws_precoder_words(cfg);
+  endfunction
+
+  function automatic int unsigned ws_words(ilm_cfg_t cfg);
+    return cfg.prbs * ws_stride(cfg);
+  endfunction
+
+  // field codes
+
+  typedef enum logic {
+    ILM_DIR_UL = 1'b0,
+    ILM_DIR_DL = 1'b1
+  } ilm_dir_e;
+
+  typedef enum logic [1:0] {
+    ILM_MODE_LMMSE = 2'd0,
+    ILM_MODE_DF    = 2'd1,
+    ILM_MODE_CHASE = 2'd2
+  } ilm_mode_e;
+
+  typedef enum logic [3:0] {
+    ILM_MOD_NONE   = 4'd0,
+    ILM_MOD_QPSK   = 4'd1,
+    ILM_MOD_QAM16  = 4'd2,
+    ILM_MOD_QAM64  = 4'd3,
+    ILM_MOD_QAM256 = 4'd4
+  } ilm_mod_e;
+
+  typedef enum logic [1:0] {
+    ILM_SYM_NONE = 2'd0,
+    ILM_SYM_DL   = 2'd1,
+    ILM_SYM_UL   = 2'd2
+  } ilm_sym_e;
+
+  typedef enum logic [1:0] {
+    ILM_PAGE_FREE    = 2'd0,
+    ILM_PAGE_QUEUED  = 2'd1,
+    ILM_PAGE_PENDING = 2'd2,
+    ILM_PAGE_ACTIVE  = 2'd3
+  } ilm_page_e;
+
+  typedef enum logic [3:0] {
+    ILM_MAL_NONE      = 4'd0,
+    ILM_MAL_LAYERS    = 4'd1,
+    ILM_MAL_MOD       = 4'd2,
+    ILM_MAL_MODE      = 4'd3,
+    ILM_MAL_LIST      = 4'd4,
+    ILM_MAL_RANGE     = 4'd5,
+    ILM_MAL_ALIGN     = 4'd6,
+    ILM_MAL_OVERLAP   = 4'd7,
+    ILM_MAL_COSCHED   = 4'd8,
+    ILM_MAL_LAYER_SUM = 4'd9,
+    ILM_MAL_DIRECTION = 4'd10,
+    ILM_MAL_SYMMAP    = 4'd14,
+    ILM_MAL_GROUP     = 4'd15
+  } ilm_mal_e;
+
+  typedef enum logic [3:0] {
+    ILM_FRM_NONE        = 4'd0,
+    ILM_FRM_CE_UNMATCHED = 4'd1,
+    ILM_FRM_CE_STALE    = 4'd2,
+    ILM_FRM_CE_MISSING  = 4'd3,
+    ILM_FRM_CE_LENGTH   = 4'd4,
+    ILM_FRM_RX_NO_SOS   = 4'd5,
+    ILM_FRM_RX_EARLY_SOS = 4'd6,
+    ILM_FRM_RX_INDEX    = 4'd7,
+    ILM_FRM_RX_SHORT    = 4'd8,
+    ILM_FRM_RX_LONG     = 4'd9,
+    ILM_FRM_RX_TIMEOUT  = 4'd10
+  } ilm_frm_e;
+
+  localparam int unsigned IrqLateJob = 0;
+  localparam int unsigned IrqOverflow = 1;
+  localparam int unsigned IrqMalformed = 2;
+  localparam int unsigned IrqFraming = 3;
+  localparam int unsigned IrqW = 4;
+
+  // descriptor page contents, as software writes them
+
+  typedef struct packed {
+    logic            valid;
+    logic [1:0]      rsvd;
+    logic            dir;
+    logic [3:0]      list_size;
+    logic [1:0]      mode;
+    logic [3:0]      layers;
+    logic [PrbW-1:0] prb_count;
+    logic [PrbW-1:0] prb_start;
+  } ilm_desc_w0_t;
+
+  typedef struct packed {
+    ilm_desc_w0_t           w0;
+    logic [MaxLayers-1:0][3:0] layer_code;
+  } ilm_desc_t;
+
+  typedef struct packed {
+    logic [NumSymbols-1:0][1:0] symbol_map;
+    logic [1:0]  group_code;
+    logic [15:0] sigma_mant;
+    logic [5:0]  sigma_exp;
+    logic [15:0] alpha_mant;
+    logic [5:0]  alpha_exp;
+    logic [11:0] llr_scale;
+    logic [15:0] dl_scale;
+    logic [15:0] power_limit;
+  } ilm_slot_cfg_t;
+
+  localparam logic [11:0] LlrScaleReset = 12'd256;
+  localparam logic [15:0] DlScaleReset = 16'd32768;
+  localparam logic [15:0] PowerLimitReset = 16'hffff;
+  localparam logic [DeadlineW-1:0] DeadlineReset = 24'd64000;
+  localparam logic [TimeoutW-1:0] IdleTimeoutReset = 24'd368640;
+
+  // allocation group: the co-scheduled descriptors of one PRB range
+
+  typedef struct packed {
+    logic                          valid;
+    logic                          dir;
+    logic [PrbW-1:0]               prb_start;
+    logic [PrbW-1:0]               prb_count;
+    logic [GroupW-1:0]             group_first;
+    logic [GroupW-1:0]             group_count;
+    logic [SeqW-1:0]               seq_first;
+    logic [LayerCntW-1:0]          layers;
+    logic [1:0]                    mode;
+    logic [3:0]                    list_size;
+    logic [MaxLayers-1:0][UeW-1:0] layer_ue;
+    logic [MaxLayers-1:0][3:0]     layer_code;
+    logic [6:0]                    llr_total;
+  } ilm_alloc_t;
+
+  localparam int unsigned AllocW = $bits(ilm_alloc_t);
+
+  typedef struct packed {
+    logic                 valid;
+    logic [TagW-1:0]      tag;
+    logic [PageW-1:0]     page;
+    logic [4:0]           alloc_count;
+    logic [4:0]           ul_alloc_first;
+    logic [SeqW:0]        job_count;
+    logic [SeqW:0]        dl_job_count;
+    logic [2:0]           group_size;
+    logic [NumSymbols-1:0][1:0] symbol_map;
+  } ilm_slot_t;
+
+  typedef struct packed {
+    logic [MaxUes-1:0]             active;
+    logic [MaxUes-1:0][23:0]       llr_total;
+  } ilm_ue_totals_t;
+
+  // estimate path: ilm_io to a QR lane
+
+  typedef struct packed {
+    logic [SeqW-1:0]               seq;
+    logic [TagW-1:0]               tag;
+    logic                          dir;
+    logic [GroupW-1:0]             group;
+    logic [2:0]                    prb_count;
+    logic [LayerCntW-1:0]          layers;
+    logic [1:0]                    mode;
+    logic [3:0]                    list_size;
+    logic [MaxLayers-1:0][UeW-1:0] layer_ue;
+    logic [MaxLayers-1:0][3:0]     layer_code;
+    logic [15:0]                   sigma_mant;
+    logic [5:0]                    sigma_exp;
+  } ilm_job_t;
+
+  typedef struct packed {
+    logic                                  header;
+    ilm_job_t                              job;
+    logic [1:0]                            prb;
+    logic [LayerW-1:0]                     column;
+    logic [1:0]                            beat;
+    logic                                  zero;
+    logic signed [CeExpW-1:0]              exponent;
+    logic [PortsPerBeat-1:0][2*SampleW-1:0] data;
+    logic                                  last;
+  } ilm_ce_beat_t;
+
+  // QR result: ilm_qr to ilm_order and ilm_prec
+
+  typedef enum logic [1:0] {
+    ILM_QRW_HEADER = 2'd0,
+    ILM_QRW_R      = 2'd1,
+    ILM_QRW_Q      = 2'd2
+  } ilm_qr_word_e;
+
+  typedef struct packed {
+    ilm_job_t                             job;
+    logic signed [ExpW-1:0]               exponent;
+    logic [MaxLayers-1:0][LayerW-1:0]     perm;
+    logic [QrW-1:0]                       sigma;
+    logic [MaxLayers-1:0][QrW-1:0]        inv_r_mant;
+    logic [MaxLayers-1:0][ExpW-1:0]       inv_r_exp;
+    logic                                 saturated;
+  } ilm_qr_header_t;
+
+  typedef struct packed {
+    ilm_qr_word_e                         kind;
+    logic [5:0]                           row;
+    logic [MaxLayers-1:0][2*QrW-1:0]      data;
+    ilm_qr_header_t                       header;
+    logic                                 last;
+  } ilm_qr_word_t;
+
+  // weight store
+
+  typedef struct packed {
+    logic [SeqW-1:0]                      seq;
+    logic [GroupW-1:0]                    group;
+    logic [6:0]                           word;
+    logic [WordW-1:0]                     data;
+    logic                                 last;
+  } ilm_ws_write_t;
+
+  typedef enum logic [1:0] {
+    ILM_WS_FILTER   = 2'd0,
+    ILM_WS_FEEDBACK = 2'd1,
+    ILM_WS_RECORD   = 2'd2,
+    ILM_WS_PRECODER = 2'd3
+  } ilm_ws_region_e;
+
+  localparam int unsigned WsReaders = 3;
+  localparam int unsigned WsReadSfa = 0;
+  localparam int unsigned WsReadLlr = 1;
+  localparam int unsigned WsReadChase = 2;
+
+  typedef struct packed {
+    logic [GroupW-1:0] group;
+    ilm_ws_region_e    region;
+  } ilm_ws_req_t;
+
+  typedef struct packed {
+    logic [GroupW-1:0] group;
+    logic [6:0]        word;
+    logic [WordW-1:0]  data;
+    logic              last;
+  } ilm_ws_rsp_t;
+
+  typedef struct packed {
+    logic [15:0] weight_mant;
+    logic [5:0]  weight_shift;
+    logic [UeW-1:0] ue;
+    logic [3:0]  mod_code;
+    logic [5:0]  rsvd;
+  } ilm_layer_rec_t;
+
+  typedef struct packed {
+    logic [WordW-46-1:0]              rsvd;
+    logic [MaxLayers-1:0][LayerW-1:0] perm;
+    logic [LayerW-1:0]                list_layer;
+    logic [3:0]                       list_size;
+    logic [LayerCntW-1:0]             layers;
+    logic [1:0]                       mode;
+    logic signed [ExpW-1:0]           filter_shift;
+    logic                             valid;
+  } ilm_group_rec_t;
+
+  // datapath
+
+  typedef struct packed {
+    logic                  dir;
+    logic [TagW-1:0]       slot_tag;
+    logic [SymW-1:0]       symbol;
+    logic [ScW-1:0]        sc;
+    logic [GroupW-1:0]     group;
+    logic [GroupW-1:0]     next_group;
+    logic                  next_valid;
+    logic [3:0]            alloc;
+    logic                  erased;
+    logic                  first_of_group;
+    logic                  last_of_symbol;
+    logic                  last_of_slot;
+  } ilm_vec_tag_t;
+
+  typedef struct packed {
+    ilm_vec_tag_t                           tag;
+    logic [1:0]                             beat;
+    logic                                   last_beat;
+    logic [PortsPerBeat-1:0][2*SampleW-1:0] data;
+  } ilm_vec_beat_t;
+
+  typedef struct packed {
+    ilm_vec_tag_t                        tag;
+    logic [MaxLayers-1:0][2*SampleW-1:0] z;
+  } ilm_layer_vec_t;
+
+  typedef struct packed {
+    ilm_vec_tag_t                                  tag;
+    logic [MaxLayers-1:0][MaxBitsPerSymbol-1:0][LlrW-1:0] llr;
+    logic [MaxLayers-1:0][3:0]                     bits;
+    logic [MaxLayers-1:0][UeW-1:0]                 ue;
+  } ilm_llr_vec_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [GroupW-1:0] group;
+  } ilm_prefetch_t;
+
+  typedef struct packed {
+    logic [1:0]                   valid;
+    logic [1:0][GroupW-1:0]       group;
+  } ilm_cache_state_t;
+
+  // status and events toward ilm_regs
+
+  typedef enum logic [1:0] {
+    ILM_COMMIT_OK       = 2'd0,
+    ILM_COMMIT_OVERFLOW = 2'd1,
+    ILM_COMMIT_REFUSED  = 2'd2
+  } ilm_commit_e;
+
+  typedef struct packed {
+    logic               commit_done;
+    ilm_commit_e        commit_status;
+    logic [TagW-1:0]    commit_tag;
+    logic               late;
+    logic [TagW-1:0]    late_tag;
+    logic               malformed;
+    logic [3:0]         mal_index;
+    ilm_mal_e           mal_reason;
+    logic [NumDesc-1:0] mal_mask;
+  } ilm_sched_events_t;
+
+  typedef struct packed {
+    logic     framing;
+    ilm_frm_e cause;
+  } ilm_io_events_t;
+
+  localparam int unsigned IncW = 7;
+
+  typedef struct packed {
+    logic [IncW-1:0] sfa_sat;
+    logic [IncW-1:0] llr_clip;
+    logic [IncW-1:0] tx_clip;
+    logic [IncW-1:0] weight_sat;
+  } ilm_count_inc_t;
+
+  // reciprocal square root, shared by the QR lanes and used inside ilm_order
+
+  localparam int unsigned RsqrtInW = 56;
+  localparam int unsigned RsqrtTagW = 4;
+
+  typedef struct packed {
+    logic [RsqrtInW-1:0]  value;
+    logic [RsqrtTagW-1:0] tag;
+  } ilm_rsqrt_req_t;
+
+  typedef struct packed {
+    logic [QrW-1:0]         mant;
+    logic signed [ExpW-1:0] exponent;
+    logic [RsqrtTagW-1:0]   tag;
+  } ilm_rsqrt_rsp_t;
+
+  function automatic int unsigned mod_bits(logic [3:0] code);
+    case (code)
+      ILM_MOD_QPSK: return 2;
+      ILM_MOD_QAM16: return 4;
+      ILM_MOD_QAM64: return 6;
+      ILM_MOD_QAM256: return 8;
+      default: return 0;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,46 @@
+module ilm_skid #(
+    parameter type T = logic [31:0]
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic in_valid,
+    output logic in_ready,
+    input  T     in_data,
+    output logic out_valid,
+    input  logic out_ready,
+    output T     out_data
+);
+
+  T     spare_data;
+  logic spare_valid;
+
+  assign in_ready = !spare_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      if (out_ready || !out_valid) begin
+        out_valid <= spare_valid || in_valid;
+        spare_valid <= 1'b0;
+      end else if (in_valid && in_ready) begin
+        spare_valid <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_ready || !out_valid) begin
+      out_data <= spare_valid ? spare_data : in_data;
+    end else if (in_valid && in_ready) begin
+      spare_data <= in_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  ilm_skid_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(out_data));
+`endif
+
+endmodule

@@ -1,0 +1,384 @@
+module ilm_top
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic               s_axis_ce_tvalid,
+    output logic               s_axis_ce_tready,
+    input  logic [AxisW-1:0]   s_axis_ce_tdata,
+    input  logic [CeUserW-1:0] s_axis_ce_tuser,
+    input  logic               s_axis_ce_tlast,
+
+    input  logic               s_axis_rx_tvalid,
+    output logic               s_axis_rx_tready,
+    input  logic [AxisW-1:0]   s_axis_rx_tdata,
+    input  logic [RxUserW-1:0] s_axis_rx_tuser,
+    input  logic               s_axis_rx_tlast,
+
+    input  logic               s_axis_dl_tvalid,
+    output logic               s_axis_dl_tready,
+    input  logic [AxisW-1:0]   s_axis_dl_tdata,
+    input  logic [RxUserW-1:0] s_axis_dl_tuser,
+    input  logic               s_axis_dl_tlast,
+
+    output logic                  m_axis_llr_tvalid,
+    input  logic                  m_axis_llr_tready,
+    output logic [LlrAxisW-1:0]   m_axis_llr_tdata,
+    output logic [LlrAxisW/8-1:0] m_axis_llr_tkeep,
+    output logic [UeW-1:0]        m_axis_llr_tdest,
+    output logic [LlrUserW-1:0]   m_axis_llr_tuser,
+    output logic                  m_axis_llr_tlast,
+
+    output logic               m_axis_tx_tvalid,
+    input  logic               m_axis_tx_tready,
+    output logic [AxisW-1:0]   m_axis_tx_tdata,
+    output logic [TxUserW-1:0] m_axis_tx_tuser,
+    output logic               m_axis_tx_tlast,
+
+    input  logic                psel,
+    input  logic                penable,
+    input  logic                pwrite,
+    input  logic [ApbAddrW-1:0] paddr,
+    input  logic [ApbDataW-1:0] pwdata,
+    input  logic [3:0]          pstrb,
+    input  logic [2:0]          pprot,
+    output logic [ApbDataW-1:0] prdata,
+    output logic                pready,
+    output logic                pslverr,
+
+    output logic irq
+);
+
+  logic rst_n_sync;
+
+  ilm_rst_sync u_rst_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_sync)
+  );
+
+  // control plane
+
+  logic                                 commit_req;
+  logic [PageW-1:0]                     write_page;
+  logic                                 write_page_valid;
+  logic [NumPages-1:0]                  page_clear;
+  logic [PageW-1:0]                     desc_rd_page;
+  logic [3:0]                           desc_rd_index;
+  ilm_desc_t                            desc_rd_data;
+  ilm_slot_cfg_t     [NumPages-1:0]     page_cfg;
+  ilm_page_e         [NumPages-1:0]     page_state;
+  logic              [NumPages-1:0][TagW-1:0] page_tag;
+  ilm_sched_events_t                    sched_events;
+  ilm_io_events_t                       io_events;
+  ilm_count_inc_t                       count_inc;
+  logic [DeadlineW-1:0]                 deadline;
+  logic [TimeoutW-1:0]                  idle_timeout;
+
+  ilm_slot_t     pending_slot;
+  ilm_slot_t     active_slot;
+  ilm_slot_cfg_t pending_cfg;
+  ilm_slot_cfg_t active_cfg;
+  logic [4:0]    pending_alloc_index;
+  ilm_alloc_t    pending_alloc;
+  logic [4:0]    active_alloc_index;
+  ilm_alloc_t    active_alloc;
+  ilm_ue_totals_t ue_totals;
+  logic          ce_first_beat;
+  logic          retire;
+  logic [SeqW-1:0] retire_seq;
+  logic          active_done;
+  logic          swap;
+  logic          active_bank;
+
+  ilm_regs #(
+      .Cfg(Cfg)
+  ) u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n_sync),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .pprot           (pprot),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .irq             (irq),
+      .commit_req      (commit_req),
+      .write_page      (write_page),
+      .write_page_valid(write_page_valid),
+      .page_clear      (page_clear),
+      .desc_rd_page    (desc_rd_page),
+      .desc_rd_index   (desc_rd_index),
+      .desc_rd_data    (desc_rd_data),
+      .page_cfg        (page_cfg),
+      .page_state      (page_state),
+      .page_tag        (page_tag),
+      .pending_slot    (pending_slot),
+      .active_slot     (active_slot),
+      .sched_events    (sched_events),
+      .io_events       (io_events),
+      .count_inc       (count_inc),
+      .deadline        (deadline),
+      .idle_timeout    (idle_timeout)
+  );
+
+  ilm_sched #(
+      .Cfg(Cfg)
+  ) u_sched (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .commit_req         (commit_req),
+      .write_page         (write_page),
+      .write_page_valid   (write_page_valid),
+      .page_clear         (page_clear),
+      .desc_rd_page       (desc_rd_page),
+      .desc_rd_index      (desc_rd_index),
+      .desc_rd_data       (desc_rd_data),
+      .page_cfg           (page_cfg),
+      .page_state         (page_state),
+      .page_tag           (page_tag),
+      .deadline           (deadline),
+      .events             (sched_events),
+      .pending_slot       (pending_slot),
+      .active_slot        (active_slot),
+      .pending_cfg        (pending_cfg),
+      .active_cfg         (active_cfg),
+      .pending_alloc_index(pending_alloc_index),
+      .pending_alloc      (pending_alloc),
+      .active_alloc_index (active_alloc_index),
+      .active_alloc       (active_alloc),
+      .ue_totals          (ue_totals),
+      .ce_first_beat      (ce_first_beat),
+      .retire             (retire),
+      .retire_seq         (retire_seq),
+      .active_done        (active_done),
+      .swap               (swap),
+      .active_bank        (active_bank)
+  );
+
+  // weight engine
+
+  logic           ce_valid;
+  logic           ce_ready;
+  ilm_ce_beat_t   ce_beat;
+  logic           qr_valid;
+  logic           qr_ready;
+  ilm_qr_word_t   qr_word;
+  logic           ws_write_valid;
+  logic           ws_write_ready;
+  ilm_ws_write_t  ws_write;
+
+  logic [Cfg.qr_lanes-1:0] rsqrt_req_valid;
+  logic [Cfg.qr_lanes-1:0] rsqrt_req_ready;
+  ilm_rsqrt_req_t [Cfg.qr_lanes-1:0] rsqrt_req;
+  logic [Cfg.qr_lanes-1:0] rsqrt_rsp_valid;
+  ilm_rsqrt_rsp_t rsqrt_rsp;
+
+  logic [IncW-1:0] qr_sat_inc;
+  logic [IncW-1:0] order_sat_inc;
+
+  ilm_qr #(
+      .Cfg(Cfg)
+  ) u_qr_lane0 (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .ce_valid       (ce_valid),
+      .ce_ready       (ce_ready),
+      .ce_beat        (ce_beat),
+      .rsqrt_req_valid(rsqrt_req_valid[0]),
+      .rsqrt_req_ready(rsqrt_req_ready[0]),
+      .rsqrt_req      (rsqrt_req[0]),
+      .rsqrt_rsp_valid(rsqrt_rsp_valid[0]),
+      .rsqrt_rsp      (rsqrt_rsp),
+      .result_valid   (qr_valid),
+      .result_ready   (qr_ready),
+      .result         (qr_word),
+      .sat_inc        (qr_sat_inc)
+  );
+
+  ilm_rsqrt #(
+      .Requesters(Cfg.qr_lanes)
+  ) u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .req_valid(rsqrt_req_valid),
+      .req_ready(rsqrt_req_ready),
+      .req      (rsqrt_req),
+      .rsp_valid(rsqrt_rsp_valid),
+      .rsp      (rsqrt_rsp)
+  );
+
+  ilm_order #(
+      .Cfg(Cfg)
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .qr_valid      (qr_valid),
+      .qr_ready      (qr_ready),
+      .qr_word       (qr_word),
+      .ws_write_valid(ws_write_valid),
+      .ws_write_ready(ws_write_ready),
+      .ws_write      (ws_write),
+      .sat_inc       (order_sat_inc)
+  );
+
+  // weight store
+
+  logic        [WsReaders-1:0] ws_req_valid;
+  logic        [WsReaders-1:0] ws_req_ready;
+  ilm_ws_req_t [WsReaders-1:0] ws_req;
+  logic        [WsReaders-1:0] ws_rsp_valid;
+  ilm_ws_rsp_t                 ws_rsp;
+
+  ilm_wstore #(
+      .Cfg(Cfg)
+  ) u_wstore (
+      .clk        (clk),
+      .rst_n      (rst_n_sync),
+      .active_bank(active_bank),
+      .write_valid(ws_write_valid),
+      .write_ready(ws_write_ready),
+      .write      (ws_write),
+      .retire     (retire),
+      .retire_seq (retire_seq),
+      .req_valid  (ws_req_valid),
+      .req_ready  (ws_req_ready),
+      .req        (ws_req),
+      .rsp_valid  (ws_rsp_valid),
+      .rsp        (ws_rsp)
+  );
+
+  // datapath
+
+  logic             vec_valid;
+  ilm_vec_beat_t    vec_beat;
+  ilm_prefetch_t    prefetch;
+  ilm_cache_state_t sfa_cache;
+  ilm_cache_state_t llr_cache;
+  logic             layer_valid;
+  ilm_layer_vec_t   layer_vec;
+  logic             llr_valid;
+  ilm_llr_vec_t     llr_vec;
+  logic [IncW-1:0]  sfa_sat_inc;
+  logic [IncW-1:0]  llr_clip_inc;
+
+  ilm_sfa #(
+      .Cfg(Cfg)
+  ) u_sfa (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .swap        (swap),
+      .prefetch    (prefetch),
+      .cache_state (sfa_cache),
+      .ws_req_valid(ws_req_valid[WsReadSfa]),
+      .ws_req_ready(ws_req_ready[WsReadSfa]),
+      .ws_req      (ws_req[WsReadSfa]),
+      .ws_rsp_valid(ws_rsp_valid[WsReadSfa]),
+      .ws_rsp      (ws_rsp),
+      .vec_valid   (vec_valid),
+      .vec_beat    (vec_beat),
+      .out_valid   (layer_valid),
+      .out         (layer_vec),
+      .sat_inc     (sfa_sat_inc)
+  );
+
+  ilm_llr #(
+      .Cfg(Cfg)
+  ) u_llr (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .swap        (swap),
+      .prefetch    (prefetch),
+      .cache_state (llr_cache),
+      .ws_req_valid(ws_req_valid[WsReadLlr]),
+      .ws_req_ready(ws_req_ready[WsReadLlr]),
+      .ws_req      (ws_req[WsReadLlr]),
+      .ws_rsp_valid(ws_rsp_valid[WsReadLlr]),
+      .ws_rsp      (ws_rsp),
+      .llr_scale   (active_cfg.llr_scale),
+      .in_valid    (layer_valid),
+      .in_vec      (layer_vec),
+      .out_valid   (llr_valid),
+      .out         (llr_vec),
+      .clip_inc    (llr_clip_inc)
+  );
+
+  // the list detector joins between ilm_sfa and ilm_llr
+  assign ws_req_valid[WsReadChase] = 1'b0;
+  assign ws_req[WsReadChase] = '0;
+
+  ilm_io #(
+      .Cfg(Cfg)
+  ) u_io (
+      .clk                (clk),
+      .rst_n              (rst_n_sync),
+      .s_axis_ce_tvalid   (s_axis_ce_tvalid),
+      .s_axis_ce_tready   (s_axis_ce_tready),
+      .s_axis_ce_tdata    (s_axis_ce_tdata),
+      .s_axis_ce_tuser    (s_axis_ce_tuser),
+      .s_axis_ce_tlast    (s_axis_ce_tlast),
+      .s_axis_rx_tvalid   (s_axis_rx_tvalid),
+      .s_axis_rx_tready   (s_axis_rx_tready),
+      .s_axis_rx_tdata    (s_axis_rx_tdata),
+      .s_axis_rx_tuser    (s_axis_rx_tuser),
+      .s_axis_rx_tlast    (s_axis_rx_tlast),
+      .s_axis_dl_tvalid   (s_axis_dl_tvalid),
+      .s_axis_dl_tready   (s_axis_dl_tready),
+      .s_axis_dl_tdata    (s_axis_dl_tdata),
+      .s_axis_dl_tuser    (s_axis_dl_tuser),
+      .s_axis_dl_tlast    (s_axis_dl_tlast),
+      .m_axis_llr_tvalid  (m_axis_llr_tvalid),
+      .m_axis_llr_tready  (m_axis_llr_tready),
+      .m_axis_llr_tdata   (m_axis_llr_tdata),
+      .m_axis_llr_tkeep   (m_axis_llr_tkeep),
+      .m_axis_llr_tdest   (m_axis_llr_tdest),
+      .m_axis_llr_tuser   (m_axis_llr_tuser),
+      .m_axis_llr_tlast   (m_axis_llr_tlast),
+      .m_axis_tx_tvalid   (m_axis_tx_tvalid),
+      .m_axis_tx_tready   (m_axis_tx_tready),
+      .m_axis_tx_tdata    (m_axis_tx_tdata),
+      .m_axis_tx_tuser    (m_axis_tx_tuser),
+      .m_axis_tx_tlast    (m_axis_tx_tlast),
+      .pending_slot       (pending_slot),
+      .active_slot        (active_slot),
+      .pending_cfg        (pending_cfg),
+      .active_cfg         (active_cfg),
+      .pending_alloc_index(pending_alloc_index),
+      .pending_alloc      (pending_alloc),
+      .active_alloc_index (active_alloc_index),
+      .active_alloc       (active_alloc),
+      .ue_totals          (ue_totals),
+      .idle_timeout       (idle_timeout),
+      .swap               (swap),
+      .ce_first_beat      (ce_first_beat),
+      .active_done        (active_done),
+      .ce_valid           (ce_valid),
+      .ce_ready           (ce_ready),
+      .ce_beat            (ce_beat),
+      .vec_valid          (vec_valid),
+      .vec_beat           (vec_beat),
+      .prefetch           (prefetch),
+      .sfa_cache          (sfa_cache),
+      .llr_cache          (llr_cache),
+      .llr_valid          (llr_valid),
+      .llr_vec            (llr_vec),
+      .events             (io_events)
+  );
+
+  // saturation counters
+
+  always_comb begin
+    count_inc = '0;
+    count_inc.sfa_sat = sfa_sat_inc;
+    count_inc.llr_clip = llr_clip_inc;
+    count_inc.weight_sat = qr_sat_inc + order_sat_inc;
+  end
+
+endmodule
