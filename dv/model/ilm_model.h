@@ -1,0 +1,340 @@
+#pragma once
+
+#include <array>
+#include <complex>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+namespace ilm {
+
+struct Config {
+  int ports;
+  int layers;
+  int prbs;
+  int ues;
+};
+
+Config cfg_ref();
+Config cfg_impl();
+
+enum class Arith { Float64, BitAccurate };
+
+using cint = std::complex<int32_t>;
+using cdouble = std::complex<double>;
+
+constexpr int kNumDesc = 16;
+constexpr int kNumPages = 3;
+constexpr int kNumSymbols = 14;
+constexpr int kScPerPrb = 12;
+constexpr int kPortsPerBeat = 8;
+constexpr int kLlrPerBeat = 16;
+constexpr int kMaxLayers = 8;
+
+// field codes, as in ilm_pkg
+enum Dir { kDirUl = 0, kDirDl = 1 };
+enum Mod { kModNone = 0, kModQpsk = 1, kModQam16 = 2, kModQam64 = 3, kModQam256 = 4 };
+enum SymbolKind { kSymNone = 0, kSymDl = 1, kSymUl = 2 };
+enum PageState { kPageFree = 0, kPageQueued = 1, kPagePending = 2, kPageActive = 3 };
+enum CommitStatus { kCommitOk = 0, kCommitOverflow = 1, kCommitRefused = 2 };
+
+enum MalReason {
+  kMalNone = 0,
+  kMalLayers = 1,
+  kMalMod = 2,
+  kMalMode = 3,
+  kMalList = 4,
+  kMalRange = 5,
+  kMalAlign = 6,
+  kMalOverlap = 7,
+  kMalCosched = 8,
+  kMalLayerSum = 9,
+  kMalDirection = 10,
+  kMalSymmap = 14,
+  kMalGroup = 15
+};
+
+enum FramingCause {
+  kFrmNone = 0,
+  kFrmCeUnmatched = 1,
+  kFrmCeStale = 2,
+  kFrmCeMissing = 3,
+  kFrmCeLength = 4,
+  kFrmRxNoSos = 5,
+  kFrmRxEarlySos = 6,
+  kFrmRxIndex = 7,
+  kFrmRxShort = 8,
+  kFrmRxLong = 9,
+  kFrmRxTimeout = 10
+};
+
+int mod_bits(int mod_code);
+double mod_energy(int mod_code);
+int group_size(int group_code);
+
+// page contents, reset values as the register map
+
+struct Descriptor {
+  bool valid = false;
+  int prb_start = 0;
+  int prb_count = 0;
+  int layers = 0;
+  int mode = 0;
+  int list_size = 0;
+  int dir = 0;
+  int layer_code[8] = {};
+};
+
+uint32_t desc_lo(const Descriptor& desc);
+uint32_t desc_hi(const Descriptor& desc);
+Descriptor desc_decode(uint32_t lo, uint32_t hi);
+
+struct SlotConfig {
+  uint32_t symbol_map = 0;
+  int group_code = 0;
+  uint16_t sigma_mant = 0;
+  int sigma_exp = 0;
+  uint16_t alpha_mant = 0;
+  int alpha_exp = 0;
+  uint16_t llr_scale = 256;
+  uint16_t dl_scale = 32768;
+  uint16_t power_limit = 65535;
+};
+
+struct Page {
+  SlotConfig cfg;
+  Descriptor desc[16];
+};
+
+struct CommitResult {
+  int status;  // CommitStatus
+  int tag;
+  uint16_t drop_mask;
+  int first_index;
+  int first_reason;  // MalReason, kMalNone when nothing was dropped or refused
+};
+
+// port transactions
+
+struct CeBlock {
+  int prb;
+  int dir;
+  int exponent;
+  int tag;
+  std::vector<std::array<cint, 8>> beats;
+};
+
+struct RxBeat {
+  std::array<cint, 8> data;
+  uint8_t tuser;
+  bool tlast;
+};
+
+struct LlrBeat {
+  std::array<int8_t, 16> llr;
+  uint16_t keep;
+  int dest;
+  int tag;
+  bool last;
+};
+
+uint32_t ce_tuser(int prb, int dir, int exponent, int tag);
+uint8_t rx_tuser(int symbol, bool sos);
+
+// slot contents derived at commit
+
+struct Alloc {
+  int dir = 0;
+  int prb_start = 0;
+  int prb_count = 0;
+  int layers = 0;
+  int mode = 0;
+  int list_size = 0;
+  int layer_ue[8] = {};
+  int layer_code[8] = {};
+  int group_first = 0;
+  int group_count = 0;
+};
+
+struct Job {
+  int seq = 0;
+  int dir = 0;
+  int group = 0;
+  int alloc = 0;
+  int prb_first = 0;
+  int prb_count = 0;
+};
+
+struct SlotInfo {
+  int tag = 0;
+  int page = 0;
+  SlotConfig cfg;
+  int group_size = 1;
+  std::vector<Alloc> allocs;
+  std::vector<Job> jobs;
+  std::vector<int> ul_symbols;
+  std::array<long, 16> llr_total{};  // LLRs each UE receives in the slot
+};
+
+// one group's uplink weights, natural layer order
+struct GroupWeights {
+  bool valid = false;
+  bool zero = false;
+  int layers = 0;
+  int ports = 0;
+  int layer_code[8] = {};
+  int filter_shift = 0;
+  std::vector<cint> filter;  // layers x ports, row-major
+  uint16_t w_m[8] = {};
+  int w_s[8] = {};
+  std::vector<cdouble> filter_f;  // float64 mode
+  double sinr[8] = {};
+  double weight[8] = {};
+  bool saturated = false;
+};
+
+struct FramingEvent {
+  int cause;
+  int tag;  // slot tag concerned, -1 where no slot applies
+};
+
+struct Status {
+  int page_state[3];
+  int page_tag[3];
+  int write_page;
+  bool write_page_valid;
+  bool active;
+  bool pending;
+  int active_tag;
+  int pending_tag;
+  int last_tag;
+  bool last_tag_valid;
+};
+
+class Model {
+ public:
+  Model(const Config& cfg, Arith arith);
+  ~Model();
+  Model(const Model&) = delete;
+  Model& operator=(const Model&) = delete;
+
+  CommitResult commit(const Page& page);
+  void ce_block(const CeBlock& block);
+  void rx_beat(const RxBeat& beat);
+  bool rx_idle_timeout();
+  void reset();
+
+  std::deque<LlrBeat>& llr(int ue);
+
+  const std::vector<FramingEvent>& framing() const;
+  const std::vector<std::string>& errors() const;
+  Status status() const;
+  const SlotInfo* slot(int tag) const;
+  const GroupWeights* weights(int tag, int group, int dir = kDirUl) const;
+  bool ce_expected() const;
+  bool rx_expected() const;
+
+  uint64_t sfa_sat() const;
+  uint64_t llr_clip() const;
+  uint64_t weight_sat() const;
+
+  // float64 LLRs before rounding, per UE in stream order, when enabled
+  void keep_soft(bool on);
+  std::deque<double>& soft(int ue);
+
+ private:
+  struct State;
+  std::unique_ptr<State> state_;
+};
+
+// numeric kernels, shared with the unit testbenches
+
+struct QrPrb {
+  bool zero;
+  int exponent;
+  std::vector<cint> h;  // column-major, L columns of P entries
+};
+
+struct QrJobIn {
+  Config cfg;
+  int layers;
+  std::vector<QrPrb> prbs;
+  uint16_t sigma_mant;
+  int sigma_exp;
+};
+
+struct QrResult {
+  int exponent;
+  int perm[8];
+  uint32_t sigma;
+  uint32_t inv_r_mant[8];
+  int inv_r_exp[8];
+  cint r[8][8];
+  std::vector<std::array<cint, 8>> q1;  // row per port, sorted columns
+  bool saturated;
+  int saturations;  // counted into WEIGHT_SAT
+};
+
+QrResult qr_job(const QrJobIn& job);
+
+struct QrFloat {
+  int ports = 0;
+  int layers = 0;
+  double sigma = 0;
+  int perm[8] = {};
+  cdouble r[8][8] = {};
+  std::vector<std::array<cdouble, 8>> q1;
+  std::vector<cdouble> h;  // group average, column-major
+};
+
+double sigma_value(uint16_t mant, int exp);
+std::vector<cdouble> group_average(const QrJobIn& job);
+QrFloat sorted_qr(const std::vector<cdouble>& h, int ports, int layers, double sigma);
+QrFloat qr_job_float(const QrJobIn& job);
+
+struct OrderResult {
+  int layers;
+  int filter_shift;
+  std::vector<cint> filter;  // layers x ports, natural layer order
+  uint16_t w_m[8];
+  int w_s[8];
+  cint inverse[8][8];  // sorted rows of R^-1 as tau * 2^inverse_exp
+  int inverse_exp[8];
+  bool saturated;
+  int saturations;  // counted into WEIGHT_SAT
+};
+
+OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8]);
+
+struct LmmseFloat {
+  int layers = 0;
+  int ports = 0;
+  std::vector<cdouble> filter;  // grid units per unit of y, natural layer order
+  double mse[8] = {};
+  double sinr[8] = {};
+  double weight[8] = {};
+};
+
+LmmseFloat lmmse_float(const QrFloat& qr, const int layer_code[8]);
+LmmseFloat lmmse_direct(const std::vector<cdouble>& h, int ports, int layers, double sigma,
+                        const int layer_code[8]);
+
+std::array<cint, 8> combine(const std::vector<cint>& filter, int filter_shift, int layers,
+                            int ports, const cint* y, int* saturations);
+std::array<cdouble, 8> combine_float(const std::vector<cdouble>& filter, int layers, int ports,
+                                     const cint* y);
+
+// b(i) of a QAM symbol is bit i of bits; grid points on odd integers
+cint qam_grid(int mod_code, unsigned bits);
+unsigned qam_bits(int mod_code, cint grid);
+
+int64_t pam_distance(int32_t t, int mod_code, int bit_of_part);
+void layer_llrs(cint z, int mod_code, uint16_t w_m, int w_s, uint16_t llr_scale, int8_t* out,
+                int* clips);
+void layer_llrs_float(cdouble z, int mod_code, double weight, uint16_t llr_scale, double* out);
+int8_t llr_quantize(double llr);
+
+}  // namespace ilm
