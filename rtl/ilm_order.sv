@@ -1,0 +1,347 @@
+module ilm_order
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic         qr_valid,
+    output logic         qr_ready,
+    input  ilm_qr_word_t qr_word,
+
+    output logic          ws_write_valid,
+    input  logic          ws_write_ready,
+    output ilm_ws_write_t ws_write,
+
+    output logic [IncW-1:0] sat_inc
+);
+
+  localparam int unsigned Layers = Cfg.layers;
+  localparam int unsigned Ports = Cfg.ports;
+  localparam int unsigned PortW = $clog2(Ports);
+  localparam int unsigned Pairs = Layers / 2;
+  localparam int unsigned Blocks = Ports / PortsPerBeat;
+  localparam int unsigned PairW = (Pairs > 1) ? $clog2(Pairs) : 1;
+  localparam int unsigned BlockW = (Blocks > 1) ? $clog2(Blocks) : 1;
+  localparam int unsigned GainW = 25;
+  localparam int unsigned RowExpW = 12;
+  localparam int unsigned PhiW = 33;
+  localparam int unsigned FWordW = 2 * PortsPerBeat * 2 * PhiW;
+  localparam int unsigned QWordW = Layers * 2 * QrW;
+  localparam int unsigned RowW = $clog2(Layers);
+
+  typedef enum logic {
+    CAP_HEADER,
+    CAP_BODY
+  } cap_state_e;
+
+  // capture
+
+  cap_state_e                                         cap_state;
+  ilm_qr_header_t                                     cap_header;
+  logic           [Layers-1:0][Layers-1:0][2*QrW-1:0] r_matrix;
+  logic                                               r_busy;
+  logic                                               start_pending;
+  logic                                               first_q;
+  logic           [       1:0]                        q_full;
+  logic                                               q_write_half;
+  logic                                               q_read_half;
+  logic                                               take;
+  logic                                               take_header;
+  logic                                               take_r;
+  logic                                               take_q;
+  logic                                               inv_idle;
+  logic                                               inv_start;
+  logic                                               r_release;
+  logic                                               q_release;
+
+  always_comb begin
+    case (qr_word.kind)
+      ILM_QRW_HEADER: qr_ready = cap_state == CAP_HEADER && !r_busy;
+      ILM_QRW_R: qr_ready = cap_state == CAP_BODY;
+      default: qr_ready = cap_state == CAP_BODY && !q_full[q_write_half];
+    endcase
+  end
+
+  assign take = qr_valid && qr_ready;
+  assign take_header = take && qr_word.kind == ILM_QRW_HEADER;
+  assign take_r = take && qr_word.kind == ILM_QRW_R;
+  assign take_q = take && qr_word.kind == ILM_QRW_Q;
+  assign inv_start = start_pending && inv_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_state <= CAP_HEADER;
+      r_busy <= 1'b0;
+      start_pending <= 1'b0;
+      first_q <= 1'b0;
+      q_full <= '0;
+      q_write_half <= 1'b0;
+      q_read_half <= 1'b0;
+    end else begin
+      if (take_header) begin
+        cap_state <= CAP_BODY;
+        r_busy <= 1'b1;
+        first_q <= 1'b1;
+      end
+      if (take_q) begin
+        first_q <= 1'b0;
+        if (first_q) begin
+          start_pending <= 1'b1;
+        end
+        if (qr_word.last) begin
+          cap_state <= CAP_HEADER;
+          q_full[q_write_half] <= 1'b1;
+          q_write_half <= !q_write_half;
+        end
+      end
+      if (inv_start) begin
+        start_pending <= 1'b0;
+      end
+      if (r_release) begin
+        r_busy <= 1'b0;
+      end
+      if (q_release) begin
+        q_full[q_read_half] <= 1'b0;
+        q_read_half <= !q_read_half;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_header) begin
+      cap_header <= qr_word.header;
+      r_matrix   <= '0;
+    end
+    if (take_r && 32'(qr_word.row) < Layers) begin
+      for (int col = 0; col < Layers; col++) begin
+        if (LayerCntW'(col) < cap_header.job.layers) begin
+          r_matrix[qr_word.row[RowW-1:0]][col] <= qr_word.data[col];
+        end
+      end
+    end
+  end
+
+  // Q1 rows, one half per job
+
+  logic              q_read;
+  logic [ PortW-1:0] q_read_port;
+  logic [QWordW-1:0] q_read_data;
+  logic [QWordW-1:0] q_write_data;
+
+  always_comb begin
+    for (int col = 0; col < Layers; col++) begin
+      q_write_data[col*2*QrW+:2*QrW] = qr_word.data[col];
+    end
+  end
+
+  ilm_ram_1r1w #(
+      .Words(2 * Ports),
+      .Width(QWordW)
+  ) u_q_ram (
+      .clk  (clk),
+      .we   (take_q),
+      .waddr({q_write_half, qr_word.row[PortW-1:0]}),
+      .wdata(q_write_data),
+      .re   (q_read),
+      .raddr({q_read_half, q_read_port}),
+      .rdata(q_read_data)
+  );
+
+  // inverse and weights
+
+  logic                                                rsqrt_req_valid;
+  logic                                                rsqrt_req_ready;
+  ilm_rsqrt_req_t                                      rsqrt_req;
+  logic                                                rsqrt_rsp_valid;
+  ilm_rsqrt_rsp_t                                      rsqrt_rsp;
+  logic                                                inv_valid;
+  logic                                                inv_ready;
+  ilm_qr_header_t                                      inv_header;
+  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] inv_tau;
+  logic           [Layers-1:0][  GainW-1:0]            inv_gain;
+  logic           [Layers-1:0][RowExpW-1:0]            inv_row_exp;
+  logic           [Layers-1:0]                         inv_live;
+  logic           [Layers-1:0][       15:0]            inv_weight_mant;
+  logic           [Layers-1:0][        5:0]            inv_weight_shift;
+  logic           [  IncW-1:0]                         inv_sat_inc;
+
+  ilm_order_inverse #(
+      .Cfg(Cfg)
+  ) u_inverse (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (inv_start),
+      .idle            (inv_idle),
+      .header          (cap_header),
+      .r_matrix        (r_matrix),
+      .r_release       (r_release),
+      .rsqrt_req_valid (rsqrt_req_valid),
+      .rsqrt_req_ready (rsqrt_req_ready),
+      .rsqrt_req       (rsqrt_req),
+      .rsqrt_rsp_valid (rsqrt_rsp_valid),
+      .rsqrt_rsp       (rsqrt_rsp),
+      .out_valid       (inv_valid),
+      .out_ready       (inv_ready),
+      .out_header      (inv_header),
+      .out_tau         (inv_tau),
+      .out_gain        (inv_gain),
+      .out_row_exp     (inv_row_exp),
+      .out_live        (inv_live),
+      .out_weight_mant (inv_weight_mant),
+      .out_weight_shift(inv_weight_shift),
+      .sat_inc         (inv_sat_inc)
+  );
+
+  ilm_rsqrt #(
+      .Requesters(1)
+  ) u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(rsqrt_req_valid),
+      .req_ready(rsqrt_req_ready),
+      .req      (rsqrt_req),
+      .rsp_valid(rsqrt_rsp_valid),
+      .rsp      (rsqrt_rsp)
+  );
+
+  // filter
+
+  logic                                           flt_in_valid;
+  logic                                           flt_in_ready;
+  logic                                           f_write;
+  logic           [PairW+BlockW-1:0]              f_write_addr;
+  logic           [      FWordW-1:0]              f_write_data;
+  logic                                           f_half;
+  logic                                           flt_valid;
+  logic                                           flt_ready;
+  ilm_qr_header_t                                 flt_header;
+  logic           [      Layers-1:0][RowExpW-1:0] flt_row_exp;
+  logic           [      Layers-1:0][   PhiW-1:0] flt_row_bits;
+  logic           [      Layers-1:0]              flt_live;
+  logic           [      Layers-1:0][       15:0] flt_weight_mant;
+  logic           [      Layers-1:0][        5:0] flt_weight_shift;
+
+  // a job enters the filter only once its Q1 rows are all written
+  assign flt_in_valid = inv_valid && q_full[q_read_half];
+  assign inv_ready = flt_in_ready && q_full[q_read_half];
+
+  ilm_order_filter #(
+      .Cfg(Cfg)
+  ) u_filter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (flt_in_valid),
+      .in_ready        (flt_in_ready),
+      .in_header       (inv_header),
+      .in_tau          (inv_tau),
+      .in_gain         (inv_gain),
+      .in_row_exp      (inv_row_exp),
+      .in_live         (inv_live),
+      .in_weight_mant  (inv_weight_mant),
+      .in_weight_shift (inv_weight_shift),
+      .q_read          (q_read),
+      .q_read_port     (q_read_port),
+      .q_read_data     (q_read_data),
+      .q_release       (q_release),
+      .f_write         (f_write),
+      .f_write_addr    (f_write_addr),
+      .f_write_data    (f_write_data),
+      .out_valid       (flt_valid),
+      .out_ready       (flt_ready),
+      .out_header      (flt_header),
+      .out_row_exp     (flt_row_exp),
+      .out_row_bits    (flt_row_bits),
+      .out_live        (flt_live),
+      .out_weight_mant (flt_weight_mant),
+      .out_weight_shift(flt_weight_shift)
+  );
+
+  // filter words, one half per job
+
+  logic                    f_read;
+  logic [PairW+BlockW-1:0] f_read_addr;
+  logic [      FWordW-1:0] f_read_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f_half <= 1'b0;
+    end else if (flt_valid && flt_ready) begin
+      f_half <= !f_half;
+    end
+  end
+
+  ilm_ram_1r1w #(
+      .Words(2 << (PairW + BlockW)),
+      .Width(FWordW)
+  ) u_f_ram (
+      .clk  (clk),
+      .we   (f_write),
+      .waddr({f_half, f_write_addr}),
+      .wdata(f_write_data),
+      .re   (f_read),
+      .raddr({!f_half, f_read_addr}),
+      .rdata(f_read_data)
+  );
+
+  // output
+
+  logic [IncW-1:0] out_sat_inc;
+
+  ilm_order_output #(
+      .Cfg(Cfg)
+  ) u_output (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (flt_valid),
+      .in_ready       (flt_ready),
+      .in_header      (flt_header),
+      .in_row_exp     (flt_row_exp),
+      .in_row_bits    (flt_row_bits),
+      .in_live        (flt_live),
+      .in_weight_mant (flt_weight_mant),
+      .in_weight_shift(flt_weight_shift),
+      .f_read         (f_read),
+      .f_read_addr    (f_read_addr),
+      .f_read_data    (f_read_data),
+      .ws_write_valid (ws_write_valid),
+      .ws_write_ready (ws_write_ready),
+      .ws_write       (ws_write),
+      .sat_inc        (out_sat_inc)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_inc <= '0;
+    end else begin
+      sat_inc <= inv_sat_inc + out_sat_inc;
+    end
+  end
+
+`ifndef SYNTHESIS
+  ilm_order_qr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_valid && !qr_ready |=> qr_valid && $stable(
+      qr_word
+  ));
+  ilm_order_header_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_valid && cap_state == CAP_HEADER |-> qr_word.kind == ILM_QRW_HEADER);
+  ilm_order_body_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_valid && cap_state == CAP_BODY |-> qr_word.kind != ILM_QRW_HEADER);
+  ilm_order_q_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n) take_q |-> 32'(qr_word.row) < Ports);
+  ilm_order_job_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ws_write_valid && ws_write_ready && !ws_write.last |=> !ws_write_valid
+      || ws_write.seq == $past(
+      ws_write.seq
+  ));
+`endif
+
+endmodule
