@@ -15,7 +15,6 @@ package ilm_pkg;
 
   localparam int unsigned MaxPorts = 32;
   localparam int unsigned MaxLayers = 8;
-  localparam int unsigned MaxPrbs = 273;
   localparam int unsigned MaxUes = 16;
   localparam int unsigned NumDesc = 16;
   localparam int unsigned NumPages = 3;
@@ -58,6 +57,8 @@ package ilm_pkg;
   localparam int unsigned DeadlineW = 24;
   localparam int unsigned TimeoutW = 24;
 
+  // each derived size reads only some fields of the configuration
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned beats_per_vector(ilm_cfg_t cfg);
     return cfg.ports / PortsPerBeat;
   endfunction
@@ -108,6 +109,7 @@ package ilm_pkg;
   function automatic int unsigned ws_words(ilm_cfg_t cfg);
     return cfg.prbs * ws_stride(cfg);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // field codes
 
@@ -232,8 +234,6 @@ package ilm_pkg;
     logic [MaxLayers-1:0][3:0]     layer_code;
     logic [6:0]                    llr_total;
   } ilm_alloc_t;
-
-  localparam int unsigned AllocW = $bits(ilm_alloc_t);
 
   typedef struct packed {
     logic                 valid;

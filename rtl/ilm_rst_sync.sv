@@ -4,7 +4,10 @@ module ilm_rst_sync (
     output logic rst_n_sync
 );
 
+  // the synchronizer flops carry the reset as data by design
+  /* verilator lint_off SYNCASYNCNET */
   logic [1:0] stages;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
