@@ -1,0 +1,472 @@
+module ilm_regs
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions use rst_n in disable iff, which Verilator takes for a synchronous use
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic                psel,
+    input  logic                penable,
+    input  logic                pwrite,
+    input  logic [ApbAddrW-1:0] paddr,
+    input  logic [ApbDataW-1:0] pwdata,
+    input  logic [         3:0] pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // pprot is ignored, every access is served alike
+    input  logic [         2:0] pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic [ApbDataW-1:0] prdata,
+    output logic                pready,
+    output logic                pslverr,
+    output logic                irq,
+
+    output logic                                        commit_req,
+    input  logic              [    PageW-1:0]           write_page,
+    input  logic                                        write_page_valid,
+    input  logic              [ NumPages-1:0]           page_clear,
+    input  logic              [    PageW-1:0]           desc_rd_page,
+    input  logic              [          3:0]           desc_rd_index,
+    output ilm_desc_t                                   desc_rd_data,
+    output ilm_slot_cfg_t     [ NumPages-1:0]           page_cfg,
+    input  ilm_page_e         [ NumPages-1:0]           page_state,
+    input  logic              [ NumPages-1:0][TagW-1:0] page_tag,
+    // verilator lint_off UNUSEDSIGNAL
+    // only valid and tag of the slots are shown in STATUS
+    input  ilm_slot_t                                   pending_slot,
+    input  ilm_slot_t                                   active_slot,
+    // verilator lint_on UNUSEDSIGNAL
+    input  ilm_sched_events_t                           sched_events,
+    input  ilm_io_events_t                              io_events,
+    input  ilm_count_inc_t                              count_inc,
+    output logic              [DeadlineW-1:0]           deadline,
+    output logic              [ TimeoutW-1:0]           idle_timeout
+);
+
+  // address map
+
+  localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrW-1:0] AddrConfig = 12'h004;
+  localparam logic [ApbAddrW-1:0] AddrCtrl = 12'h008;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrIrqEnable = 12'h014;
+  localparam logic [ApbAddrW-1:0] AddrDeadline = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrIdleTimeout = 12'h01C;
+  localparam logic [ApbAddrW-1:0] AddrMalInfo = 12'h020;
+  localparam logic [ApbAddrW-1:0] AddrLateTag = 12'h024;
+  localparam logic [ApbAddrW-1:0] AddrLastTag = 12'h028;
+  localparam logic [ApbAddrW-1:0] AddrFramingInfo = 12'h02C;
+  localparam logic [ApbAddrW-1:0] AddrSfaSat = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrLlrClip = 12'h034;
+  localparam logic [ApbAddrW-1:0] AddrTxClip = 12'h038;
+  localparam logic [ApbAddrW-1:0] AddrWeightSat = 12'h03C;
+  localparam logic [ApbAddrW-1:0] AddrPageTags = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrSymbolMap = 12'h080;
+  localparam logic [ApbAddrW-1:0] AddrGroupSize = 12'h084;
+  localparam logic [ApbAddrW-1:0] AddrSigma = 12'h088;
+  localparam logic [ApbAddrW-1:0] AddrAlpha = 12'h08C;
+  localparam logic [ApbAddrW-1:0] AddrLlrScale = 12'h090;
+  localparam logic [ApbAddrW-1:0] AddrDlScale = 12'h094;
+  localparam logic [ApbAddrW-1:0] AddrPowerLimit = 12'h098;
+  localparam logic [4:0] DescBlock = 5'h02;
+
+  localparam logic [ApbDataW-1:0] IdValue = 32'h494C_4D01;
+  localparam logic [ApbDataW-1:0] ConfigValue = {
+    4'd0, 2'(Cfg.qr_lanes), 5'(Cfg.ues), 9'(Cfg.prbs), 4'(Cfg.layers), 8'(Cfg.ports)
+  };
+  localparam logic [3:0] FullStrobe = 4'b1111;
+
+  localparam ilm_slot_cfg_t SlotCfgReset = '{
+      symbol_map: '0,
+      group_code: '0,
+      sigma_mant: '0,
+      sigma_exp: '0,
+      alpha_mant: '0,
+      alpha_exp: '0,
+      llr_scale: LlrScaleReset,
+      dl_scale: DlScaleReset,
+      power_limit: PowerLimitReset
+  };
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_WAIT,
+    COMMIT_FINISH
+  } commit_state_e;
+
+  // register state
+
+  logic                                      started;
+  commit_state_e                             commit_state;
+  logic          [    IrqW-1:0]              irq_status;
+  logic          [    IrqW-1:0]              irq_enable;
+  logic          [         3:0]              mal_index;
+  ilm_mal_e                                  mal_reason;
+  logic          [ NumDesc-1:0]              mal_mask;
+  logic          [    TagW-1:0]              late_tag;
+  logic          [    TagW-1:0]              last_tag;
+  logic                                      last_tag_valid;
+  ilm_frm_e                                  framing_cause;
+  logic          [CounterW-1:0]              sfa_sat;
+  logic          [CounterW-1:0]              llr_clip;
+  logic          [CounterW-1:0]              tx_clip;
+  logic          [CounterW-1:0]              weight_sat;
+  ilm_desc_t     [NumPages-1:0][NumDesc-1:0] desc;
+  ilm_slot_cfg_t [NumPages-1:0]              slot_cfg;
+
+  assign page_cfg = slot_cfg;
+  assign desc_rd_data = desc[desc_rd_page][desc_rd_index];
+
+  // decode
+
+  logic access;
+  logic read_access;
+  logic full_strobe;
+  logic page_addr;
+  logic desc_addr;
+  logic mapped;
+  logic commit_hit;
+  logic error;
+  logic write_en;
+  logic [3:0] desc_index;
+  logic desc_high;
+  ilm_desc_t write_desc;
+  ilm_slot_cfg_t write_cfg;
+
+  assign access = psel && penable;
+  assign read_access = psel && !pwrite;
+  assign full_strobe = pstrb == FullStrobe;
+  assign desc_addr = paddr[11:7] == DescBlock && paddr[1:0] == 2'b00;
+  assign desc_index = paddr[6:3];
+  assign desc_high = paddr[2];
+  assign commit_hit = access && pwrite && full_strobe && paddr == AddrCtrl && pwdata[0];
+
+  always_comb begin
+    page_addr = desc_addr;
+    mapped = desc_addr;
+    case (paddr)
+      AddrSymbolMap, AddrGroupSize, AddrSigma, AddrAlpha, AddrLlrScale, AddrDlScale,
+          AddrPowerLimit: begin
+        page_addr = 1'b1;
+        mapped = 1'b1;
+      end
+      AddrId, AddrConfig, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrDeadline,
+          AddrIdleTimeout, AddrMalInfo, AddrLateTag, AddrLastTag, AddrFramingInfo, AddrSfaSat,
+          AddrLlrClip, AddrTxClip, AddrWeightSat, AddrPageTags: begin
+        mapped = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign error = !mapped || (pwrite && (!full_strobe || (page_addr && !write_page_valid)));
+
+  // handshake
+
+  // a COMMIT write is held until the scheduler answers, and a commit is issued only once
+  // per transfer because the state leaves IDLE as commit_req is raised.
+  assign pready = started && !(commit_hit && commit_state != COMMIT_FINISH);
+  assign pslverr = access && pready && error;
+  assign write_en = access && pready && pwrite && !error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+      commit_state <= COMMIT_IDLE;
+      commit_req <= 1'b0;
+    end else begin
+      started <= 1'b1;
+      commit_req <= 1'b0;
+      case (commit_state)
+        COMMIT_IDLE: begin
+          if (commit_hit && started) begin
+            commit_state <= COMMIT_WAIT;
+            commit_req   <= 1'b1;
+          end
+        end
+        COMMIT_WAIT: begin
+          if (sched_events.commit_done) begin
+            commit_state <= COMMIT_FINISH;
+          end
+        end
+        default: commit_state <= COMMIT_IDLE;
+      endcase
+    end
+  end
+
+  // read mux
+
+  logic [ApbDataW-1:0] status_word;
+  logic [ApbDataW-1:0] read_data;
+  ilm_desc_t read_desc;
+  ilm_slot_cfg_t read_cfg;
+
+  always_comb begin
+    status_word = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      status_word[2*p+:2] = page_state[p];
+    end
+    status_word[7:6] = write_page;
+    status_word[8] = write_page_valid;
+    status_word[9] = active_slot.valid;
+    status_word[10] = pending_slot.valid;
+    status_word[23:16] = active_slot.valid ? active_slot.tag : '0;
+    status_word[31:24] = pending_slot.valid ? pending_slot.tag : '0;
+  end
+
+  assign read_desc = desc[write_page][desc_index];
+  assign read_cfg  = slot_cfg[write_page];
+
+  always_comb begin
+    read_data = '0;
+    if (desc_addr) begin
+      read_data = desc_high ? read_desc.layer_code : read_desc.w0;
+    end
+    case (paddr)
+      AddrId: read_data = IdValue;
+      AddrConfig: read_data = ConfigValue;
+      AddrStatus: read_data = status_word;
+      AddrIrqStatus: read_data = ApbDataW'(irq_status);
+      AddrIrqEnable: read_data = ApbDataW'(irq_enable);
+      AddrDeadline: read_data = ApbDataW'(deadline);
+      AddrIdleTimeout: read_data = ApbDataW'(idle_timeout);
+      AddrMalInfo: read_data = {mal_mask, 8'd0, mal_reason, mal_index};
+      AddrLateTag: read_data = ApbDataW'(late_tag);
+      AddrLastTag: read_data = ApbDataW'({last_tag_valid, last_tag});
+      AddrFramingInfo: read_data = ApbDataW'(framing_cause);
+      AddrSfaSat: read_data = sfa_sat;
+      AddrLlrClip: read_data = llr_clip;
+      AddrTxClip: read_data = tx_clip;
+      AddrWeightSat: read_data = weight_sat;
+      AddrPageTags: read_data = ApbDataW'(page_tag);
+      AddrSymbolMap: read_data = ApbDataW'(read_cfg.symbol_map);
+      AddrGroupSize: read_data = ApbDataW'(read_cfg.group_code);
+      AddrSigma: read_data = ApbDataW'({read_cfg.sigma_exp, read_cfg.sigma_mant});
+      AddrAlpha: read_data = ApbDataW'({read_cfg.alpha_exp, read_cfg.alpha_mant});
+      AddrLlrScale: read_data = ApbDataW'(read_cfg.llr_scale);
+      AddrDlScale: read_data = ApbDataW'(read_cfg.dl_scale);
+      AddrPowerLimit: read_data = ApbDataW'(read_cfg.power_limit);
+      default: ;
+    endcase
+    if (page_addr && !write_page_valid) begin
+      read_data = '0;
+    end
+  end
+
+  assign prdata = (read_access && !error) ? read_data : '0;
+
+  // descriptor pages
+
+  always_comb begin
+    write_desc = read_desc;
+    if (desc_high) begin
+      write_desc.layer_code = pwdata;
+    end else begin
+      write_desc.w0 = pwdata;
+      write_desc.w0.rsvd = '0;
+    end
+  end
+
+  always_comb begin
+    write_cfg = read_cfg;
+    case (paddr)
+      AddrSymbolMap: write_cfg.symbol_map = pwdata[2*NumSymbols-1:0];
+      AddrGroupSize: write_cfg.group_code = pwdata[1:0];
+      AddrSigma: {write_cfg.sigma_exp, write_cfg.sigma_mant} = pwdata[21:0];
+      AddrAlpha: {write_cfg.alpha_exp, write_cfg.alpha_mant} = pwdata[21:0];
+      AddrLlrScale: write_cfg.llr_scale = pwdata[11:0];
+      AddrDlScale: write_cfg.dl_scale = pwdata[15:0];
+      AddrPowerLimit: write_cfg.power_limit = pwdata[15:0];
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc <= '0;
+      slot_cfg <= {NumPages{SlotCfgReset}};
+    end else begin
+      for (int p = 0; p < NumPages; p++) begin
+        if (page_clear[p]) begin
+          desc[p] <= '0;
+          slot_cfg[p] <= SlotCfgReset;
+        end else if (write_en && page_addr && write_page == PageW'(p)) begin
+          if (desc_addr) begin
+            desc[p][desc_index] <= write_desc;
+          end else begin
+            slot_cfg[p] <= write_cfg;
+          end
+        end
+      end
+    end
+  end
+
+  // control registers
+
+  logic write_irq_status;
+  logic write_irq_enable;
+  logic write_deadline;
+  logic write_idle_timeout;
+  logic [IrqW-1:0] irq_raise;
+  logic mal_event;
+
+  assign write_irq_status = write_en && paddr == AddrIrqStatus;
+  assign write_irq_enable = write_en && paddr == AddrIrqEnable;
+  assign write_deadline = write_en && paddr == AddrDeadline;
+  assign write_idle_timeout = write_en && paddr == AddrIdleTimeout;
+
+  assign mal_event = sched_events.commit_done &&
+      (sched_events.malformed || sched_events.commit_status == ILM_COMMIT_REFUSED);
+
+  always_comb begin
+    irq_raise = '0;
+    irq_raise[IrqLateJob] = sched_events.late;
+    irq_raise[IrqOverflow] = sched_events.commit_done &&
+        sched_events.commit_status == ILM_COMMIT_OVERFLOW;
+    irq_raise[IrqMalformed] = mal_event;
+    irq_raise[IrqFraming] = io_events.framing;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+      irq_enable <= '0;
+      deadline <= DeadlineReset;
+      idle_timeout <= IdleTimeoutReset;
+      mal_index <= '0;
+      mal_reason <= ILM_MAL_NONE;
+      mal_mask <= '0;
+      late_tag <= '0;
+      last_tag <= '0;
+      last_tag_valid <= 1'b0;
+      framing_cause <= ILM_FRM_NONE;
+    end else begin
+      irq_status <= (irq_status & ~(write_irq_status ? pwdata[IrqW-1:0] : '0)) | irq_raise;
+      if (write_irq_enable) begin
+        irq_enable <= pwdata[IrqW-1:0];
+      end
+      if (write_deadline) begin
+        deadline <= pwdata[DeadlineW-1:0];
+      end
+      if (write_idle_timeout) begin
+        idle_timeout <= pwdata[TimeoutW-1:0];
+      end
+      if (mal_event) begin
+        mal_index  <= sched_events.mal_index;
+        mal_reason <= sched_events.mal_reason;
+        mal_mask   <= sched_events.mal_mask;
+      end
+      if (sched_events.late) begin
+        late_tag <= sched_events.late_tag;
+      end
+      if (sched_events.commit_done && sched_events.commit_status == ILM_COMMIT_OK) begin
+        last_tag <= sched_events.commit_tag;
+        last_tag_valid <= 1'b1;
+      end
+      if (io_events.framing) begin
+        framing_cause <= io_events.cause;
+      end
+    end
+  end
+
+  assign irq = |(irq_status & irq_enable);
+
+  // saturating counters
+
+  function automatic logic [CounterW-1:0] counter_next(logic [CounterW-1:0] value,
+                                                       logic [IncW-1:0] inc, logic clear);
+    logic [CounterW:0] sum;
+    sum = {1'b0, value} + (CounterW + 1)'(inc);
+    if (clear) begin
+      return CounterW'(inc);
+    end
+    return sum[CounterW] ? '1 : sum[CounterW-1:0];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfa_sat <= '0;
+      llr_clip <= '0;
+      tx_clip <= '0;
+      weight_sat <= '0;
+    end else begin
+      sfa_sat <= counter_next(sfa_sat, count_inc.sfa_sat, write_en && paddr == AddrSfaSat);
+      llr_clip <= counter_next(llr_clip, count_inc.llr_clip, write_en && paddr == AddrLlrClip);
+      tx_clip <= counter_next(tx_clip, count_inc.tx_clip, write_en && paddr == AddrTxClip);
+      weight_sat <= counter_next(
+          weight_sat, count_inc.weight_sat, write_en && paddr == AddrWeightSat
+      );
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [6:0] commit_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_wait <= '0;
+    end else if (commit_state == COMMIT_WAIT && !sched_events.commit_done) begin
+      commit_wait <= commit_wait + 1'b1;
+    end else begin
+      commit_wait <= '0;
+    end
+  end
+
+  ilm_regs_enable_after_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      penable
+  ) |-> psel && $past(
+      psel && !penable
+  ));
+  ilm_regs_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+  ilm_regs_access_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+  ilm_regs_commit_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_req |=> !commit_req);
+  ilm_regs_commit_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_wait <= 7'd64);
+  ilm_regs_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_events.commit_done |-> commit_state == COMMIT_WAIT);
+  ilm_regs_error_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
+  ilm_regs_clear_not_write_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_page_valid |-> !page_clear[write_page]);
+  ilm_regs_sfa_sat_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_en && paddr == AddrSfaSat) |=> sfa_sat >= $past(
+      sfa_sat
+  ));
+  ilm_regs_llr_clip_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_en && paddr == AddrLlrClip) |=> llr_clip >= $past(
+      llr_clip
+  ));
+  ilm_regs_tx_clip_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_en && paddr == AddrTxClip) |=> tx_clip >= $past(
+      tx_clip
+  ));
+  ilm_regs_weight_sat_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_en && paddr == AddrWeightSat) |=> weight_sat >= $past(
+      weight_sat
+  ));
+`endif
+
+endmodule
