@@ -1,0 +1,41 @@
+QR_BUILD := $(BUILD)/qr
+QR_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_rsqrt_table.sv rtl/ilm_rsqrt.sv \
+	rtl/ilm_qr_cmul.sv rtl/ilm_qr_norm2.sv rtl/ilm_qr_matrix.sv rtl/ilm_qr_load.sv \
+	rtl/ilm_qr_scale.sv rtl/ilm_qr_core.sv rtl/ilm_qr_out.sv rtl/ilm_qr.sv dv/unit/qr/ilm_qr_tb.sv
+QR_CPP := $(abspath dv/unit/qr/tb_qr.cpp $(wildcard dv/model/ilm_*.cpp))
+QR_DEPS := $(QR_RTL) $(QR_CPP) $(wildcard dv/model/*.h)
+QR_SEEDS_REF := 1 2
+QR_SEEDS_IMPL := 3 4
+
+# -O2 for the generated and the bench C++, never -march=native
+QR_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+	--top-module ilm_qr_tb -Wno-fatal \
+	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model $(1)" \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+
+UNIT_TESTS += test-qr
+
+.PHONY: test-qr
+
+$(QR_BUILD)/ref/Vilm_qr_tb: $(QR_DEPS)
+	@mkdir -p $(QR_BUILD)/ref
+	$(VERILATOR) $(call QR_VERILATOR_FLAGS,) $(QR_RTL) $(QR_CPP) \
+		--Mdir $(QR_BUILD)/ref/obj -o ../Vilm_qr_tb >$(QR_BUILD)/ref/build.log 2>&1 \
+		|| { tail -n 40 $(QR_BUILD)/ref/build.log; exit 1; }
+
+$(QR_BUILD)/impl/Vilm_qr_tb: $(QR_DEPS)
+	@mkdir -p $(QR_BUILD)/impl
+	$(VERILATOR) $(call QR_VERILATOR_FLAGS,-DILM_QR_TB_IMPL) +define+ILM_QR_TB_IMPL \
+		$(QR_RTL) $(QR_CPP) \
+		--Mdir $(QR_BUILD)/impl/obj -o ../Vilm_qr_tb >$(QR_BUILD)/impl/build.log 2>&1 \
+		|| { tail -n 40 $(QR_BUILD)/impl/build.log; exit 1; }
+
+test-qr: $(QR_BUILD)/ref/Vilm_qr_tb $(QR_BUILD)/impl/Vilm_qr_tb
+	@for seed in $(QR_SEEDS_REF); do \
+		$(QR_BUILD)/ref/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/ref/dump_$$seed.txt \
+			| tee $(QR_BUILD)/ref/run_$$seed.txt; done
+	@for seed in $(QR_SEEDS_IMPL); do \
+		$(QR_BUILD)/impl/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/impl/dump_$$seed.txt \
+			| tee $(QR_BUILD)/impl/run_$$seed.txt; done
+	$(PYTHON) dv/unit/qr/check_qr.py $(foreach seed,$(QR_SEEDS_REF),$(QR_BUILD)/ref/dump_$(seed).txt) \
+		$(foreach seed,$(QR_SEEDS_IMPL),$(QR_BUILD)/impl/dump_$(seed).txt)

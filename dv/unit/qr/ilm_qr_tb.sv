@@ -1,0 +1,156 @@
+module ilm_qr_tb
+  import ilm_pkg::*;
+#(
+`ifdef ILM_QR_TB_IMPL
+    parameter ilm_cfg_t Cfg = IlmCfgImpl
+`else
+    parameter ilm_cfg_t Cfg = IlmCfgRef
+`endif
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic                              ce_valid,
+    output logic                              ce_ready,
+    input  logic                              ce_header,
+    input  logic [                  SeqW-1:0] ce_seq,
+    input  logic [                  TagW-1:0] ce_tag,
+    input  logic                              ce_dir,
+    input  logic [                GroupW-1:0] ce_group,
+    input  logic [                       2:0] ce_prb_count,
+    input  logic [             LayerCntW-1:0] ce_layers,
+    input  logic [                      15:0] ce_sigma_mant,
+    input  logic [                       5:0] ce_sigma_exp,
+    input  logic [                       1:0] ce_prb,
+    input  logic [                LayerW-1:0] ce_column,
+    input  logic [                       1:0] ce_beat_index,
+    input  logic                              ce_zero,
+    input  logic [                CeExpW-1:0] ce_exponent,
+    input  logic [PortsPerBeat*2*SampleW-1:0] ce_data,
+    input  logic                              ce_last,
+
+    input  logic                 probe_valid,
+    output logic                 probe_ready,
+    input  logic [ RsqrtInW-1:0] probe_value,
+    input  logic [RsqrtTagW-1:0] probe_tag,
+    output logic                 probe_rsp_valid,
+    output logic                 lane_rsp_valid,
+    output logic [      QrW-1:0] rsp_mant,
+    output logic [     ExpW-1:0] rsp_exponent,
+    output logic [RsqrtTagW-1:0] rsp_tag,
+
+    output logic                        result_valid,
+    input  logic                        result_ready,
+    output logic [                 1:0] result_kind,
+    output logic [                 5:0] result_row,
+    output logic [ MaxLayers*2*QrW-1:0] result_data,
+    output logic                        result_last,
+    output logic [            SeqW-1:0] result_seq,
+    output logic [            TagW-1:0] result_tag,
+    output logic [          GroupW-1:0] result_group,
+    output logic [       LayerCntW-1:0] result_layers,
+    output logic [                 2:0] result_prb_count,
+    output logic [                15:0] result_sigma_mant,
+    output logic [                 5:0] result_sigma_exp,
+    output logic [            ExpW-1:0] result_exponent,
+    output logic [MaxLayers*LayerW-1:0] result_perm,
+    output logic [             QrW-1:0] result_sigma,
+    output logic [   MaxLayers*QrW-1:0] result_inv_mant,
+    output logic [  MaxLayers*ExpW-1:0] result_inv_exp,
+    output logic                        result_saturated,
+
+    output logic [IncW-1:0] sat_inc
+);
+
+  ilm_ce_beat_t beat;
+  ilm_qr_word_t word;
+  logic [1:0] rsqrt_req_valid;
+  logic [1:0] rsqrt_req_ready;
+  ilm_rsqrt_req_t [1:0] rsqrt_req;
+  logic [1:0] rsqrt_rsp_valid;
+  ilm_rsqrt_rsp_t rsqrt_rsp;
+
+  always_comb begin
+    beat = '0;
+    beat.header = ce_header;
+    beat.job.seq = ce_seq;
+    beat.job.tag = ce_tag;
+    beat.job.dir = ce_dir;
+    beat.job.group = ce_group;
+    beat.job.prb_count = ce_prb_count;
+    beat.job.layers = ce_layers;
+    beat.job.sigma_mant = ce_sigma_mant;
+    beat.job.sigma_exp = ce_sigma_exp;
+    beat.prb = ce_prb;
+    beat.column = ce_column;
+    beat.beat = ce_beat_index;
+    beat.zero = ce_zero;
+    beat.exponent = ce_exponent;
+    beat.data = ce_data;
+    beat.last = ce_last;
+  end
+
+  ilm_qr #(
+      .Cfg(Cfg)
+  ) u_qr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ce_valid       (ce_valid),
+      .ce_ready       (ce_ready),
+      .ce_beat        (beat),
+      .rsqrt_req_valid(rsqrt_req_valid[0]),
+      .rsqrt_req_ready(rsqrt_req_ready[0]),
+      .rsqrt_req      (rsqrt_req[0]),
+      .rsqrt_rsp_valid(rsqrt_rsp_valid[0]),
+      .rsqrt_rsp      (rsqrt_rsp),
+      .result_valid   (result_valid),
+      .result_ready   (result_ready),
+      .result         (word),
+      .sat_inc        (sat_inc)
+  );
+
+  assign rsqrt_req_valid[1] = probe_valid;
+  assign probe_ready = rsqrt_req_ready[1];
+  assign rsqrt_req[1].value = probe_value;
+  assign rsqrt_req[1].tag = probe_tag;
+
+  ilm_rsqrt #(
+      .Requesters(2)
+  ) u_rsqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(rsqrt_req_valid),
+      .req_ready(rsqrt_req_ready),
+      .req      (rsqrt_req),
+      .rsp_valid(rsqrt_rsp_valid),
+      .rsp      (rsqrt_rsp)
+  );
+
+  assign probe_rsp_valid = rsqrt_rsp_valid[1];
+  assign lane_rsp_valid = rsqrt_rsp_valid[0];
+  assign rsp_mant = rsqrt_rsp.mant;
+  assign rsp_exponent = rsqrt_rsp.exponent;
+  assign rsp_tag = rsqrt_rsp.tag;
+
+  assign result_kind = word.kind;
+  assign result_row = word.row;
+  assign result_data = word.data;
+  assign result_last = word.last;
+  assign result_seq = word.header.job.seq;
+  assign result_tag = word.header.job.tag;
+  assign result_group = word.header.job.group;
+  assign result_layers = word.header.job.layers;
+  assign result_prb_count = word.header.job.prb_count;
+  assign result_sigma_mant = word.header.job.sigma_mant;
+  assign result_sigma_exp = word.header.job.sigma_exp;
+  assign result_exponent = word.header.exponent;
+  assign result_perm = word.header.perm;
+  assign result_sigma = word.header.sigma;
+  assign result_inv_mant = word.header.inv_r_mant;
+  assign result_inv_exp = word.header.inv_r_exp;
+  assign result_saturated = word.header.saturated;
+
+endmodule

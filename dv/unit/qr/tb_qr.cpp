@@ -1,0 +1,748 @@
+#include <verilated.h>
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <fstream>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vilm_qr_tb.h"
+#include "ilm_chan.h"
+#include "ilm_fixed.h"
+#include "ilm_model.h"
+
+using ilm::cdouble;
+using ilm::cint;
+
+namespace {
+
+#ifdef ILM_QR_TB_IMPL
+constexpr int kPorts = 8;
+constexpr int kLayers = 4;
+const char* const kConfigName = "impl";
+#else
+constexpr int kPorts = 32;
+constexpr int kLayers = 8;
+const char* const kConfigName = "ref";
+#endif
+
+constexpr int kRsqrtLatency = 10;
+constexpr int kJobCycleLimit = 400;
+constexpr int kTimingJobs = 24;
+
+struct TbJob {
+  ilm::QrJobIn in;
+  int seq = 0;
+  int tag = 0;
+  int group = 0;
+  bool in_range = true;
+  std::string label;
+};
+
+struct Stats {
+  int errors = 0;
+  long jobs_checked = 0;
+  long probes_checked = 0;
+  long saturations_expected = 0;
+  long saturations_seen = 0;
+};
+
+Stats stats;
+
+void fail(const std::string& text) {
+  if (stats.errors < 40) std::printf("ERROR: %s\n", text.c_str());
+  ++stats.errors;
+}
+
+// bits of wide Verilator ports
+
+template <typename W>
+uint64_t field(const W& words, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    int position = lsb + bit;
+    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
+  }
+  return value;
+}
+
+int64_t signed_field(uint64_t value, int width) {
+  if (value & (uint64_t(1) << (width - 1))) return int64_t(value) - (int64_t(1) << width);
+  return int64_t(value);
+}
+
+// stimulus
+
+ilm::QrPrb quantized_prb(const std::vector<cdouble>& h, int headroom) {
+  ilm::QuantizedPrb q = ilm::quantize_channel(h, headroom);
+  ilm::QrPrb prb;
+  prb.zero = false;
+  prb.exponent = q.exponent;
+  prb.h = q.h;
+  return prb;
+}
+
+std::vector<cdouble> perturbed(const std::vector<cdouble>& h, double amount, ilm::Rng& rng) {
+  std::vector<cdouble> out = h;
+  for (cdouble& value : out) value += amount * std::abs(value) * rng.complex_normal(1.0);
+  return out;
+}
+
+double group_hmax(const ilm::QrJobIn& in) {
+  std::vector<cdouble> h = ilm::group_average(in);
+  double best = 0;
+  for (const cdouble& value : h) best = std::max({best, std::abs(value.real()), std::abs(value.imag())});
+  return best;
+}
+
+// sigma = ratio * h_max, as a 16-bit mantissa and 6-bit exponent
+void set_sigma(ilm::QrJobIn& in, double ratio) {
+  double hmax = group_hmax(in);
+  if (hmax == 0) hmax = 1000.0;
+  double sigma = ratio * hmax;
+  int exponent = int(std::floor(std::log2(sigma))) - 15;
+  exponent = std::clamp(exponent, -32, 31);
+  long mant = std::lround(sigma / std::ldexp(1.0, exponent));
+  mant = std::clamp(mant, 1L, 65535L);
+  in.sigma_mant = uint16_t(mant);
+  in.sigma_exp = exponent;
+}
+
+TbJob make_job(int layers, int group_size, const std::vector<cdouble>& h, double ratio,
+               ilm::Rng& rng, const std::string& label, bool vary_prbs = true) {
+  TbJob job;
+  job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+  job.in.layers = layers;
+  for (int p = 0; p < group_size; ++p) {
+    std::vector<cdouble> hp = vary_prbs ? perturbed(h, 0.05, rng) : h;
+    for (cdouble& value : hp) value *= std::ldexp(1.0, rng.uniform(-3, 3));
+    job.in.prbs.push_back(quantized_prb(hp, rng.uniform(0, 2)));
+  }
+  set_sigma(job.in, ratio);
+  job.label = label;
+  return job;
+}
+
+std::vector<cdouble> gaussian(int layers, double scale, ilm::Rng& rng) {
+  std::vector<cdouble> h = ilm::uncorrelated_channel(kPorts, layers, rng);
+  for (cdouble& value : h) value *= scale;
+  return h;
+}
+
+std::vector<TbJob> directed_jobs(ilm::Rng& rng) {
+  std::vector<TbJob> jobs;
+  const int groups[3] = {1, 2, 4};
+
+  // every layer count and group size on uncorrelated channels
+  for (int layers = 1; layers <= kLayers; ++layers)
+    for (int g : groups)
+      jobs.push_back(make_job(layers, g, gaussian(layers, 1.0, rng),
+                              std::ldexp(1.0, rng.uniform(-6, 2)), rng, "random"));
+
+  // correlated channels at 4 and 10 degrees
+  for (double spread : {4.0, 10.0})
+    for (int rep = 0; rep < 3; ++rep) {
+      ilm::Correlation corr;
+      corr.sigma_phi_deg = spread;
+      corr.mean_angle_deg = rng.uniform(-60, 60);
+      jobs.push_back(make_job(kLayers, groups[rep], ilm::uplink_channel(kPorts, kLayers, corr, rng),
+                              std::ldexp(1.0, rng.uniform(-7, 0)), rng, "kronecker"));
+    }
+
+  // tied column norms: rotated copies of one column, exact in every PRB
+  for (int rep = 0; rep < 3; ++rep) {
+    std::vector<cdouble> base = gaussian(1, 1.0, rng);
+    std::vector<cdouble> h(size_t(kPorts) * kLayers);
+    for (int j = 0; j < kLayers; ++j)
+      for (int i = 0; i < kPorts; ++i)
+        h[size_t(j) * kPorts + i] = base[size_t((i + j) % kPorts)] * std::pow(cdouble(0, 1), j);
+    jobs.push_back(make_job(kLayers, groups[rep], h, std::ldexp(1.0, rng.uniform(-8, 0)), rng,
+                            "tied", false));
+  }
+
+  // rank-deficient: two users with one channel, sigma at the low end
+  for (int rep = 0; rep < 4; ++rep) {
+    std::vector<cdouble> h = gaussian(kLayers, 1.0, rng);
+    int a = rng.uniform(0, kLayers - 1);
+    int b = (a + 1 + rng.uniform(0, kLayers - 2)) % kLayers;
+    for (int i = 0; i < kPorts; ++i) h[size_t(b) * kPorts + i] = h[size_t(a) * kPorts + i];
+    jobs.push_back(make_job(kLayers, groups[rep % 3], h, rep < 2 ? std::ldexp(1.0, -8) : 0.01, rng,
+                            "identical", false));
+  }
+
+  // both ends of the sigma range
+  for (double ratio : {std::ldexp(1.0, -8), std::ldexp(1.0, 4)})
+    for (int rep = 0; rep < 3; ++rep)
+      jobs.push_back(make_job(kLayers, groups[rep], gaussian(kLayers, 1.0, rng), ratio, rng,
+                              ratio < 1 ? "sigma-low" : "sigma-high"));
+
+  // full-scale estimates, random signs, one pair identical
+  for (int rep = 0; rep < 3; ++rep) {
+    TbJob job;
+    job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+    job.in.layers = kLayers;
+    for (int p = 0; p < groups[rep]; ++p) {
+      ilm::QrPrb prb;
+      prb.zero = false;
+      prb.exponent = rng.uniform(-4, 4);
+      for (int n = 0; n < kPorts * kLayers; ++n) {
+        int re = rng.bits(1) ? 32767 : -32768;
+        int im = rng.bits(1) ? 32767 : -32768;
+        prb.h.push_back(cint(re, im));
+      }
+      if (rep == 2)
+        for (int i = 0; i < kPorts; ++i) prb.h[size_t(kPorts) + i] = prb.h[i];
+      job.in.prbs.push_back(prb);
+    }
+    set_sigma(job.in, std::ldexp(1.0, rng.uniform(-8, 0)));
+    job.label = "full-scale";
+    jobs.push_back(job);
+  }
+
+  // zero estimates: the whole group, and one PRB of a group
+  for (int g : groups) {
+    TbJob job = make_job(kLayers, g, gaussian(kLayers, 1.0, rng), 0.1, rng, "zero");
+    for (ilm::QrPrb& prb : job.in.prbs) prb.zero = true;
+    job.in.sigma_mant = uint16_t(rng.uniform(1, 65535));
+    job.in.sigma_exp = rng.uniform(-10, 10);
+    jobs.push_back(job);
+  }
+  for (int g : {2, 4}) {
+    TbJob job = make_job(kLayers, g, gaussian(kLayers, 1.0, rng), 0.05, rng, "zero-prb");
+    job.in.prbs[size_t(rng.uniform(0, g - 1))].zero = true;
+    set_sigma(job.in, 0.05);
+    jobs.push_back(job);
+  }
+
+  // block exponents at both ends of their range
+  for (int e : {-32, 31}) {
+    TbJob job = make_job(kLayers, 2, gaussian(kLayers, 1.0, rng), 0.1, rng, "exponent-edge");
+    job.in.prbs[0].exponent = e;
+    set_sigma(job.in, 0.1);
+    job.in.sigma_exp = std::clamp(job.in.sigma_exp, -32, 31);
+    jobs.push_back(job);
+  }
+
+  // outside the range: no noise level, a zero column, so a pivot norm is zero
+  {
+    TbJob job = make_job(kLayers, 1, gaussian(kLayers, 1.0, rng), 0.1, rng, "sigma-zero");
+    for (int i = 0; i < kPorts; ++i) job.in.prbs[0].h[size_t(kPorts) + i] = cint(0, 0);
+    job.in.sigma_mant = 0;
+    job.in.sigma_exp = 0;
+    job.in_range = false;
+    jobs.push_back(job);
+  }
+  return jobs;
+}
+
+std::vector<TbJob> random_jobs(int count, ilm::Rng& rng) {
+  std::vector<TbJob> jobs;
+  for (int n = 0; n < count; ++n) {
+    int layers = rng.uniform(1, kLayers);
+    int g = 1 << rng.uniform(0, 2);
+    std::vector<cdouble> h;
+    if (rng.bits(1)) {
+      ilm::Correlation corr;
+      corr.sigma_phi_deg = 4.0 + rng.uniform(0, 20);
+      corr.mean_angle_deg = rng.uniform(-80, 80);
+      h = ilm::uplink_channel(kPorts, layers, corr, rng);
+    } else {
+      h = gaussian(layers, 1.0, rng);
+    }
+    double ratio = std::ldexp(1.0, -8) * std::pow(2.0, 12.0 * (rng.bits(16) / 65536.0));
+    jobs.push_back(make_job(layers, g, h, ratio, rng, "random"));
+  }
+  return jobs;
+}
+
+// bench
+
+struct Beat {
+  bool header = false;
+  int prb = 0;
+  int column = 0;
+  int beat = 0;
+  bool zero = false;
+  int exponent = 0;
+  cint data[8];
+  bool last = false;
+  const TbJob* job = nullptr;
+};
+
+std::vector<Beat> beats_of(const TbJob& job) {
+  std::vector<Beat> beats;
+  Beat header;
+  header.header = true;
+  header.job = &job;
+  beats.push_back(header);
+  int per_column = kPorts / 8;
+  for (size_t p = 0; p < job.in.prbs.size(); ++p) {
+    const ilm::QrPrb& prb = job.in.prbs[p];
+    for (int c = 0; c < job.in.layers; ++c)
+      for (int b = 0; b < per_column; ++b) {
+        Beat beat;
+        beat.prb = int(p);
+        beat.column = c;
+        beat.beat = b;
+        beat.zero = prb.zero;
+        beat.exponent = prb.exponent;
+        for (int i = 0; i < 8; ++i) {
+          size_t n = size_t(c) * kPorts + size_t(b) * 8 + i;
+          beat.data[i] = n < prb.h.size() ? prb.h[n] : cint(0, 0);
+        }
+        beat.job = &job;
+        beats.push_back(beat);
+      }
+  }
+  beats.back().last = true;
+  return beats;
+}
+
+struct Received {
+  int kind;
+  int row;
+  bool last;
+  cint data[8];
+  int seq, tag, group, layers, prb_count, sigma_mant, sigma_exp;
+  int exponent;
+  int perm[8];
+  uint32_t sigma;
+  uint32_t inv_mant[8];
+  int inv_exp[8];
+  bool saturated;
+};
+
+class Bench {
+ public:
+  Bench(uint64_t seed, const std::string& dump_path)
+      : rng_(seed), dump_(dump_path) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    context_->randSeed(int(seed & 0x7fffffff));
+    top_ = std::make_unique<Vilm_qr_tb>(context_.get());
+    if (!dump_) fail("cannot open dump file " + dump_path);
+  }
+
+  ~Bench() { top_->final(); }
+
+  void reset(int cycles) {
+    // a falling edge, so the asynchronous reset acts before the first clock
+    idle_inputs();
+    top_->rst_n = 1;
+    top_->eval();
+    top_->rst_n = 0;
+    top_->eval();
+    for (int n = 0; n < cycles; ++n) {
+      idle_inputs();
+      top_->clk = 0;
+      top_->eval();
+      if (top_->ce_ready) fail("ce_ready high during reset");
+      if (top_->result_valid) fail("result_valid high during reset");
+      top_->clk = 1;
+      top_->eval();
+    }
+    top_->rst_n = 1;
+    expected_.clear();
+    words_.clear();
+    probes_.clear();
+    stream_.clear();
+    stream_pos_ = 0;
+    sat_seen_ = 0;
+    sat_expected_ = 0;
+  }
+
+  // runs jobs through the lane, then checks every result
+  void run(const std::vector<TbJob>& jobs, double gap, double stall, bool probe,
+           std::vector<long>* header_cycles = nullptr, long abort_after = -1) {
+    for (const TbJob& job : jobs) {
+      std::vector<Beat> beats = beats_of(job);
+      stream_.insert(stream_.end(), beats.begin(), beats.end());
+      expected_.push_back(&job);
+    }
+    long watchdog = long(jobs.size()) * 3000 + 5000;
+    long start = cycle_;
+    while (!expected_.empty() || stream_pos_ < stream_.size() || !probes_.empty()) {
+      if (abort_after >= 0 && cycle_ - start >= abort_after) return;
+      if (cycle_ - start > watchdog) {
+        fail("watchdog: " + std::to_string(expected_.size()) + " results missing after " +
+             std::to_string(cycle_ - start) + " cycles");
+        return;
+      }
+      step(gap, stall, probe && cycle_ - start < watchdog / 2, header_cycles);
+    }
+  }
+
+  void finish_counts() {
+    if (sat_seen_ != sat_expected_)
+      fail("sat_inc total " + std::to_string(sat_seen_) + ", model counts " +
+           std::to_string(sat_expected_));
+    stats.saturations_expected += sat_expected_;
+    stats.saturations_seen += sat_seen_;
+  }
+
+  long cycle() const { return cycle_; }
+
+ private:
+  void idle_inputs() {
+    top_->ce_valid = 0;
+    top_->probe_valid = 0;
+    top_->result_ready = 0;
+  }
+
+  double uniform() { return rng_.bits(24) / double(1 << 24); }
+
+  void drive_beat(const Beat& beat) {
+    const TbJob& job = *beat.job;
+    top_->ce_header = beat.header;
+    top_->ce_seq = job.seq & 0x1ff;
+    top_->ce_tag = job.tag & 0xff;
+    top_->ce_dir = 0;
+    top_->ce_group = job.group & 0x1ff;
+    top_->ce_prb_count = int(job.in.prbs.size());
+    top_->ce_layers = job.in.layers;
+    top_->ce_sigma_mant = job.in.sigma_mant;
+    top_->ce_sigma_exp = job.in.sigma_exp & 0x3f;
+    top_->ce_prb = beat.prb;
+    top_->ce_column = beat.column;
+    top_->ce_beat_index = beat.beat;
+    top_->ce_zero = beat.zero;
+    top_->ce_exponent = beat.exponent & 0x3f;
+    for (int i = 0; i < 8; ++i) {
+      uint32_t re = uint32_t(beat.header ? 0 : beat.data[i].real()) & 0xffff;
+      uint32_t im = uint32_t(beat.header ? 0 : beat.data[i].imag()) & 0xffff;
+      top_->ce_data[i] = re | (im << 16);
+    }
+    top_->ce_last = beat.last;
+  }
+
+  uint64_t probe_value() {
+    switch (rng_.uniform(0, 5)) {
+      case 0: return 0;
+      case 1: return uint64_t(1) << rng_.uniform(0, 55);
+      case 2: return (uint64_t(1) << rng_.uniform(1, 56)) - 1;
+      default: {
+        int bits = rng_.uniform(1, 56);
+        uint64_t value = (uint64_t(rng_.bits(32)) << 32) | rng_.bits(32);
+        value &= (bits == 64) ? ~uint64_t(0) : ((uint64_t(1) << bits) - 1);
+        return value | (uint64_t(1) << (bits - 1));
+      }
+    }
+  }
+
+  void step(double gap, double stall, bool probe, std::vector<long>* header_cycles) {
+    top_->clk = 0;
+    bool offer = stream_pos_ < stream_.size() && uniform() >= gap;
+    top_->ce_valid = offer;
+    if (offer) drive_beat(stream_[stream_pos_]);
+    top_->result_ready = uniform() >= stall;
+    if (!probe_hold_ && probe && rng_.bits(3) == 0) {
+      probe_hold_ = true;
+      probe_value_ = probe_value();
+      probe_tag_ = rng_.bits(4);
+    }
+    top_->probe_valid = probe_hold_;
+    top_->probe_value = probe_value_;
+    top_->probe_tag = probe_tag_;
+    top_->eval();
+
+    bool ce_fire = top_->ce_valid && top_->ce_ready;
+    bool result_fire = top_->result_valid && top_->result_ready;
+    bool probe_fire = top_->probe_valid && top_->probe_ready;
+    if (top_->probe_rsp_valid) check_probe();
+    if (result_fire) take_word(header_cycles);
+    sat_seen_ += top_->sat_inc;
+
+    top_->clk = 1;
+    top_->eval();
+    ++cycle_;
+
+    if (ce_fire) ++stream_pos_;
+    if (probe_fire) {
+      probes_.push_back({cycle_ - 1, probe_value_, probe_tag_});
+      probe_hold_ = false;
+    }
+  }
+
+  void check_probe() {
+    if (probes_.empty()) {
+      fail("rsqrt response with no request outstanding");
+      return;
+    }
+    Probe probe = probes_.front();
+    probes_.pop_front();
+    if (cycle_ - probe.accepted != kRsqrtLatency)
+      fail("rsqrt latency " + std::to_string(cycle_ - probe.accepted));
+    if (int(top_->rsp_tag) != probe.tag) fail("rsqrt tag mismatch");
+    ilm::Rsqrt expect = ilm::rsqrt(probe.value);
+    int exponent = int(signed_field(top_->rsp_exponent, 8));
+    if (top_->rsp_mant != expect.mant || exponent != expect.exponent) {
+      char text[200];
+      std::snprintf(text, sizeof text, "rsqrt(%llu): model %u e %d, seen %u e %d",
+                    (unsigned long long)probe.value, expect.mant, expect.exponent,
+                    top_->rsp_mant, exponent);
+      fail(text);
+    }
+    if (probe.value == 0) {
+      if (top_->rsp_mant != (1u << 24) - 1 || exponent != 127) fail("rsqrt(0) result");
+    } else {
+      if (top_->rsp_mant < (1u << 23) || top_->rsp_mant >= (1u << 24)) fail("rsqrt mantissa range");
+      double error = std::ldexp(double(top_->rsp_mant), exponent - 23) *
+                         std::sqrt(double(probe.value)) - 1.0;
+      if (std::abs(error) >= std::ldexp(1.0, -21))
+        fail("rsqrt error " + std::to_string(error) + " at " + std::to_string(probe.value));
+    }
+    ++stats.probes_checked;
+  }
+
+  void take_word(std::vector<long>* header_cycles) {
+    Received word{};
+    word.kind = top_->result_kind;
+    word.row = top_->result_row;
+    word.last = top_->result_last;
+    for (int m = 0; m < 8; ++m) {
+      word.data[m] = cint(int32_t(signed_field(field(top_->result_data, 48 * m, 24), 24)),
+                          int32_t(signed_field(field(top_->result_data, 48 * m + 24, 24), 24)));
+      word.perm[m] = int(field(&top_->result_perm, 3 * m, 3));
+      word.inv_mant[m] = uint32_t(field(top_->result_inv_mant, 24 * m, 24));
+      word.inv_exp[m] = int(signed_field((top_->result_inv_exp >> (8 * m)) & 0xff, 8));
+    }
+    word.seq = top_->result_seq;
+    word.tag = top_->result_tag;
+    word.group = top_->result_group;
+    word.layers = top_->result_layers;
+    word.prb_count = top_->result_prb_count;
+    word.sigma_mant = top_->result_sigma_mant;
+    word.sigma_exp = top_->result_sigma_exp;
+    word.exponent = int(signed_field(top_->result_exponent, 8));
+    word.sigma = top_->result_sigma;
+    word.saturated = top_->result_saturated;
+    if (word.kind == 0 && header_cycles) header_cycles->push_back(cycle_);
+    words_.push_back(word);
+    if (word.last) {
+      check_job();
+      words_.clear();
+    }
+  }
+
+  void check_job() {
+    if (expected_.empty()) {
+      fail("result with no job outstanding");
+      return;
+    }
+    const TbJob& job = *expected_.front();
+    expected_.pop_front();
+    const int layers = job.in.layers;
+    ilm::QrResult model = ilm::qr_job(job.in);
+    sat_expected_ += model.saturations;
+    std::string name = "job " + std::to_string(job.seq) + " (" + job.label + ", L=" +
+                       std::to_string(layers) + ", G=" + std::to_string(job.in.prbs.size()) + ")";
+    size_t want = size_t(1 + layers + kPorts);
+    if (words_.size() != want) {
+      fail(name + ": " + std::to_string(words_.size()) + " words, expected " +
+           std::to_string(want));
+      return;
+    }
+    int before = stats.errors;
+    const Received& head = words_[0];
+    if (head.kind != 0 || head.row != 0) fail(name + ": first word is not a header");
+    if (head.seq != (job.seq & 0x1ff) || head.tag != (job.tag & 0xff) ||
+        head.group != (job.group & 0x1ff) || head.layers != layers ||
+        head.prb_count != int(job.in.prbs.size()) || head.sigma_mant != job.in.sigma_mant ||
+        head.sigma_exp != (job.in.sigma_exp & 0x3f))
+      fail(name + ": header job fields");
+    if (head.exponent != model.exponent)
+      fail(name + ": exponent " + std::to_string(head.exponent) + ", model " +
+           std::to_string(model.exponent));
+    if (head.sigma != model.sigma)
+      fail(name + ": sigma " + std::to_string(head.sigma) + ", model " + std::to_string(model.sigma));
+    if (head.saturated != model.saturated) fail(name + ": saturated flag");
+    for (int m = 0; m < 8; ++m) {
+      bool used = m < layers;
+      int perm = used ? model.perm[m] : 0;
+      uint32_t mant = used ? model.inv_r_mant[m] : 0;
+      int exp = used ? model.inv_r_exp[m] : 0;
+      if (head.perm[m] != perm || head.inv_mant[m] != mant || head.inv_exp[m] != exp) {
+        fail(name + ": header position " + std::to_string(m) + ": perm " +
+             std::to_string(head.perm[m]) + "/" + std::to_string(perm) + " inv " +
+             std::to_string(head.inv_mant[m]) + "/" + std::to_string(mant) + " exp " +
+             std::to_string(head.inv_exp[m]) + "/" + std::to_string(exp));
+      }
+    }
+    for (size_t n = 1; n < words_.size(); ++n) {
+      const Received& word = words_[n];
+      if (word.last != (n + 1 == words_.size())) fail(name + ": last flag");
+      bool is_r = n <= size_t(layers);
+      int row = is_r ? int(n) - 1 : int(n) - 1 - layers;
+      if (word.kind != (is_r ? 1 : 2) || word.row != row) {
+        fail(name + ": word " + std::to_string(n) + " kind/row");
+        continue;
+      }
+      for (int m = 0; m < 8; ++m) {
+        cint want_value(0, 0);
+        if (m < layers) {
+          if (is_r && m >= row) want_value = model.r[row][m];
+          if (!is_r) want_value = model.q1[size_t(row)][m];
+        }
+        if (word.data[m] != want_value) {
+          fail(name + ": " + (is_r ? "R" : "Q") + " row " + std::to_string(row) + " entry " +
+               std::to_string(m) + ": seen (" + std::to_string(word.data[m].real()) + "," +
+               std::to_string(word.data[m].imag()) + "), model (" +
+               std::to_string(want_value.real()) + "," + std::to_string(want_value.imag()) + ")");
+        }
+      }
+    }
+    if (stats.errors != before) fail(name + ": mismatch against the model, sigma " +
+                                     std::to_string(job.in.sigma_mant) + "*2^" +
+                                     std::to_string(job.in.sigma_exp));
+    ++stats.jobs_checked;
+    dump(job);
+  }
+
+  void dump(const TbJob& job) {
+    const Received& head = words_[0];
+    int layers = job.in.layers;
+    dump_ << "job " << job.seq << ' ' << kPorts << ' ' << layers << ' ' << job.in.prbs.size()
+          << ' ' << job.in.sigma_mant << ' ' << job.in.sigma_exp << ' ' << (job.in_range ? 1 : 0)
+          << ' ' << job.label << '\n';
+    for (const ilm::QrPrb& prb : job.in.prbs) {
+      dump_ << "prb " << (prb.zero ? 1 : 0) << ' ' << prb.exponent;
+      for (const cint& value : prb.h) dump_ << ' ' << value.real() << ' ' << value.imag();
+      dump_ << '\n';
+    }
+    dump_ << "head " << head.exponent << ' ' << head.sigma;
+    for (int m = 0; m < layers; ++m)
+      dump_ << ' ' << head.perm[m] << ' ' << head.inv_mant[m] << ' ' << head.inv_exp[m];
+    dump_ << '\n';
+    for (size_t n = 1; n < words_.size(); ++n) {
+      dump_ << (n <= size_t(layers) ? "r" : "q");
+      for (int m = 0; m < layers; ++m)
+        dump_ << ' ' << words_[n].data[m].real() << ' ' << words_[n].data[m].imag();
+      dump_ << '\n';
+    }
+  }
+
+  struct Probe {
+    long accepted;
+    uint64_t value;
+    int tag;
+  };
+
+  ilm::Rng rng_;
+  std::ofstream dump_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vilm_qr_tb> top_;
+  long cycle_ = 0;
+  std::vector<Beat> stream_;
+  size_t stream_pos_ = 0;
+  std::deque<const TbJob*> expected_;
+  std::vector<Received> words_;
+  std::deque<Probe> probes_;
+  bool probe_hold_ = false;
+  uint64_t probe_value_ = 0;
+  int probe_tag_ = 0;
+  long sat_seen_ = 0;
+  long sat_expected_ = 0;
+};
+
+void number(std::vector<TbJob>& jobs, int& seq) {
+  for (TbJob& job : jobs) {
+    job.seq = seq;
+    job.tag = (seq * 7) & 0xff;
+    job.group = seq % 273;
+    ++seq;
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  uint64_t seed = 1;
+  int random_count = 60;
+  std::string dump_path = "qr_dump.txt";
+  for (int n = 1; n < argc; ++n) {
+    std::string arg = argv[n];
+    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
+    if (arg.rfind("--random=", 0) == 0) random_count = std::stoi(arg.substr(9));
+    if (arg.rfind("--dump=", 0) == 0) dump_path = arg.substr(7);
+  }
+  std::printf("qr unit test, %s configuration, seed %llu\n", kConfigName,
+              (unsigned long long)seed);
+
+  ilm::Rng rng(seed * 7919 + 17);
+  int seq = 0;
+  Bench bench(seed, dump_path);
+
+  // directed cases with input gaps and result backpressure
+  std::vector<TbJob> directed = directed_jobs(rng);
+  number(directed, seq);
+  bench.reset(5);
+  bench.run(directed, 0.3, 0.3, true);
+  bench.finish_counts();
+  std::printf("directed: %zu jobs\n", directed.size());
+
+  // random jobs, heavier backpressure
+  std::vector<TbJob> random = random_jobs(random_count, rng);
+  number(random, seq);
+  bench.reset(3);
+  bench.run(random, 0.2, 0.6, true);
+  bench.finish_counts();
+  std::printf("random: %zu jobs\n", random.size());
+
+  // reset in mid-traffic, then a fresh stream must come out right
+  std::vector<TbJob> doomed = random_jobs(6, rng);
+  number(doomed, seq);
+  bench.reset(2);
+  bench.run(doomed, 0.1, 0.2, true, nullptr, 700);
+  std::vector<TbJob> after = random_jobs(6, rng);
+  number(after, seq);
+  bench.reset(1);
+  bench.run(after, 0.1, 0.2, true);
+  bench.finish_counts();
+  std::printf("reset in mid-traffic: %zu jobs after reset\n", after.size());
+
+  // throughput at the full layer count, back to back with no gaps or stalls
+  std::vector<TbJob> timing;
+  for (int n = 0; n < kTimingJobs; ++n)
+    timing.push_back(make_job(kLayers, 1, gaussian(kLayers, 1.0, rng),
+                              std::ldexp(1.0, rng.uniform(-8, 0)), rng, "timing"));
+  number(timing, seq);
+  bench.reset(2);
+  std::vector<long> headers;
+  bench.run(timing, 0.0, 0.0, false, &headers);
+  bench.finish_counts();
+  long worst = 0;
+  double mean = 0;
+  int intervals = 0;
+  for (size_t n = 3; n < headers.size(); ++n) {
+    long interval = headers[n] - headers[n - 1];
+    worst = std::max(worst, interval);
+    mean += double(interval);
+    ++intervals;
+  }
+  if (intervals > 0) mean /= intervals;
+  std::printf("cycles per job at L=%d: mean %.1f, worst %ld (%d intervals)\n", kLayers, mean, worst,
+              intervals);
+  if (intervals < kTimingJobs - 4) fail("too few results to measure throughput");
+#ifndef ILM_QR_TB_IMPL
+  if (worst > kJobCycleLimit)
+    fail("cycles per job " + std::to_string(worst) + " exceed the specification's limit of " +
+         std::to_string(kJobCycleLimit));
+#endif
+
+  std::printf("jobs checked against the model: %ld, rsqrt probes checked: %ld, saturations %ld\n",
+              stats.jobs_checked, stats.probes_checked, stats.saturations_seen);
+  if (stats.jobs_checked == 0) fail("no job checked");
+  if (stats.probes_checked == 0) fail("no rsqrt probe checked");
+  if (stats.errors) {
+    std::printf("FAIL: %d errors\n", stats.errors);
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}
