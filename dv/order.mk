@@ -1,0 +1,30 @@
+ORDER_BUILD := $(BUILD)/order_tb
+ORDER_CASES := dv/tests/cases/order.txt
+ORDER_TB := dv/unit/order/ilm_order_tb.sv
+ORDER_CPP := $(abspath dv/unit/order/tb_order.cpp $(wildcard dv/model/ilm_*.cpp))
+ORDER_DEPS := $(ORDER_TB) $(ORDER_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
+
+# -O2 for the generated and the bench C++, never -march=native
+ORDER_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+	--top-module ilm_order_tb -Wno-fatal \
+	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model $(1)" \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+
+UNIT_TESTS += test-order
+
+.PHONY: test-order
+
+$(ORDER_BUILD)/ref/Vilm_order_tb: $(ORDER_DEPS)
+	@mkdir -p $(ORDER_BUILD)/ref
+	$(VERILATOR) $(call ORDER_VERILATOR_FLAGS,) -f rtl/ilm_ref.f $(ORDER_TB) $(ORDER_CPP) \
+		--Mdir $(ORDER_BUILD)/ref/obj -o ../Vilm_order_tb >$(ORDER_BUILD)/ref/build.log 2>&1 \
+		|| { tail -n 40 $(ORDER_BUILD)/ref/build.log; exit 1; }
+
+$(ORDER_BUILD)/impl/Vilm_order_tb: $(ORDER_DEPS)
+	@mkdir -p $(ORDER_BUILD)/impl
+	$(VERILATOR) $(call ORDER_VERILATOR_FLAGS,-DILM_CFG_IMPL) -f rtl/ilm_impl.f $(ORDER_TB) $(ORDER_CPP) \
+		--Mdir $(ORDER_BUILD)/impl/obj -o ../Vilm_order_tb >$(ORDER_BUILD)/impl/build.log 2>&1 \
+		|| { tail -n 40 $(ORDER_BUILD)/impl/build.log; exit 1; }
+
+test-order: $(ORDER_BUILD)/ref/Vilm_order_tb $(ORDER_BUILD)/impl/Vilm_order_tb
+	dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)
