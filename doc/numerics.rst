@@ -68,12 +68,16 @@ Formats between units
 Combining
 ---------
 
-For each vector and each layer ``k`` of the group, ``ilm_sfa`` forms the exact complex sum ``acc_k = sum_p f_kp * y_p`` over the ports and returns ``z_k = sat_16(rnd(acc_k, s_F))`` for ``s_F >= 0``, or ``z_k = sat_16(acc_k * 2^-s_F)`` for ``s_F < 0``. Each saturated part counts once in ``SFA_SAT``.
+For each vector and each layer ``k`` below the group's layer count, ``ilm_sfa`` forms the exact complex sum ``acc_k = sum_p f_kp * y_p`` over the ports. Since ``z`` carries 9 fraction bits and ``F_kp = f_kp * 2^(s_F-9)``, ``z_k = acc_k * 2^s_F``, so the output is ``z_k = sat_16(rnd(acc_k, -s_F))`` for ``s_F <= 0`` and ``z_k = sat_16(acc_k * 2^s_F)`` for ``s_F > 0``. A negative filter shift is the normal case. Each saturated part counts once in ``SFA_SAT``.
+
+Layers at or above the group's layer count give ``z_k = 0`` whatever their stored coefficients, and so does every layer of an erased vector. Neither counts in ``SFA_SAT``. The shift ``s_F`` and the layer count are the ``filter_shift`` and ``layers`` fields of the group's record.
 
 LLRs in LMMSE mode
 ------------------
 
 Each part of ``z_k`` is a PAM value ``t`` with ``sqrt(M)`` levels on the odd integers. For a bit ``b`` carried by that part, ``D = min (t - s)^2 over levels s with b = 1, minus min (t - s)^2 over levels s with b = 0``, computed exactly in units of ``2^-18``. With ``S = LLR_SCALE``, the output is ``LLR = sat_8(rnd(D * w_m * S, 26 + w_s))``. A clipped LLR counts once in ``LLR_CLIP``. Erased vectors give ``LLR = 0`` for every bit and count nothing.
+
+The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weight_mant`` and ``weight_shift`` fields of its layer record. A layer at or above the group's layer count carries no bits, and neither does a layer whose code is not 1 to 4. ``LLR_SCALE`` is the value of the active slot when the vector is processed, which cannot change within a slot because it changes only at a bank swap.
 
 .. include:: numerics/weight_engine.rst
 

@@ -1,0 +1,114 @@
+module ilm_llr_scale
+  import ilm_pkg::*;
+#(
+    localparam int unsigned MagW = MaxBitsPerSymbol / 2,
+    localparam int unsigned DistW = SampleW,
+    localparam int unsigned WeightW = 28,
+    localparam int unsigned AmountW = 6
+) (
+    input logic clk,
+
+    input logic [   MagW-1:0] mag,
+    input logic [  DistW-1:0] distance,
+    input logic               negative,
+    input logic [WeightW-1:0] weight,
+    input logic [AmountW-1:0] amount,
+
+    output logic signed [LlrW-1:0] llr,
+    output logic                   clip
+);
+
+  localparam int unsigned TermW = MagW + DistW - 1;
+  localparam int unsigned HalfW = WeightW / 2;
+  localparam int unsigned PartW = TermW + HalfW;
+  localparam int unsigned ProductW = TermW + WeightW;
+  localparam int unsigned KeepW = LlrW + 1;
+  localparam int unsigned RoundW = KeepW + 2;
+  localparam logic signed [RoundW-1:0] LlrMax = RoundW'(2 ** (LlrW - 1) - 1);
+  localparam logic signed [RoundW-1:0] LlrMin = -RoundW'(2 ** (LlrW - 1));
+  localparam logic signed [RoundW-1:0] Half = RoundW'(1);
+
+  // magnitude times distance, at most 8 x 2^15
+
+  logic [  TermW-1:0] term;
+  logic               negative_1;
+  logic [WeightW-1:0] weight_1;
+  logic [AmountW-1:0] amount_1;
+
+  always_ff @(posedge clk) begin
+    term <= TermW'(mag) * TermW'(distance);
+    negative_1 <= negative;
+    weight_1 <= weight;
+    amount_1 <= amount;
+  end
+
+  // weight in two halves to keep each multiply near 16 x 16
+
+  logic [  PartW-1:0] part_low;
+  logic [  PartW-1:0] part_high;
+  logic               negative_2;
+  logic [AmountW-1:0] amount_2;
+
+  always_ff @(posedge clk) begin
+    part_low   <= PartW'(term) * PartW'(weight_1[HalfW-1:0]);
+    part_high  <= PartW'(term) * PartW'(weight_1[WeightW-1:HalfW]);
+    negative_2 <= negative_1;
+    amount_2   <= amount_1;
+  end
+
+  logic [ProductW-1:0] product;
+  logic                negative_3;
+  logic [ AmountW-1:0] amount_3;
+
+  always_ff @(posedge clk) begin
+    product <= (ProductW'(part_high) << HalfW) + ProductW'(part_low);
+    negative_3 <= negative_2;
+    amount_3 <= amount_2;
+  end
+
+  // shift right by one less than the rounding point and keep the dropped bits as sticky
+
+  logic [ProductW-1:0] quotient;
+  logic [ProductW-1:0] dropped_mask;
+  logic [   KeepW-1:0] kept;
+  logic                sticky;
+  logic                big;
+  logic                negative_4;
+
+  assign quotient = product >> amount_3;
+  assign dropped_mask = ~({ProductW{1'b1}} << amount_3);
+
+  always_ff @(posedge clk) begin
+    kept <= quotient[KeepW-1:0];
+    big <= quotient[ProductW-1:KeepW] != '0;
+    sticky <= |(product & dropped_mask);
+    negative_4 <= negative_3;
+  end
+
+  // round half up and saturate
+
+  logic signed [RoundW-1:0] floor_value;
+  logic signed [RoundW-1:0] rounded;
+
+  assign floor_value = negative_4 ? -$signed(
+      RoundW'(kept) + RoundW'(sticky)
+  ) : $signed(
+      RoundW'(kept)
+  );
+  assign rounded = (floor_value + Half) >>> 1;
+
+  always_comb begin
+    clip = 1'b0;
+    llr  = LlrW'(rounded);
+    if (big || rounded > LlrMax || rounded < LlrMin) begin
+      clip = 1'b1;
+      llr  = negative_4 ? {1'b1, {(LlrW - 1) {1'b0}}} : {1'b0, {(LlrW - 1) {1'b1}}};
+    end
+  end
+
+`ifndef SYNTHESIS
+  ilm_llr_scale_product_range :
+  assert property (@(posedge clk) !product[ProductW-1]);
+`endif
+
+endmodule

@@ -1,0 +1,477 @@
+module ilm_sfa
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic             swap,
+    input  ilm_prefetch_t    prefetch,
+    output ilm_cache_state_t cache_state,
+
+    output logic        ws_req_valid,
+    input  logic        ws_req_ready,
+    output ilm_ws_req_t ws_req,
+    input  logic        ws_rsp_valid,
+    input  ilm_ws_rsp_t ws_rsp,
+
+    input logic          vec_valid,
+    input ilm_vec_beat_t vec_beat,
+
+    output logic                      out_valid,
+    output ilm_layer_vec_t            out,
+    output logic           [IncW-1:0] sat_inc
+);
+
+  localparam int unsigned Beats = beats_per_vector(Cfg);
+  localparam int unsigned Layers = Cfg.layers;
+  localparam int unsigned Lanes = sfa_macs(Cfg) / PortsPerBeat;
+  localparam int unsigned FilterWords = ws_filter_words(Cfg);
+  localparam int unsigned Entries = 2;
+  localparam int unsigned WordIndexW = 7;
+  localparam int unsigned PhaseW = $clog2(VectorPeriod);
+  localparam int unsigned CoefWords = Entries * VectorPeriod;
+  localparam int unsigned CoefAddrW = $clog2(CoefWords);
+  localparam int unsigned SumW = SampleW + CoefW + 1 + $clog2(PortsPerBeat);
+  localparam int unsigned AccW = SumW + $clog2(MaxPorts / PortsPerBeat);
+  localparam int unsigned RightMax = AccW;
+  localparam int unsigned LeftMax = SampleW;
+  localparam int unsigned WideW = AccW + 1 + LeftMax;
+  localparam int unsigned AmountW = $clog2(WideW);
+  localparam int unsigned LaneDelay = 5;
+  localparam int unsigned InfoDepth = 4;
+  localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
+  localparam int unsigned Parts = 2 * MaxLayers;
+  localparam logic signed [ExpW-1:0] ShiftMin = -ExpW'(RightMax);
+  localparam logic signed [ExpW-1:0] ShiftMax = ExpW'(LeftMax);
+
+  typedef struct packed {
+    ilm_vec_tag_t         tag;
+    logic [AmountW-1:0]   right;
+    logic [AmountW-1:0]   left;
+    logic [LayerCntW-1:0] layers;
+  } vector_info_t;
+
+  if (Cfg.ports % PortsPerBeat != 0 || Beats == 0 || Beats > VectorPeriod) begin : g_bad_ports
+    $error("ilm_sfa: ports must be 8, 16, 24 or 32");
+  end
+  if (Layers == 0 || Layers > MaxLayers || (Beats * Layers) % VectorPeriod != 0) begin : g_bad_layers
+    $error("ilm_sfa: ports x layers must be a multiple of 32 with at most 8 layers");
+  end
+
+  // coefficient cache
+
+  logic                  vector_start;
+  logic                  arrive_entry;
+  logic [   Entries-1:0] busy;
+  logic                  write_valid;
+  logic                  write_entry;
+  logic                  write_record;
+  logic [WordIndexW-1:0] write_word;
+  logic [     WordW-1:0] write_data;
+
+  assign vector_start = vec_valid && vec_beat.beat == '0;
+
+  ilm_coef_cache #(
+      .FilterWords(FilterWords)
+  ) u_cache (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .swap             (swap),
+      .prefetch         (prefetch),
+      .cache_state      (cache_state),
+      .ws_req_valid     (ws_req_valid),
+      .ws_req_ready     (ws_req_ready),
+      .ws_req           (ws_req),
+      .ws_rsp_valid     (ws_rsp_valid),
+      .ws_rsp           (ws_rsp),
+      .arrive           (vector_start),
+      .arrive_group     (vec_beat.tag.group),
+      .arrive_next_valid(vec_beat.tag.next_valid),
+      .arrive_next_group(vec_beat.tag.next_group),
+      .arrive_entry     (arrive_entry),
+      .busy             (busy),
+      .write_valid      (write_valid),
+      .write_entry      (write_entry),
+      .write_record     (write_record),
+      .write_word       (write_word),
+      .write_data       (write_data)
+  );
+
+  logic signed    [     ExpW-1:0] entry_shift [Entries];
+  logic           [LayerCntW-1:0] entry_layers[Entries];
+  // only the filter shift and layer count of the record region are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  ilm_group_rec_t                 write_group;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign write_group = ilm_group_rec_t'(write_data);
+
+  always_ff @(posedge clk) begin
+    if (write_valid && write_record && write_word == WordIndexW'(1)) begin
+      entry_shift[write_entry]  <= write_group.filter_shift;
+      entry_layers[write_entry] <= write_group.layers;
+    end
+  end
+
+  // input beats
+
+  logic                                                             in_valid;
+  ilm_vec_tag_t                                                     in_tag;
+  logic         [             1:0]                                  in_index;
+  logic         [PortsPerBeat-1:0][   2*SampleW-1:0]                in_data;
+  logic                                                             in_entry;
+  logic         [       Beats-1:0][PortsPerBeat-1:0][2*SampleW-1:0] buffer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      in_entry <= 1'b0;
+    end else begin
+      in_valid <= vec_valid;
+      if (vector_start) begin
+        in_entry <= arrive_entry;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vec_valid) begin
+      in_tag   <= vec_beat.tag;
+      in_index <= vec_beat.beat;
+      in_data  <= vec_beat.data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Beats; b++) begin
+      if (in_valid && in_index == 2'(b)) begin
+        buffer[b] <= in_data;
+      end
+    end
+  end
+
+  // coefficient reads, one phase per cycle
+
+  logic              read_start;
+  logic              read_active;
+  logic [PhaseW-1:0] read_phase;
+  logic              read_entry;
+  logic              issue_valid;
+  logic [PhaseW-1:0] issue_phase;
+  logic              issue_entry;
+
+  assign read_start  = in_valid && in_index == '0;
+  assign issue_valid = read_start || read_active;
+  assign issue_phase = read_start ? '0 : read_phase;
+  assign issue_entry = read_start ? in_entry : read_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active <= 1'b0;
+      read_phase  <= '0;
+      read_entry  <= 1'b0;
+    end else begin
+      if (read_start) begin
+        read_active <= 1'b1;
+        read_phase  <= PhaseW'(1);
+        read_entry  <= in_entry;
+      end else if (read_active) begin
+        read_phase <= read_phase + 1'b1;
+        if (read_phase == PhaseW'(VectorPeriod - 1)) begin
+          read_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    busy = '0;
+    busy[issue_entry] = issue_valid;
+  end
+
+  logic [LaneDelay:0]             pipe_valid;
+  logic [LaneDelay:0][PhaseW-1:0] pipe_phase;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+      pipe_phase <= '0;
+    end else begin
+      pipe_valid <= {pipe_valid[LaneDelay-1:0], issue_valid};
+      pipe_phase <= {pipe_phase[LaneDelay-1:0], issue_phase};
+    end
+  end
+
+  // multiply lanes
+
+  logic signed [SumW-1:0] lane_re[Lanes];
+  logic signed [SumW-1:0] lane_im[Lanes];
+
+  for (genvar m = 0; m < Lanes; m++) begin : g_lane
+    logic [VectorPeriod-1:0]                                  word_match;
+    logic [VectorPeriod-1:0][PortsPerBeat-1:0][2*SampleW-1:0] phase_data;
+    logic                                                     coef_we;
+    logic [   CoefAddrW-1:0]                                  coef_waddr;
+    logic [       WordW-1:0]                                  coef_word;
+
+    for (genvar c = 0; c < VectorPeriod; c++) begin : g_phase
+      localparam int unsigned Pair = c * Lanes + m;
+      localparam int unsigned Word = (Pair % Layers) * Beats + Pair / Layers;
+      assign word_match[c] = write_word == WordIndexW'(Word);
+      assign phase_data[c] = buffer[Pair/Layers];
+    end
+
+    always_comb begin
+      coef_we = write_valid && !write_record && |word_match;
+      coef_waddr = {write_entry, PhaseW'(0)};
+      for (int c = 0; c < VectorPeriod; c++) begin
+        if (word_match[c]) begin
+          coef_waddr = {write_entry, PhaseW'(c)};
+        end
+      end
+    end
+
+    ilm_ram_1r1w #(
+        .Words(CoefWords),
+        .Width(WordW)
+    ) u_coef (
+        .clk  (clk),
+        .we   (coef_we),
+        .waddr(coef_waddr),
+        .wdata(write_data),
+        .re   (issue_valid),
+        .raddr({issue_entry, issue_phase}),
+        .rdata(coef_word)
+    );
+
+    ilm_sfa_lane u_lane (
+        .clk   (clk),
+        .data  (phase_data[pipe_phase[0]]),
+        .coef  (coef_word),
+        .sum_re(lane_re[m]),
+        .sum_im(lane_im[m])
+    );
+  end
+
+  // accumulation over the beats
+
+  logic              acc_valid;
+  logic [PhaseW-1:0] acc_phase;
+  logic              acc_done;
+
+  assign acc_valid = pipe_valid[LaneDelay];
+  assign acc_phase = pipe_phase[LaneDelay];
+
+  logic signed [AccW-1:0] acc_re[Layers];
+  logic signed [AccW-1:0] acc_im[Layers];
+
+  for (genvar k = 0; k < Layers; k++) begin : g_acc
+    logic [VectorPeriod-1:0] add;
+    logic [VectorPeriod-1:0] clear;
+    logic signed [SumW-1:0] addend_re[VectorPeriod];
+    logic signed [SumW-1:0] addend_im[VectorPeriod];
+
+    for (genvar c = 0; c < VectorPeriod; c++) begin : g_phase
+      localparam int unsigned Lane = (k + Layers - (c * Lanes) % Layers) % Layers;
+      if (Lane < Lanes) begin : g_add
+        assign add[c] = 1'b1;
+        assign clear[c] = c * Lanes + Lane < Layers;
+        assign addend_re[c] = lane_re[Lane];
+        assign addend_im[c] = lane_im[Lane];
+      end else begin : g_idle
+        assign add[c] = 1'b0;
+        assign clear[c] = 1'b0;
+        assign addend_re[c] = '0;
+        assign addend_im[c] = '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (acc_valid && add[acc_phase]) begin
+        acc_re[k] <= (clear[acc_phase] ? '0 : acc_re[k]) + AccW'(addend_re[acc_phase]);
+        acc_im[k] <= (clear[acc_phase] ? '0 : acc_im[k]) + AccW'(addend_im[acc_phase]);
+      end
+    end
+  end
+
+  // vector information, from the first beat to the output
+
+  logic                          info_push;
+  logic                          info_push_ready;
+  vector_info_t                  info_in;
+  logic                          info_valid;
+  vector_info_t                  info;
+  logic                          info_pop;
+  logic         [InfoCountW-1:0] info_count;
+
+  // the shift is split into right and left amounts here to keep it off the rounding path
+  always_comb begin
+    logic signed [ExpW-1:0] shift;
+    shift = entry_shift[in_entry];
+    info_in = '0;
+    info_in.tag = in_tag;
+    info_in.layers = entry_layers[in_entry];
+    if (shift <= 0) begin
+      info_in.right = (shift < ShiftMin) ? AmountW'(RightMax) : AmountW'(-shift);
+    end else begin
+      info_in.left = (shift > ShiftMax) ? AmountW'(LeftMax) : AmountW'(shift);
+    end
+  end
+
+  assign info_push = read_start;
+
+  ilm_fifo #(
+      .T    (vector_info_t),
+      .Depth(InfoDepth)
+  ) u_info (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(info_push),
+      .push_ready(info_push_ready),
+      .push_data (info_in),
+      .pop_valid (info_valid),
+      .pop_ready (info_pop),
+      .pop_data  (info),
+      .count     (info_count)
+  );
+
+  // rounding
+
+  logic                      round_valid;
+  logic        [AmountW-1:0] round_amount;
+  logic signed [     AccW:0] round_re     [Layers];
+  logic signed [     AccW:0] round_im     [Layers];
+  logic        [     AccW:0] half;
+
+  always_comb begin
+    half = '0;
+    if (info.right != '0) begin
+      half[info.right-1'b1] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_done <= 1'b0;
+      round_valid <= 1'b0;
+    end else begin
+      acc_done <= acc_valid && acc_phase == PhaseW'(VectorPeriod - 1);
+      round_valid <= acc_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (acc_done) begin
+      round_amount <= AmountW'(LeftMax) + info.right - info.left;
+      for (int k = 0; k < Layers; k++) begin
+        round_re[k] <= (AccW + 1)'(acc_re[k]) + $signed(half);
+        round_im[k] <= (AccW + 1)'(acc_im[k]) + $signed(half);
+      end
+    end
+  end
+
+  // shift, saturate and mask
+
+  logic signed [SampleW-1:0] shifted_z   [Parts];
+  logic        [  Parts-1:0] shifted_sat;
+
+  function automatic logic signed [SampleW:0] shift_part(logic signed [AccW:0] value,
+                                                         logic [AmountW-1:0] amount);
+    logic signed [WideW-1:0] wide;
+    logic sat_high;
+    logic sat_low;
+    wide = $signed({value, {LeftMax{1'b0}}}) >>> amount;
+    sat_high = !wide[WideW-1] && wide[WideW-2:SampleW-1] != '0;
+    sat_low = wide[WideW-1] && wide[WideW-2:SampleW-1] != '1;
+    if (sat_high) begin
+      return {1'b1, 1'b0, {(SampleW - 1) {1'b1}}};
+    end else if (sat_low) begin
+      return {1'b1, 1'b1, {(SampleW - 1) {1'b0}}};
+    end
+    return {1'b0, wide[SampleW-1:0]};
+  endfunction
+
+  always_comb begin
+    shifted_z   = '{default: '0};
+    shifted_sat = '0;
+    for (int k = 0; k < Layers; k++) begin
+      if (LayerCntW'(k) < info.layers && !info.tag.erased) begin
+        {shifted_sat[2*k], shifted_z[2*k]} = shift_part(round_re[k], round_amount);
+        {shifted_sat[2*k+1], shifted_z[2*k+1]} = shift_part(round_im[k], round_amount);
+      end
+    end
+  end
+
+  assign info_pop = round_valid;
+
+  logic [Parts-1:0] sat_flags;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      sat_flags <= '0;
+      sat_inc   <= '0;
+    end else begin
+      out_valid <= round_valid;
+      sat_flags <= round_valid ? shifted_sat : '0;
+      sat_inc   <= IncW'($countones(sat_flags));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (round_valid) begin
+      out.tag <= info.tag;
+      for (int k = 0; k < MaxLayers; k++) begin
+        out.z[k] <= {shifted_z[2*k+1], shifted_z[2*k]};
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [PhaseW-1:0] start_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_gap <= PhaseW'(VectorPeriod - 1);
+    end else if (vector_start) begin
+      start_gap <= '0;
+    end else if (start_gap != PhaseW'(VectorPeriod - 1)) begin
+      start_gap <= start_gap + 1'b1;
+    end
+  end
+
+  ilm_sfa_vector_period :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_start |-> start_gap == PhaseW'(VectorPeriod - 1));
+  ilm_sfa_beat_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_valid |-> 32'(vec_beat.beat) < Beats && vec_beat.last_beat == (32'(vec_beat.beat) == Beats - 1));
+  ilm_sfa_beat_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_valid && vec_beat.beat != '0 |-> in_valid && vec_beat.beat == in_index + 1'b1);
+  ilm_sfa_beat_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid && !vec_beat.last_beat |=> vec_valid);
+  ilm_sfa_group_cached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_start |-> (cache_state.valid[0] && cache_state.group[0] == vec_beat.tag.group) ||
+      (cache_state.valid[1] && cache_state.group[1] == vec_beat.tag.group));
+  ilm_sfa_uplink :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> vec_beat.tag.dir == ILM_DIR_UL);
+  ilm_sfa_info_room :
+  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_push_ready);
+  ilm_sfa_info_present :
+  assert property (@(posedge clk) disable iff (!rst_n) info_pop |-> info_valid);
+  ilm_sfa_info_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) info_count < InfoCountW'(InfoDepth));
+  ilm_sfa_issue_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !read_active);
+  ilm_sfa_sat_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sat_inc <= IncW'(2 * Layers));
+`endif
+
+endmodule
