@@ -1,0 +1,188 @@
+module ilm_io_admit
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned CreditW = 12,
+    parameter type entry_t = logic,
+    parameter int unsigned DataDepth = 4,
+    parameter int unsigned TagDepth = 4,
+    localparam int unsigned DataCountW = $clog2(DataDepth + 1),
+    localparam int unsigned TagCountW = $clog2(TagDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                  data_push,
+    input  logic [     AxisW-1:0] data_in,
+    output logic                  data_pop,
+    output logic                  data_valid,
+    output logic [DataCountW-1:0] data_count,
+
+    input  logic                   tag_push,
+    input  entry_t                 tag_in,
+    output logic                   tag_pop,
+    output logic                   tag_valid,
+    output logic   [TagCountW-1:0] tag_count,
+
+    input ilm_cache_state_t sfa_cache,
+    input ilm_cache_state_t llr_cache,
+
+    input  logic [CreditW-1:0] credit_free,
+    input  logic               slot_reserved,
+    output logic               admit_valid,
+    output logic [        3:0] admit_alloc,
+    output logic [        6:0] admit_llrs,
+
+    output logic          vec_valid,
+    output ilm_vec_beat_t vec_beat
+);
+
+  localparam int unsigned Beats = beats_per_vector(Cfg);
+
+  function automatic logic cached(ilm_cache_state_t cache, logic [GroupW-1:0] group);
+    return (cache.valid[0] && cache.group[0] == group) || (cache.valid[1] && cache.group[1] == group);
+  endfunction
+
+  logic               data_push_ready;
+  logic   [AxisW-1:0] data_head;
+  logic               tag_push_ready;
+  entry_t             tag_head;
+
+  ilm_fifo #(
+      .T    (logic [AxisW-1:0]),
+      .Depth(DataDepth)
+  ) u_data (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(data_push),
+      .push_ready(data_push_ready),
+      .push_data (data_in),
+      .pop_valid (data_valid),
+      .pop_ready (data_pop),
+      .pop_data  (data_head),
+      .count     (data_count)
+  );
+
+  ilm_fifo #(
+      .T    (entry_t),
+      .Depth(TagDepth)
+  ) u_tag (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tag_push),
+      .push_ready(tag_push_ready),
+      .push_data (tag_in),
+      .pop_valid (tag_valid),
+      .pop_ready (tag_pop),
+      .pop_data  (tag_head),
+      .count     (tag_count)
+  );
+
+  // admission, one vector every VectorPeriod cycles
+
+  logic         [1:0] gap;
+  logic         [1:0] emit_left;
+  logic         [1:0] emit_index;
+  ilm_vec_tag_t       emit_tag;
+  logic         [1:0] emit_drop;
+  logic               admit;
+  logic               emit;
+  logic         [1:0] beat_now;
+  ilm_vec_tag_t       tag_now;
+  logic         [1:0] drop_now;
+
+  assign admit = tag_valid && gap == '0 && slot_reserved
+      && credit_free >= CreditW'(tag_head.llrs)
+      && (!tag_head.tag.first_of_group
+          || (cached(
+      sfa_cache, tag_head.tag.group
+  ) && cached(
+      llr_cache, tag_head.tag.group
+  )));
+  assign emit = admit || emit_left != '0;
+  assign beat_now = admit ? 2'd0 : emit_index;
+  assign tag_now = admit ? tag_head.tag : emit_tag;
+  assign drop_now = admit ? tag_head.drop : emit_drop;
+  assign tag_pop = admit;
+  assign data_pop = emit && (!tag_now.erased || beat_now < drop_now);
+
+  assign admit_valid = admit;
+  assign admit_alloc = tag_head.tag.alloc;
+  assign admit_llrs = tag_head.llrs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap <= '0;
+      emit_left <= '0;
+      emit_index <= '0;
+      vec_valid <= 1'b0;
+    end else begin
+      vec_valid <= emit;
+      if (admit) begin
+        gap <= 2'(VectorPeriod - 1);
+        emit_left <= 2'(Beats - 1);
+        emit_index <= 2'd1;
+      end else begin
+        if (gap != '0) begin
+          gap <= gap - 1'b1;
+        end
+        if (emit_left != '0) begin
+          emit_left  <= emit_left - 1'b1;
+          emit_index <= emit_index + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      emit_tag  <= tag_head.tag;
+      emit_drop <= tag_head.drop;
+    end
+    if (emit) begin
+      vec_beat.tag <= tag_now;
+      vec_beat.beat <= beat_now;
+      vec_beat.last_beat <= beat_now == 2'(Beats - 1);
+      vec_beat.data <= tag_now.erased ? '0 : data_head;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [2:0] since_admit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_admit <= 3'(VectorPeriod);
+    end else if (admit) begin
+      since_admit <= 3'd1;
+    end else if (since_admit != 3'(VectorPeriod)) begin
+      since_admit <= since_admit + 1'b1;
+    end
+  end
+
+  ilm_io_admit_vector_period :
+  assert property (@(posedge clk) disable iff (!rst_n) admit |-> since_admit == 3'(VectorPeriod));
+  ilm_io_admit_beats_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_valid && !vec_beat.last_beat |=> vec_valid && vec_beat.beat == $past(
+      vec_beat.beat
+  ) + 1'b1);
+  ilm_io_admit_cached :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit && tag_head.tag.first_of_group |-> cached(
+      sfa_cache, tag_head.tag.group
+  ) && cached(
+      llr_cache, tag_head.tag.group
+  ));
+  ilm_io_admit_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admit |-> slot_reserved && credit_free >= CreditW'(tag_head.llrs));
+  ilm_io_admit_data_present :
+  assert property (@(posedge clk) disable iff (!rst_n) data_pop |-> data_valid);
+  ilm_io_admit_data_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_push_ready);
+  ilm_io_admit_tag_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_push |-> tag_push_ready);
+`endif
+
+endmodule
