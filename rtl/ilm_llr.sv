@@ -241,6 +241,7 @@ module ilm_llr
     logic [            1:0][Folds-1:0][  Folds-1:0] mag;
     logic [            1:0][Folds-1:0][SampleW-1:0] distance;
     logic [            1:0][Folds-1:0]              negative;
+    logic [            1:0]                         fold_valid;
 
     assign layer = LayerIndexW'(issue_phase) * LayerIndexW'(Lanes) + LayerIndexW'(m);
 
@@ -267,17 +268,22 @@ module ilm_llr
 
     for (genvar d = 0; d < 2; d++) begin : g_dim
       ilm_llr_pam u_pam (
-          .clk     (clk),
-          .value   (z[d*SampleW+:SampleW]),
-          .dim_bits(bits),
-          .mag     (mag[d]),
-          .distance(distance[d]),
-          .negative(negative[d])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .valid_in (issue_valid),
+          .value    (z[d*SampleW+:SampleW]),
+          .dim_bits (bits),
+          .mag      (mag[d]),
+          .distance (distance[d]),
+          .negative (negative[d]),
+          .valid_out(fold_valid[d])
       );
 
       for (genvar i = 0; i < Folds; i++) begin : g_fold
         ilm_llr_scale u_scale (
             .clk     (clk),
+            .rst_n   (rst_n),
+            .valid_in(fold_valid[d]),
             .mag     (mag[d][i]),
             .distance(distance[d][i]),
             .negative(negative[d][i]),

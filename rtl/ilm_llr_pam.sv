@@ -7,13 +7,16 @@ module ilm_llr_pam
     localparam int unsigned DistW = SampleW
 ) (
     input logic clk,
+    input logic rst_n,
 
+    input logic                       valid_in,
     input logic signed [ SampleW-1:0] value,
     input logic        [DimBitsW-1:0] dim_bits,
 
     output logic [Folds-1:0][ MagW-1:0] mag,
     output logic [Folds-1:0][DistW-1:0] distance,
-    output logic [Folds-1:0]            negative
+    output logic [Folds-1:0]            negative,
+    output logic                        valid_out
 );
 
   localparam int unsigned FoldW = SampleW + 1;
@@ -121,10 +124,23 @@ module ilm_llr_pam
     end
   end
 
+  // valid only qualifies the checks below
+  logic valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q   <= 1'b0;
+      valid_out <= 1'b0;
+    end else begin
+      valid_q   <= valid_in;
+      valid_out <= valid_q;
+    end
+  end
+
 `ifndef SYNTHESIS
   for (genvar i = 0; i < Folds; i++) begin : g_check
     ilm_llr_pam_range :
-    assert property (@(posedge clk) 32'(bits_q) > i |->
+    assert property (@(posedge clk) disable iff (!rst_n) valid_q && 32'(bits_q) > i |->
         result[i].mag != '0 && 32'(result[i].mag) <= 2 ** (Folds - 1) &&
         32'(result[i].distance) <= 2 ** (SampleW - 1));
   end

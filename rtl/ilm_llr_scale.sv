@@ -7,7 +7,9 @@ module ilm_llr_scale
     localparam int unsigned AmountW = 6
 ) (
     input logic clk,
+    input logic rst_n,
 
+    input logic               valid_in,
     input logic [   MagW-1:0] mag,
     input logic [  DistW-1:0] distance,
     input logic               negative,
@@ -106,9 +108,26 @@ module ilm_llr_scale
     end
   end
 
+  // valid only qualifies the check below
+  logic valid_1;
+  logic valid_2;
+  logic valid_3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1 <= 1'b0;
+      valid_2 <= 1'b0;
+      valid_3 <= 1'b0;
+    end else begin
+      valid_1 <= valid_in;
+      valid_2 <= valid_1;
+      valid_3 <= valid_2;
+    end
+  end
+
 `ifndef SYNTHESIS
   ilm_llr_scale_product_range :
-  assert property (@(posedge clk) !product[ProductW-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) valid_3 |-> !product[ProductW-1]);
 `endif
 
 endmodule
