@@ -1,0 +1,632 @@
+#include "harness.h"
+
+#include <cinttypes>
+#include <cstdio>
+#include <sstream>
+
+#include "Vilm_top.h"
+#include "ilm_regs.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint32_t kCounterBase = ILM_REG_SFA_SAT;
+constexpr uint64_t kCounterMax = 0xffffffffull;
+constexpr int kApbLongest = 64;
+
+// assertions and reset checks start after two edges, because a reset held low from time zero
+// shows the simulator no edge and reaches the flops behind the synchronizer only at the second one
+constexpr uint64_t kSettleCycles = 2;
+
+int signed_field(uint32_t value, int width) {
+  uint32_t mask = (1u << width) - 1;
+  uint32_t field = value & mask;
+  return (field & (1u << (width - 1))) ? int(field) - (1 << width) : int(field);
+}
+
+std::string hex(uint64_t value) {
+  char text[32];
+  std::snprintf(text, sizeof text, "0x%" PRIx64, value);
+  return text;
+}
+
+bool is_commit(uint32_t address, uint32_t data, bool write, uint8_t strobe) {
+  return write && address == ILM_REG_CTRL && strobe == 0xf && (data & ILM_CTRL_COMMIT);
+}
+
+}  // namespace
+
+uint32_t pack_sample(ilm::cint value) {
+  return (uint32_t(uint16_t(value.real()))) | (uint32_t(uint16_t(value.imag())) << 16);
+}
+
+ilm::cint unpack_sample(uint32_t word) {
+  return ilm::cint(int16_t(word & 0xffff), int16_t(word >> 16));
+}
+
+Harness::Harness(uint64_t seed, std::string target)
+    : rng_(seed), seed_(seed), target_(std::move(target)) {
+  context_ = std::make_unique<VerilatedContext>();
+  context_->fatalOnError(false);
+  context_->randReset(2);
+  context_->randSeed(int(seed % 1000003) + 1);
+  context_->assertOn(false);
+  top_ = std::make_unique<Vilm_top>(context_.get(), "ilm_top");
+#ifdef ILM_TB_REFERENCE
+  config_ = ilm::cfg_ref();
+#else
+  config_ = ilm::cfg_impl();
+#endif
+  model_ = std::make_unique<ilm::Model>(config_, ilm::Arith::BitAccurate);
+
+  // rst_n starts high and falls, so the simulator sees the asynchronous reset edge
+  top_->clk = 0;
+  top_->rst_n = 1;
+  top_->s_axis_ce_tvalid = 0;
+  top_->s_axis_rx_tvalid = 0;
+  top_->s_axis_dl_tvalid = 0;
+  top_->m_axis_llr_tready = 0;
+  top_->m_axis_tx_tready = 0;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->eval();
+  top_->rst_n = 0;
+  top_->eval();
+  reset_asserted_ = true;
+  forget_state();
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::log(const std::string& line) {
+  std::printf("[%8" PRIu64 "] %s\n", cycle_, line.c_str());
+}
+
+void Harness::fail(const std::string& reason) {
+  throw Failure("cycle " + std::to_string(cycle_) + ": " + reason);
+}
+
+void Harness::figure(const std::string& name, double value, const std::string& unit,
+                     const std::string& limit, bool met) {
+  std::printf("figure %s = %.0f %s (%s, %s) [make %s]\n", name.c_str(), value, unit.c_str(),
+              limit.c_str(), met ? "met" : "MISSED", target_.c_str());
+}
+
+// reset
+
+void Harness::forget_state() {
+  page_ = ilm::Page{};
+  for (int n = 0; n < 16; ++n) desc_lo_[n] = desc_hi_[n] = 0;
+  irq_enable_ = 0;
+  idle_timeout_ = ILM_IDLE_TIMEOUT_RESET;
+  idle_count_ = 0;
+  for (auto& base : counter_base_) base = 0;
+  ce_first_ = true;
+  irq_check_ = false;
+  llr_check_.reset();
+  bit_checks_.clear();
+  for (auto& queue : seen_) queue.clear();
+}
+
+void Harness::assert_reset() {
+  if (apb_busy()) fail("test error: reset asserted during an APB access");
+  reset_asserted_ = true;
+  model_->reset();
+  forget_state();
+  for (int ue = 0; ue < 16; ++ue)
+    if (!model_->llr(ue).empty()) fail("model: reset left expected LLR beats for UE " + std::to_string(ue));
+}
+
+void Harness::release_reset() {
+  reset_asserted_ = false;
+  released_at_ = cycle_;
+}
+
+void Harness::reset(int cycles) {
+  assert_reset();
+  run(cycles);
+  release_reset();
+  run(2);
+}
+
+// one clock cycle
+
+void Harness::drive_source(Source& source, int port) {
+  const bool valid = source.valid();
+  static const Beat idle_beat{};
+  const Beat& beat = valid ? source.beat() : idle_beat;
+  switch (port) {
+    case 0:
+      top_->s_axis_ce_tvalid = valid;
+      for (int i = 0; i < 8; ++i) top_->s_axis_ce_tdata[i] = beat.data[i];
+      top_->s_axis_ce_tuser = beat.user;
+      top_->s_axis_ce_tlast = beat.last;
+      break;
+    case 1:
+      top_->s_axis_rx_tvalid = valid;
+      for (int i = 0; i < 8; ++i) top_->s_axis_rx_tdata[i] = beat.data[i];
+      top_->s_axis_rx_tuser = beat.user;
+      top_->s_axis_rx_tlast = beat.last;
+      break;
+    default:
+      top_->s_axis_dl_tvalid = valid;
+      for (int i = 0; i < 8; ++i) top_->s_axis_dl_tdata[i] = beat.data[i];
+      top_->s_axis_dl_tuser = beat.user;
+      top_->s_axis_dl_tlast = beat.last;
+      break;
+  }
+}
+
+static std::vector<uint32_t> payload_of(const Source& source) {
+  std::vector<uint32_t> payload;
+  if (!source.valid()) return payload;
+  const Beat& beat = source.beat();
+  payload.assign(beat.data.begin(), beat.data.end());
+  payload.push_back(beat.user);
+  payload.push_back(beat.last);
+  return payload;
+}
+
+void Harness::tick() {
+  // drive inputs
+  ce.prepare(cycle_);
+  rx.prepare(cycle_);
+  dl.prepare(cycle_);
+  const bool llr_ready = llr.prepare(cycle_, rng_);
+  drive_source(ce, 0);
+  drive_source(rx, 1);
+  drive_source(dl, 2);
+  top_->m_axis_llr_tready = llr_ready;
+  top_->m_axis_tx_tready = uniform(0, 1);
+
+  if (apb_state_ == ApbState::Idle && apb_request_) {
+    apb_state_ = ApbState::Setup;
+    apb_request_ = false;
+    apb_wait_ = 0;
+  }
+  top_->psel = apb_state_ != ApbState::Idle;
+  top_->penable = apb_state_ == ApbState::Access;
+  if (apb_state_ != ApbState::Idle) {
+    top_->pwrite = apb_write_;
+    top_->paddr = apb_address_;
+    top_->pwdata = apb_write_ ? apb_wdata_ : uint32_t(rng_());
+    top_->pstrb = apb_write_ ? apb_strobe_ : 0;
+    top_->pprot = apb_prot_;
+  }
+  top_->rst_n = !reset_asserted_;
+  top_->clk = 0;
+  top_->eval();
+
+  // sample outputs before the edge
+  const bool quiet = cycle_ >= kSettleCycles && (reset_asserted_ || cycle_ < released_at_ + 2);
+  const bool ce_ready = top_->s_axis_ce_tready;
+  const bool rx_ready = top_->s_axis_rx_tready;
+  const bool dl_ready = top_->s_axis_dl_tready;
+  const bool llr_valid = top_->m_axis_llr_tvalid;
+  const bool pready = top_->pready;
+  irq_ = top_->irq;
+  if (quiet && (ce_ready || rx_ready || dl_ready || pready || llr_valid || top_->m_axis_tx_tvalid || irq_)) {
+    std::string names;
+    if (ce_ready) names += " s_axis_ce_tready";
+    if (rx_ready) names += " s_axis_rx_tready";
+    if (dl_ready) names += " s_axis_dl_tready";
+    if (pready) names += " pready";
+    if (llr_valid) names += " m_axis_llr_tvalid";
+    if (top_->m_axis_tx_tvalid) names += " m_axis_tx_tvalid";
+    if (irq_) names += " irq";
+    fail(std::string(reset_asserted_ ? "in reset:" : "in the two cycles after reset:") + names +
+         " high");
+  }
+  if (dl_ready) fail("s_axis_dl_tready high, the downlink port must hold it low");
+  if (top_->m_axis_tx_tvalid) fail("m_axis_tx_tvalid high, the downlink path is not built");
+  if (irq_enable_ == 0 && irq_ && cycle_ > irq_enable_written_ + 2)
+    fail("irq high while IRQ_ENABLE is zero");
+
+  std::string fault;
+  if (!(fault = ce_check_.sample(ce.valid(), ce_ready, payload_of(ce))).empty()) fail(fault);
+  if (!(fault = rx_check_.sample(rx.valid(), rx_ready, payload_of(rx))).empty()) fail(fault);
+  if (!(fault = dl_check_.sample(dl.valid(), dl_ready, payload_of(dl))).empty()) fail(fault);
+
+  std::vector<uint32_t> llr_payload;
+  ilm::LlrBeat llr_beat{};
+  if (llr_valid) {
+    for (int i = 0; i < 4; ++i) {
+      uint32_t word = top_->m_axis_llr_tdata[i];
+      llr_payload.push_back(word);
+      for (int b = 0; b < 4; ++b) llr_beat.llr[4 * i + b] = int8_t(word >> (8 * b));
+    }
+    llr_beat.keep = top_->m_axis_llr_tkeep;
+    llr_beat.dest = top_->m_axis_llr_tdest;
+    llr_beat.tag = top_->m_axis_llr_tuser;
+    llr_beat.last = top_->m_axis_llr_tlast;
+    llr_payload.push_back(llr_beat.keep);
+    llr_payload.push_back(llr_beat.dest);
+    llr_payload.push_back(llr_beat.tag);
+    llr_payload.push_back(llr_beat.last);
+  }
+  if (cycle_ >= kSettleCycles && !(fault = llr_check_.sample(llr_valid, llr_ready, llr_payload)).empty()) fail(fault);
+
+  const bool settled = cycle_ >= kSettleCycles;
+  const bool rx_valid = rx.valid();
+  const bool ce_fire = settled && ce.valid() && ce_ready;
+  const bool rx_fire = settled && rx.valid() && rx_ready;
+  const bool llr_fire = settled && llr_valid && llr_ready;
+  const Beat ce_beat = ce_fire ? ce.beat() : Beat{};
+  const Beat rx_beat = rx_fire ? rx.beat() : Beat{};
+  if (ce_fire && ce_first_) {
+    ce_block_beats_.clear();
+    for (const Beat& beat : ce.queue()) {
+      ce_block_beats_.push_back(beat);
+      if (beat.last) break;
+    }
+    if (!ce_block_beats_.back().last) fail("test error: estimate block queued without its tlast beat");
+  }
+
+  bool apb_done = false;
+  bool apb_error = false;
+  uint32_t apb_rdata = 0;
+  if (apb_state_ == ApbState::Access) {
+    if (pready) {
+      apb_done = true;
+      apb_error = top_->pslverr;
+      apb_rdata = top_->prdata;
+    } else {
+      ++apb_wait_;
+      const bool commit_access = is_commit(apb_address_, apb_wdata_, apb_write_, apb_strobe_);
+      if (!commit_access)
+        fail("APB access to " + hex(apb_address_) + " not completed in its first access cycle");
+      if (apb_wait_ > kApbLongest) fail("COMMIT held pready low for more than 64 cycles");
+    }
+  }
+
+  if (irq_check_) {
+    if (irq_ != irq_check_expected_ && irq_check_seen_ != irq_check_expected_)
+      fail(irq_check_what_ + ": irq " + std::to_string(irq_) + " but IRQ_STATUS & IRQ_ENABLE " +
+           (irq_check_expected_ ? "nonzero" : "zero"));
+    irq_check_ = false;
+  }
+
+  if (settled && rx.valid() && !rx_ready && !reset_asserted_) ++rx_stall_cycles_;
+
+  // clock edge
+  top_->clk = 1;
+  top_->eval();
+  if (context_->gotError()) fail("RTL assertion failed");
+  ++cycle_;
+  if (cycle_ == kSettleCycles) context_->assertOn(true);
+
+  // bookkeeping in acceptance order
+  if (ce_fire) {
+    ce_accepted(ce_beat);
+    ce.complete(rng_);
+  }
+  if (rx_fire) {
+    rx_accepted(rx_beat);
+    rx.complete(rng_);
+  }
+  if (apb_state_ == ApbState::Setup) {
+    apb_state_ = ApbState::Access;
+  } else if (apb_done) {
+    apb_state_ = ApbState::Idle;
+    apb_complete(apb_error, apb_rdata);
+  }
+  if (llr_fire) llr_accepted(llr_beat);
+
+  // idle timeout of the data port, as the block counts it
+  if (!reset_asserted_ && idle_timeout_ != 0 && rx_ready && !rx_valid) {
+    if (++idle_count_ == idle_timeout_) {
+      model_->rx_idle_timeout();
+      idle_count_ = 0;
+    }
+  } else {
+    idle_count_ = 0;
+  }
+
+  for (int ue = 0; ue < 16; ++ue) match(ue);
+
+  // watchdog
+  const bool waiting = (!ce.idle() && !ce.paused) || (!rx.idle() && !rx.paused) || apb_busy() ||
+                       outstanding_beats() > 0;
+  if (ce_fire || rx_fire || llr_fire || apb_done || !waiting || reset_asserted_) last_progress_ = cycle_;
+  if (cycle_ - last_progress_ > watchdog_limit_) {
+    std::ostringstream text;
+    text << "watchdog: no progress for " << watchdog_limit_ << " cycles (ce queued " << ce.queued()
+         << ", rx queued " << rx.queued() << ", LLR beats outstanding " << outstanding_beats() << ")";
+    fail(text.str());
+  }
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) tick();
+}
+
+void Harness::wait_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  const uint64_t start = cycle_;
+  while (!done()) {
+    if (cycle_ - start > limit) fail("timed out after " + std::to_string(limit) + " cycles waiting for " + what);
+    tick();
+  }
+}
+
+// apb master
+
+void Harness::apb_start(uint32_t address, uint32_t data, bool write, uint8_t strobe, bool expect_error) {
+  if (apb_busy()) fail("test error: APB access started while another is in progress");
+  apb_request_ = true;
+  apb_address_ = address;
+  apb_wdata_ = data;
+  apb_write_ = write;
+  apb_strobe_ = strobe;
+  apb_prot_ = uint8_t(uniform(0, 7));
+  apb_expect_error_ = expect_error;
+}
+
+uint32_t Harness::read(uint32_t address, bool expect_error) {
+  apb_start(address, 0, false, 0, expect_error);
+  while (apb_busy()) tick();
+  return apb_data_;
+}
+
+void Harness::write(uint32_t address, uint32_t data, uint8_t strobe, bool expect_error) {
+  apb_start(address, data, true, strobe, expect_error);
+  while (apb_busy()) tick();
+}
+
+void Harness::expect_register(uint32_t address, uint32_t expected, const std::string& what) {
+  const uint32_t value = read(address);
+  if (value != expected)
+    fail(what + ": read " + hex(value) + " from " + hex(address) + ", expected " + hex(expected));
+}
+
+void Harness::apb_complete(bool error, uint32_t data) {
+  const uint32_t address = apb_address_;
+  if (error != apb_expect_error_)
+    fail(std::string(apb_write_ ? "write to " : "read of ") + hex(address) + (error ? " returned" : " did not return") +
+         " PSLVERR");
+  apb_data_ = data;
+  if (!apb_write_) {
+    if (address == ILM_REG_IRQ_STATUS) {
+      irq_check_ = true;
+      irq_check_expected_ = (data & irq_enable_) != 0;
+      irq_check_seen_ = irq_;
+      irq_check_what_ = "IRQ_STATUS read " + hex(data);
+    }
+    return;
+  }
+  if (apb_strobe_ != 0xf || apb_expect_error_) return;
+
+  if (is_commit(address, apb_wdata_, true, apb_strobe_)) {
+    last_commit_ = model_->commit(page_);
+    if (last_commit_.status == ilm::kCommitOk) {
+      page_ = ilm::Page{};
+      for (int n = 0; n < 16; ++n) desc_lo_[n] = desc_hi_[n] = 0;
+    }
+    return;
+  }
+  if (address >= ILM_REG_PAGE_FIRST && address <= ILM_REG_PAGE_LAST) {
+    page_write(address, apb_wdata_);
+    return;
+  }
+  switch (address) {
+    case ILM_REG_IRQ_ENABLE:
+      irq_enable_ = apb_wdata_ & ILM_IRQ_ALL;
+      irq_enable_written_ = cycle_;
+      break;
+    case ILM_REG_IDLE_TIMEOUT:
+      idle_timeout_ = apb_wdata_ & ILM_IDLE_TIMEOUT_MASK;
+      idle_count_ = 0;
+      break;
+    case ILM_REG_SFA_SAT:
+      counter_base_[0] = model_->sfa_sat();
+      break;
+    case ILM_REG_LLR_CLIP:
+      counter_base_[1] = model_->llr_clip();
+      break;
+    case ILM_REG_WEIGHT_SAT:
+      counter_base_[3] = model_->weight_sat();
+      break;
+    default:
+      break;
+  }
+}
+
+void Harness::page_write(uint32_t address, uint32_t data) {
+  ilm::SlotConfig& cfg = page_.cfg;
+  switch (address) {
+    case ILM_REG_SYMBOL_MAP:
+      cfg.symbol_map = data & ILM_SYMBOL_MAP_MASK_ALL;
+      return;
+    case ILM_REG_GROUP_SIZE:
+      cfg.group_code = int(data & ILM_GROUP_SIZE_MASK);
+      return;
+    case ILM_REG_SIGMA:
+      cfg.sigma_mant = uint16_t(data & ILM_SIGMA_MANT_MASK);
+      cfg.sigma_exp = signed_field(data >> ILM_SIGMA_EXP_SHIFT, 6);
+      return;
+    case ILM_REG_ALPHA:
+      cfg.alpha_mant = uint16_t(data & ILM_ALPHA_MANT_MASK);
+      cfg.alpha_exp = signed_field(data >> ILM_ALPHA_EXP_SHIFT, 6);
+      return;
+    case ILM_REG_LLR_SCALE:
+      cfg.llr_scale = uint16_t(data & ILM_LLR_SCALE_MASK);
+      return;
+    case ILM_REG_DL_SCALE:
+      cfg.dl_scale = uint16_t(data & ILM_DL_SCALE_MASK);
+      return;
+    case ILM_REG_POWER_LIMIT:
+      cfg.power_limit = uint16_t(data & ILM_POWER_LIMIT_MASK);
+      return;
+    default:
+      break;
+  }
+  if (address >= ILM_REG_DESC_BASE) {
+    const int n = int((address - ILM_REG_DESC_BASE) / ILM_REG_DESC_STRIDE);
+    if (address & 4)
+      desc_hi_[n] = data;
+    else
+      desc_lo_[n] = data & ILM_DESC_LO_MASK;
+    page_.desc[n] = ilm::desc_decode(desc_lo_[n], desc_hi_[n]);
+  }
+}
+
+ilm::CommitResult Harness::commit() {
+  write(ILM_REG_CTRL, ILM_CTRL_COMMIT);
+  return last_commit_;
+}
+
+void Harness::expect_irq(uint32_t expected, const std::string& what) {
+  const uint32_t value = read(ILM_REG_IRQ_STATUS);
+  if (value != expected) fail(what + ": IRQ_STATUS " + hex(value) + ", expected " + hex(expected));
+}
+
+// stream acceptance
+
+void Harness::ce_accepted(const Beat& beat) {
+  ce_accepts_.push_back(cycle_);
+  if (ce_first_) {
+    ilm::CeBlock block;
+    block.prb = int(beat.user & 0x1ff);
+    block.dir = int((beat.user >> 9) & 1);
+    block.exponent = signed_field(beat.user >> 10, 6);
+    block.tag = int((beat.user >> 16) & 0xff);
+    for (const Beat& part : ce_block_beats_) {
+      std::array<ilm::cint, 8> values;
+      for (int i = 0; i < 8; ++i) values[i] = unpack_sample(part.data[i]);
+      block.beats.push_back(values);
+    }
+    model_->ce_block(block);
+  }
+  ce_first_ = beat.last;
+}
+
+void Harness::rx_accepted(const Beat& beat) {
+  rx_accepts_.push_back(cycle_);
+  ilm::RxBeat item;
+  for (int i = 0; i < 8; ++i) item.data[i] = unpack_sample(beat.data[i]);
+  item.tuser = uint8_t(beat.user);
+  item.tlast = beat.last;
+  model_->rx_beat(item);
+}
+
+void Harness::llr_accepted(const ilm::LlrBeat& beat) {
+  ++llr_beats_;
+  if (seen_[beat.dest].empty() && model_->llr(beat.dest).empty())
+    log("m_axis_llr beat for UE " + std::to_string(beat.dest) + " (tuser " + std::to_string(beat.tag) +
+        ") ahead of the model's expectation");
+  seen_[beat.dest].push_back(beat);
+  if (seen_[beat.dest].size() > 100000) fail("UE " + std::to_string(beat.dest) + ": 100000 LLR beats with no expected beat");
+}
+
+// beats are compared per UE in order once both sides have one, because the block may act on a
+// beat before accepting it (a held start of slot, a block with a newer tag)
+void Harness::match(int ue) {
+  auto& queue = model_->llr(ue);
+  while (!queue.empty() && !seen_[ue].empty()) {
+    const ilm::LlrBeat beat = seen_[ue].front();
+    seen_[ue].pop_front();
+    const ilm::LlrBeat expected = queue.front();
+    queue.pop_front();
+    const uint64_t index = llr_count_[ue]++;
+    std::ostringstream text;
+    text << "m_axis_llr beat " << index << " of UE " << ue << " (tuser " << beat.tag << ")";
+    if (beat.keep != expected.keep || beat.tag != expected.tag || beat.last != expected.last) {
+      text << ": tkeep " << hex(beat.keep) << " tuser " << beat.tag << " tlast " << beat.last
+           << ", expected tkeep " << hex(expected.keep) << " tuser " << expected.tag << " tlast "
+           << expected.last;
+      fail(text.str());
+    }
+    for (int j = 0; j < 16; ++j) {
+      if (!((beat.keep >> j) & 1)) continue;
+      if (beat.llr[j] != expected.llr[j]) {
+        text << ": LLR " << j << " is " << int(beat.llr[j]) << ", expected " << int(expected.llr[j]);
+        fail(text.str());
+      }
+    }
+
+    auto found = bit_checks_.find({beat.tag, ue});
+    if (found == bit_checks_.end()) continue;
+    BitCheck& check = found->second;
+    for (int j = 0; j < 16; ++j) {
+      if (!((beat.keep >> j) & 1)) continue;
+      if (check.position >= check.bits.size()) fail(text.str() + ": more LLRs than the UE was sent bits");
+      const uint8_t decided = beat.llr[j] < 0 ? 1 : 0;
+      if (beat.llr[j] == 0)
+        ++check.zeros;
+      else if (decided != check.bits[check.position])
+        ++check.errors;
+      ++check.position;
+    }
+    if (beat.last) {
+      if (check.position != check.bits.size())
+        fail(text.str() + ": tlast after " + std::to_string(check.position) + " LLRs, the UE was sent " +
+             std::to_string(check.bits.size()) + " bits");
+      bit_done_.push_back(check);
+      bit_checks_.erase(found);
+    }
+  }
+}
+
+// scoreboard
+
+void Harness::expect_bits(int tag, int ue, std::vector<uint8_t> bits, double max_ber) {
+  BitCheck check;
+  check.bits = std::move(bits);
+  check.max_ber = max_ber;
+  bit_checks_[{tag, ue}] = std::move(check);
+}
+
+size_t Harness::outstanding_beats() {
+  size_t total = 0;
+  for (int ue = 0; ue < 16; ++ue) total += model_->llr(ue).size();
+  return total;
+}
+
+void Harness::drain(uint64_t limit) {
+  wait_until([&] { return ce.idle() && rx.idle() && outstanding_beats() == 0 && !apb_busy(); }, limit,
+             "every queued beat accepted and every expected LLR beat");
+  run(256);
+}
+
+void Harness::check_counters() {
+  const uint64_t model_value[4] = {model_->sfa_sat(), model_->llr_clip(), 0, model_->weight_sat()};
+  const char* names[4] = {"SFA_SAT", "LLR_CLIP", "TX_CLIP", "WEIGHT_SAT"};
+  for (int i = 0; i < 4; ++i) {
+    uint64_t expected = model_value[i] - counter_base_[i];
+    if (expected > kCounterMax) expected = kCounterMax;
+    expect_register(kCounterBase + 4 * i, uint32_t(expected), names[i]);
+  }
+}
+
+void Harness::finish(uint64_t limit) {
+  drain(limit);
+  if (!model_->errors().empty()) fail("model reported: " + model_->errors().front());
+  for (int ue = 0; ue < 16; ++ue)
+    if (!seen_[ue].empty())
+      fail("UE " + std::to_string(ue) + ": " + std::to_string(seen_[ue].size()) +
+           " m_axis_llr beats arrived that the model does not expect (first tuser " +
+           std::to_string(seen_[ue].front().tag) + ")");
+  if (!bit_checks_.empty()) {
+    auto& item = *bit_checks_.begin();
+    fail("UE " + std::to_string(item.first.second) + " of slot " + std::to_string(item.first.first) +
+         " got " + std::to_string(item.second.position) + " of " + std::to_string(item.second.bits.size()) +
+         " LLRs");
+  }
+  // a sanity bound on the stimulus and the model, far looser than any accuracy target
+  for (const BitCheck& check : bit_done_) {
+    const size_t decided = check.bits.size() - check.zeros;
+    const double ber = decided == 0 ? 1.0 : double(check.errors) / double(decided);
+    std::ostringstream text;
+    text << check.bits.size() << " LLRs: " << check.zeros << " zero, bit error ratio " << ber
+         << " of the others against the bits sent";
+    log(text.str());
+    if (ber > check.max_ber || check.zeros * 2 > check.bits.size())
+      fail(text.str() + ", above " + std::to_string(check.max_ber) + " or more than half zero");
+  }
+  bit_done_.clear();
+  check_counters();
+  log(std::to_string(llr_beats_) + " m_axis_llr beats compared with the model");
+}
+
+}  // namespace tb

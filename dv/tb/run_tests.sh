@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# run_tests.sh BINARY CASES LOGDIR TARGET
+set -u
+
+binary=$1
+cases=$2
+logs=$3
+target=$4
+jobs=${TB_JOBS:-$(nproc)}
+limit=${TB_TIMEOUT:-1800}
+
+mkdir -p "$logs"
+rm -f "$logs"/*.log "$logs"/*.result
+
+run_one() {
+  local name=$1 seed=$2 log="$logs/$1.log" status line
+  timeout "$limit" "$binary" "+test=$name" "+seed=$seed" "+target=$target" >"$log" 2>&1
+  status=$?
+  line=$(grep -E "^(PASS|FAIL) $name" "$log" | tail -n 1)
+  if [ -z "$line" ]; then
+    if [ "$status" -eq 124 ]; then
+      line="FAIL $name: wall-clock limit of $limit s reached"
+    else
+      line="FAIL $name: exited with status $status and no result (see $log)"
+    fi
+  elif [ "$status" -ne 0 ] && [ "${line#PASS}" != "$line" ]; then
+    line="FAIL $name: exited with status $status after PASS (see $log)"
+  elif grep -q "RTL assertion failed" <<<"$line"; then
+    line="$line: $(grep -m 1 -o 'Assertion failed in [^:]*' "$log")"
+  fi
+  { grep -E "^figure " "$log" | sed "s/^figure /  $name: /"; echo "$line"; } >"$logs/$name.result"
+}
+
+names=()
+while read -r name seed rest; do
+  case "$name" in ''|'#'*) continue ;; esac
+  names+=("$name")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$name" "$seed" &
+done <"$cases"
+wait
+
+passed=0
+failed=0
+for name in "${names[@]}"; do
+  if [ -f "$logs/$name.result" ]; then
+    grep -v -E "^(PASS|FAIL) " "$logs/$name.result"
+    line=$(grep -E "^(PASS|FAIL) " "$logs/$name.result")
+  else
+    line="FAIL $name: no result"
+  fi
+  echo "$line"
+  case "$line" in PASS*) passed=$((passed + 1)) ;; *) failed=$((failed + 1)) ;; esac
+done
+[ ${#names[@]} -gt 0 ] || { echo "no test cases in $cases"; failed=1; }
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
