@@ -1,9 +1,12 @@
 #include <algorithm>
+#include <atomic>
 #include <cmath>
 #include <cstdio>
 #include <fstream>
+#include <limits>
 #include <sstream>
 #include <string>
+#include <thread>
 
 #include "ilm_chan.h"
 #include "ilm_model.h"
@@ -15,7 +18,19 @@ namespace {
 constexpr double kLimitDb = 0.1;
 constexpr double kRangeDb = 30.0;
 constexpr double kAmplitude = 1500.0;
-constexpr int kVectors = 400;
+constexpr int kVectors = 4000;
+constexpr int kSimulatedChannels = 40;
+constexpr int kThreads = 2;
+
+// the model's own 1/MSE - 1 must agree with the SINR formula on its filter
+constexpr double kSelfCheckDb = 1e-3;
+
+// below this the order unit zeroes the row by rule, with a margin for rounding either side
+const double kDeadSinr = 1.1 * std::ldexp(1.0, -8) / (1 - std::ldexp(1.0, -8));
+
+// rounding of y to integers and of z to 9 fraction bits, per complex sample
+const double kSampleVar = 1.0 / 6.0;
+const double kOutputVar = std::ldexp(1.0, -18) / 6.0;
 
 struct Sweep {
   double sigma_phi;
@@ -24,48 +39,138 @@ struct Sweep {
   uint64_t seed;
 };
 
-struct Tally {
-  double reported_db = 0;
-  double measured_db = 0;
-  double measured_unclipped_db = 0;
-  long compared = 0;
-  long above_range = 0;
-  long dead = 0;
-  long clipped = 0;
+struct Draw {
+  int channel;
+  double sigma;
+  bool in_range;
+  int codes[kMaxLayers];
+  std::vector<cdouble> h;
+  QrJobIn in;
+};
+
+struct LayerResult {
+  int code = 0;
+  double sinr_float = 0;
+  double sinr_fixed = 0;
+  double sinr_model = 0;
+  double sinr_weight = 0;
+  double gain_error = 0;
+  bool zeroed = false;
+  bool simulated = false;
+  double grid_measured_db = 0;
+  double grid_expected_db = 0;
+  bool z_clipped = false;
+};
+
+struct ChannelResult {
+  std::vector<LayerResult> layers;
   long saturations = 0;
+  long clipped = 0;
 };
 
 double to_db(double ratio) { return 10.0 * std::log10(ratio); }
 
-void run_channel(const Sweep& sweep, Rng& rng, Tally& tally) {
+struct RowResponse {
+  cdouble gain;
+  double interference;
+  double row_energy;
+};
+
+RowResponse respond(const std::vector<cdouble>& filter, const std::vector<cdouble>& h, int ports,
+                    int layers, int k) {
+  RowResponse out{0.0, 0.0, 0.0};
+  for (int j = 0; j < layers; ++j) {
+    cdouble acc = 0;
+    for (int p = 0; p < ports; ++p) acc += filter[size_t(k) * ports + p] * h[size_t(j) * ports + p];
+    if (j == k)
+      out.gain = acc;
+    else
+      out.interference += std::norm(acc);
+  }
+  for (int p = 0; p < ports; ++p) out.row_energy += std::norm(filter[size_t(k) * ports + p]);
+  return out;
+}
+
+double unbiased_sinr(const RowResponse& row, double noise_var) {
+  double disturbance = row.interference + noise_var * row.row_energy;
+  if (disturbance <= 0) return std::numeric_limits<double>::infinity();
+  return std::norm(row.gain) / disturbance;
+}
+
+// expected E|z - s|^2 for a grid point s of energy c_M
+double grid_error(const RowResponse& row, double energy, double noise_var, double out_var) {
+  return std::norm(row.gain - std::sqrt(energy)) + row.interference + noise_var * row.row_energy +
+         out_var;
+}
+
+Draw draw_channel(const Sweep& sweep, int channel, Rng& rng) {
   Config cfg = cfg_ref();
-  int ports = cfg.ports;
-  int layers = cfg.layers;
+  Draw draw{};
+  draw.channel = channel;
   Correlation corr{sweep.sigma_phi, 0.5, rng.uniform(0, 359) * 1.0};
-  std::vector<cdouble> h = uplink_channel(ports, layers, corr, rng);
-  for (cdouble& v : h) v *= kAmplitude;
+  draw.h = uplink_channel(cfg.ports, cfg.layers, corr, rng);
+  for (cdouble& v : draw.h) v *= kAmplitude;
 
   // programmed noise level and the matching estimate block
   double sigma = kAmplitude / std::pow(10.0, sweep.snr_db / 20.0);
   int exponent = int(std::ceil(std::log2(sigma))) - 15;
   uint16_t mant = uint16_t(std::min(65535.0, std::round(std::ldexp(sigma, -exponent))));
-  sigma = std::ldexp(double(mant), exponent);
-  QuantizedPrb q = quantize_channel(h, 0);
-  for (size_t i = 0; i < h.size(); ++i) h[i] = cdouble(q.h[i].real(), q.h[i].imag()) * std::ldexp(1.0, q.exponent);
-  QrJobIn in{cfg, layers, {QrPrb{false, q.exponent, q.h}}, mant, exponent & 0x3f};
+  draw.sigma = std::ldexp(double(mant), exponent);
+  QuantizedPrb q = quantize_channel(draw.h, 0);
+  double h_max = 0;
+  for (size_t i = 0; i < draw.h.size(); ++i) {
+    draw.h[i] = cdouble(q.h[i].real(), q.h[i].imag()) * std::ldexp(1.0, q.exponent);
+    h_max = std::max({h_max, std::abs(draw.h[i].real()), std::abs(draw.h[i].imag())});
+  }
+  double ratio = draw.sigma / h_max;
+  draw.in_range = ratio >= std::ldexp(1.0, -8) && ratio <= std::ldexp(1.0, 4);
+  draw.in = QrJobIn{cfg, cfg.layers, {QrPrb{false, q.exponent, q.h}}, mant, exponent & 0x3f};
 
-  int codes[8];
-  for (int k = 0; k < layers; ++k) codes[k] = 1 + rng.uniform(0, 3);
+  for (int k = 0; k < cfg.layers; ++k) draw.codes[k] = 1 + rng.uniform(0, 3);
+  return draw;
+}
 
-  QrResult qr = qr_job(in);
-  OrderResult fixed = order_lmmse(qr, ports, layers, codes);
-  LmmseFloat ref = lmmse_float(qr_job_float(in), codes);
-  tally.saturations += qr.saturations + fixed.saturations;
+ChannelResult run_channel(const Draw& draw, bool simulate, uint64_t vector_seed) {
+  int ports = draw.in.cfg.ports;
+  int layers = draw.in.layers;
+  const int* codes = draw.codes;
+  ChannelResult result;
+  result.layers.resize(layers);
 
-  // measured output SINR of both filters on the same received vectors
-  std::vector<double> error_fixed(layers, 0.0);
-  std::vector<double> error_float(layers, 0.0);
-  std::vector<bool> z_clipped(layers, false);
+  QrResult qr = qr_job(draw.in);
+  OrderResult order = order_lmmse(qr, ports, layers, codes);
+  LmmseFloat ref = lmmse_float(qr_job_float(draw.in), codes);
+  result.saturations += qr.saturations + order.saturations;
+
+  // stored coefficients as the combiner applies them
+  std::vector<cdouble> fixed(order.filter.size());
+  double scale = std::ldexp(1.0, order.filter_shift - 9);
+  for (size_t i = 0; i < fixed.size(); ++i)
+    fixed[i] = cdouble(order.filter[i].real(), order.filter[i].imag()) * scale;
+
+  // exact per-layer SINR of both filters on H and sigma
+  double noise_var = draw.sigma * draw.sigma;
+  std::vector<RowResponse> row_fixed(layers), row_float(layers);
+  for (int k = 0; k < layers; ++k) {
+    LayerResult& layer = result.layers[k];
+    row_fixed[k] = respond(fixed, draw.h, ports, layers, k);
+    row_float[k] = respond(ref.filter, draw.h, ports, layers, k);
+    layer.code = codes[k];
+    layer.zeroed = row_fixed[k].row_energy == 0;
+    layer.sinr_fixed = unbiased_sinr(row_fixed[k], noise_var);
+    layer.sinr_float = unbiased_sinr(row_float[k], noise_var);
+    layer.sinr_model = ref.sinr[k];
+    layer.sinr_weight = std::ldexp(double(order.w_m[k]), -order.w_s[k]) * mod_energy(codes[k]);
+    layer.gain_error = std::abs(row_float[k].gain) > 0
+                           ? std::abs(row_fixed[k].gain) / std::abs(row_float[k].gain) - 1.0
+                           : 0.0;
+  }
+
+  if (!simulate) return result;
+
+  // grid-referenced measure on simulated vectors, from a stream of its own
+  Rng rng(vector_seed);
+  std::vector<double> error_fixed(layers, 0.0), error_float(layers, 0.0);
   int clipped = 0;
   int saturations = 0;
   for (int v = 0; v < kVectors; ++v) {
@@ -76,39 +181,177 @@ void run_channel(const Sweep& sweep, Rng& rng, Tally& tally) {
       x[k] = symbol.value[0];
       grid[k] = symbol.grid[0];
     }
-    std::vector<cint> y = receive(h, ports, layers, x, sigma, rng, &clipped);
-    std::array<cint, 8> z = combine(fixed.filter, fixed.filter_shift, layers, ports, y.data(), &saturations);
+    std::vector<cint> y = receive(draw.h, ports, layers, x, draw.sigma, rng, &clipped);
+    std::array<cint, 8> z =
+        combine(order.filter, order.filter_shift, layers, ports, y.data(), &saturations);
     std::array<cdouble, 8> z_float = combine_float(ref.filter, layers, ports, y.data());
     for (int k = 0; k < layers; ++k) {
       cdouble s(grid[k].real(), grid[k].imag());
       error_fixed[k] += std::norm(cdouble(z[k].real(), z[k].imag()) / 512.0 - s);
-      for (int part : {z[k].real(), z[k].imag()})
-        if (part == 32767 || part == -32768) z_clipped[k] = true;
       error_float[k] += std::norm(z_float[k] - s);
+      for (int part : {z[k].real(), z[k].imag()})
+        if (part == 32767 || part == -32768) result.layers[k].z_clipped = true;
     }
   }
-  tally.clipped += clipped;
-  tally.saturations += saturations;
+  result.saturations += saturations;
+  result.clipped = clipped;
 
   for (int k = 0; k < layers; ++k) {
-    if (ref.sinr[k] > std::pow(10.0, kRangeDb / 10.0)) {
-      ++tally.above_range;
-      continue;
+    double energy = mod_energy(codes[k]);
+    double noisy = noise_var + kSampleVar;
+    LayerResult& layer = result.layers[k];
+    layer.simulated = true;
+    layer.grid_measured_db = to_db(error_float[k] / error_fixed[k]);
+    layer.grid_expected_db = to_db(grid_error(row_float[k], energy, noisy, 0.0) /
+                                   grid_error(row_fixed[k], energy, noisy, kOutputVar));
+  }
+  return result;
+}
+
+struct Worst {
+  double value = 0;
+  std::string where;
+
+  void update(double candidate, const std::string& at) {
+    if (std::abs(candidate) > std::abs(value) || where.empty()) {
+      value = candidate;
+      where = at;
     }
-    // rows the order unit zeroes by rule, with a margin for rounding either side
-    if (ref.sinr[k] < 1.1 * std::ldexp(1.0, -8) / (1 - std::ldexp(1.0, -8))) {
+  }
+
+  const char* place() const { return where.empty() ? "(no layers)" : where.c_str(); }
+};
+
+struct Tally {
+  long compared = 0;
+  long over_limit = 0;
+  long simulated = 0;
+  long above_range = 0;
+  long dead = 0;
+  long zeroed = 0;
+  long invalid = 0;
+  long off_range_channels = 0;
+  long saturations = 0;
+  long clipped = 0;
+  long z_clipped = 0;
+  Worst deviation;
+  Worst above;
+  Worst weight;
+  Worst gain_error;
+  Worst grid;
+  Worst sampling;
+  double sampling_sq = 0;
+  long sampling_count = 0;
+  double self_check_db = 0;
+
+  void merge(const Tally& other) {
+    compared += other.compared;
+    over_limit += other.over_limit;
+    simulated += other.simulated;
+    above_range += other.above_range;
+    dead += other.dead;
+    zeroed += other.zeroed;
+    invalid += other.invalid;
+    off_range_channels += other.off_range_channels;
+    saturations += other.saturations;
+    clipped += other.clipped;
+    z_clipped += other.z_clipped;
+    auto take = [](Worst& mine, const Worst& theirs) {
+      if (!theirs.where.empty()) mine.update(theirs.value, theirs.where);
+    };
+    take(deviation, other.deviation);
+    take(above, other.above);
+    take(weight, other.weight);
+    take(gain_error, other.gain_error);
+    take(grid, other.grid);
+    take(sampling, other.sampling);
+    sampling_sq += other.sampling_sq;
+    sampling_count += other.sampling_count;
+    self_check_db = std::max(self_check_db, other.self_check_db);
+  }
+};
+
+void add_channel(const Sweep& sweep, const Draw& draw, const ChannelResult& result, Tally& tally) {
+  tally.saturations += result.saturations;
+  tally.clipped += result.clipped;
+  if (!draw.in_range) {
+    ++tally.off_range_channels;
+    return;
+  }
+  for (size_t k = 0; k < result.layers.size(); ++k) {
+    const LayerResult& layer = result.layers[k];
+    char where[128];
+    std::snprintf(where, sizeof where,
+                  "sigma_phi %g, SNR %g dB, channel %d, layer %zu, code %d, SINR %.1f dB",
+                  sweep.sigma_phi, sweep.snr_db, draw.channel, k, layer.code,
+                  to_db(layer.sinr_float));
+    if (layer.sinr_float < kDeadSinr) {
       ++tally.dead;
       continue;
     }
-    // reported is the SINR that the LLR weight stands for, measured the output SINR of z
-    double reported = std::ldexp(double(fixed.w_m[k]), -fixed.w_s[k]) * mod_energy(codes[k]);
-    double reported_db = reported > 0 ? std::abs(to_db(reported / ref.sinr[k])) : 1e9;
-    double measured_db = std::abs(to_db(error_float[k] / error_fixed[k]));
-    tally.reported_db = std::max(tally.reported_db, reported_db);
-    tally.measured_db = std::max(tally.measured_db, measured_db);
-    if (!z_clipped[k]) tally.measured_unclipped_db = std::max(tally.measured_unclipped_db, measured_db);
+    if (layer.zeroed) {
+      ++tally.zeroed;
+      continue;
+    }
+    double deviation = to_db(layer.sinr_fixed / layer.sinr_float);
+    double self_check = std::abs(to_db(layer.sinr_float / layer.sinr_model));
+    if (!std::isfinite(deviation) || !std::isfinite(self_check)) {
+      ++tally.invalid;
+      continue;
+    }
+    if (layer.sinr_float > std::pow(10.0, kRangeDb / 10.0)) {
+      ++tally.above_range;
+      tally.above.update(deviation, where);
+      continue;
+    }
     ++tally.compared;
+    if (std::abs(deviation) > kLimitDb) ++tally.over_limit;
+    tally.deviation.update(deviation, where);
+    tally.self_check_db = std::max(tally.self_check_db, self_check);
+    tally.weight.update(layer.sinr_weight > 0 ? to_db(layer.sinr_weight / layer.sinr_model)
+                                                  : -std::numeric_limits<double>::infinity(),
+                        where);
+    tally.gain_error.update(layer.gain_error, where);
+    if (!layer.simulated) continue;
+    ++tally.simulated;
+    tally.grid.update(layer.grid_measured_db, where);
+    if (layer.z_clipped) {
+      ++tally.z_clipped;
+      continue;
+    }
+    double sampling = layer.grid_measured_db - layer.grid_expected_db;
+    tally.sampling.update(sampling, where);
+    tally.sampling_sq += sampling * sampling;
+    ++tally.sampling_count;
   }
+}
+
+bool read_sweeps(const char* path, std::vector<Sweep>& sweeps) {
+  std::ifstream input(path);
+  if (!input) {
+    std::fprintf(stderr, "cannot read %s\n", path);
+    return false;
+  }
+  std::string line;
+  int lineno = 0;
+  while (std::getline(input, line)) {
+    ++lineno;
+    if (line.find_first_not_of(" \t\r") == std::string::npos || line[0] == '#') continue;
+    std::istringstream fields(line);
+    Sweep sweep{};
+    std::string extra;
+    fields >> sweep.sigma_phi >> sweep.snr_db >> sweep.channels >> sweep.seed;
+    if (!fields || sweep.channels <= 0 || sweep.sigma_phi <= 0 || (fields >> extra)) {
+      std::fprintf(stderr, "%s:%d: cannot parse\n", path, lineno);
+      return false;
+    }
+    sweeps.push_back(sweep);
+  }
+  if (sweeps.empty()) {
+    std::fprintf(stderr, "%s: no sweep points\n", path);
+    return false;
+  }
+  return true;
 }
 
 }  // namespace
@@ -118,57 +361,86 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "usage: accuracy SWEEPS\n");
     return 2;
   }
-  std::ifstream input(argv[1]);
-  if (!input) {
-    std::fprintf(stderr, "cannot read %s\n", argv[1]);
-    return 2;
-  }
   std::vector<Sweep> sweeps;
-  std::string line;
-  int lineno = 0;
-  while (std::getline(input, line)) {
-    ++lineno;
-    if (line.empty() || line[0] == '#') continue;
-    std::istringstream fields(line);
-    Sweep sweep{};
-    fields >> sweep.sigma_phi >> sweep.snr_db >> sweep.channels >> sweep.seed;
-    if (!fields || sweep.channels <= 0) {
-      std::fprintf(stderr, "%s:%d: cannot parse\n", argv[1], lineno);
-      return 2;
+  if (!read_sweeps(argv[1], sweeps)) return 2;
+
+  // one sweep per task, largest first, each drawing its channels from its own seed
+  std::vector<size_t> order(sweeps.size());
+  for (size_t s = 0; s < order.size(); ++s) order[s] = s;
+  std::stable_sort(order.begin(), order.end(),
+                   [&](size_t a, size_t b) { return sweeps[a].channels > sweeps[b].channels; });
+  std::vector<Tally> tallies(sweeps.size());
+  std::atomic<size_t> next{0};
+  auto worker = [&] {
+    for (size_t i = next++; i < order.size(); i = next++) {
+      const Sweep& sweep = sweeps[order[i]];
+      Rng rng(sweep.seed);
+      for (int c = 0; c < sweep.channels; ++c) {
+        Draw draw = draw_channel(sweep, c, rng);
+        uint64_t vector_seed = sweep.seed * 0x9e3779b97f4a7c15ull + uint64_t(c) + 1;
+        ChannelResult result = run_channel(draw, c < kSimulatedChannels, vector_seed);
+        add_channel(sweep, draw, result, tallies[order[i]]);
+      }
     }
-    sweeps.push_back(sweep);
-  }
+  };
+  std::vector<std::thread> pool;
+  for (int t = 0; t < kThreads; ++t) pool.emplace_back(worker);
+  for (std::thread& thread : pool) thread.join();
 
-  std::printf("32 ports, 8 layers, Kronecker channels with circular-array correlation\n");
-  std::printf("%9s %8s %9s %9s %10s %10s %8s\n", "sigma_phi", "SNR dB", "layers", "> 30 dB",
-              "reported", "measured", "clipped");
+  Config cfg = cfg_ref();
+  std::printf("%d ports, %d layers, Kronecker channels with circular-array correlation\n",
+              cfg.ports, cfg.layers);
+  std::printf("unbiased per-layer SINR of the stored filter against the float64 filter,\n");
+  std::printf("exact on H and sigma\n\n");
+  std::printf("%9s %7s %8s %8s %6s %8s %10s %10s %10s\n", "sigma_phi", "SNR dB", "channels",
+              "layers", "> 0.1", "> 30 dB", "worst dB", "> 30 dB", "grid dB");
   Tally total;
-  for (const Sweep& sweep : sweeps) {
-    Rng rng(sweep.seed);
-    Tally tally;
-    for (int c = 0; c < sweep.channels; ++c) run_channel(sweep, rng, tally);
-    std::printf("%9.1f %8.1f %9ld %9ld %10.4f %10.4f %8ld\n", sweep.sigma_phi, sweep.snr_db,
-                tally.compared, tally.above_range, tally.reported_db, tally.measured_db, tally.clipped);
-    total.reported_db = std::max(total.reported_db, tally.reported_db);
-    total.measured_db = std::max(total.measured_db, tally.measured_db);
-    total.measured_unclipped_db = std::max(total.measured_unclipped_db, tally.measured_unclipped_db);
-    total.compared += tally.compared;
-    total.above_range += tally.above_range;
-    total.dead += tally.dead;
-    total.clipped += tally.clipped;
-    total.saturations += tally.saturations;
+  for (size_t s = 0; s < sweeps.size(); ++s) {
+    const Tally& tally = tallies[s];
+    std::printf("%9g %7g %8d %8ld %6ld %8ld %+10.4f %+10.4f %+10.4f\n", sweeps[s].sigma_phi,
+                sweeps[s].snr_db, sweeps[s].channels, tally.compared, tally.over_limit,
+                tally.above_range, tally.deviation.value, tally.above.value, tally.grid.value);
+    total.merge(tally);
   }
 
-  double worst = std::max(total.reported_db, total.measured_db);
-  std::printf("layers compared %ld, above %.0f dB %ld, below the dead-row SINR %ld\n", total.compared,
-              kRangeDb, total.above_range, total.dead);
-  std::printf("saturations in the weight engine and combiner %ld, clipped samples %ld\n",
+  std::printf("\nlayers compared %ld, over the limit %ld, above %.0f dB %ld", total.compared,
+              total.over_limit, kRangeDb, total.above_range);
+  std::printf(", below the dead-row SINR %ld\n", total.dead);
+  std::printf("channels outside the SIGMA programming range, not compared: %ld\n",
+              total.off_range_channels);
+  std::printf("weight engine and combiner saturations %ld, clipped received samples %ld\n",
               total.saturations, total.clipped);
-  std::printf("measured error on layers whose combiner output never saturated %.4f dB\n",
-              total.measured_unclipped_db);
-  std::printf("worst per-layer SINR error %.4f dB (reported %.4f, measured %.4f), limit %.1f dB\n",
-              worst, total.reported_db, total.measured_db, kLimitDb);
-  bool pass = total.compared > 0 && worst <= kLimitDb;
+  std::printf("float64 SINR formula against the model's 1/MSE - 1, largest difference %.2e dB",
+              total.self_check_db);
+  std::printf(" (limit %.0e dB)\n", kSelfCheckDb);
+  std::printf("rows zeroed by the order unit above the dead-row SINR %ld", total.zeroed);
+  std::printf(", layers with a non-finite SINR %ld\n", total.invalid);
+
+  std::printf("\ninformation only, not part of the pass criterion:\n");
+  std::printf("  deviation above %.0f dB: %+.4f dB at %s\n", kRangeDb, total.above.value,
+              total.above.place());
+  std::printf("  filter gain error |F h_k| / |F_float h_k| - 1: %+.2e at %s\n",
+              total.gain_error.value, total.gain_error.place());
+  std::printf("  grid-referenced c_M / E|z - s|^2, %d vectors on each of the first %d channels",
+              kVectors, kSimulatedChannels);
+  std::printf(" of a point,\n  %ld layers: %+.4f dB at %s\n", total.simulated, total.grid.value,
+              total.grid.place());
+  double sampling_rms = std::sqrt(total.sampling_sq / std::max(1L, total.sampling_count));
+  std::printf("  its sampling error against the analytic value on %ld layers: rms %.4f dB,\n",
+              total.sampling_count, sampling_rms);
+  std::printf("  worst %+.4f dB at %s\n", total.sampling.value, total.sampling.place());
+  std::printf("  layers with a saturated combiner output, left out of the sampling error: %ld\n",
+              total.z_clipped);
+
+  std::printf("\nSINR of the LLR weight against the float64 SINR: %+.4f dB at %s\n",
+              total.weight.value, total.weight.place());
+  std::printf("worst per-layer SINR deviation up to %.0f dB: %+.4f dB at %s\n", kRangeDb,
+              total.deviation.value, total.deviation.place());
+  std::printf("specification limit %.1f dB\n", kLimitDb);
+
+  bool pass = total.compared > 0 && std::abs(total.deviation.value) <= kLimitDb &&
+              std::abs(total.weight.value) <= kLimitDb && total.zeroed == 0 && total.invalid == 0 &&
+              total.self_check_db <= kSelfCheckDb;
   std::printf("accuracy: %s\n", pass ? "pass" : "FAIL");
   return pass ? 0 : 1;
 }
