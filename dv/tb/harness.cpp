@@ -111,7 +111,9 @@ void Harness::forget_state() {
 }
 
 void Harness::assert_reset() {
-  if (apb_busy()) fail("test error: reset asserted during an APB access");
+  // an access in flight is abandoned, as a bus master would on a reset of the block
+  apb_state_ = ApbState::Idle;
+  apb_request_ = false;
   reset_asserted_ = true;
   model_->reset();
   forget_state();

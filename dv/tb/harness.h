@@ -61,7 +61,6 @@ class Harness {
   // interrupts
   void expect_irq(uint32_t expected, const std::string& what);
   void clear_irq(uint32_t bits) { write(0x010, bits); }
-  int irq_rises() const { return irq_rises_; }
 
   // streams
   Source ce{"s_axis_ce"};
@@ -147,7 +146,6 @@ class Harness {
 
   // irq monitor
   bool irq_ = false;
-  int irq_rises_ = 0;
   bool irq_check_ = false;
   bool irq_check_expected_ = false;
   bool irq_check_seen_ = false;
