@@ -327,7 +327,7 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - ``STATUS``
      - RO
      - ``0x00000100``
-     - ``[1:0]``, ``[3:2]``, ``[5:4]`` state of pages 0, 1, 2. ``[7:6]`` write page. ``[8]`` write page valid. ``[9]`` a page is ACTIVE. ``[10]`` a page is PENDING. ``[11]`` bank read by the datapath. ``[23:16]`` active slot tag. ``[31:24]`` pending slot tag.
+     - ``[1:0]``, ``[3:2]``, ``[5:4]`` state of pages 0, 1, 2. ``[7:6]`` write page. ``[8]`` write page valid. ``[9]`` a page is ACTIVE. ``[10]`` a page is PENDING. ``[23:16]`` active slot tag. ``[31:24]`` pending slot tag.
    * - ``0x010``
      - ``IRQ_STATUS``
      - W1C

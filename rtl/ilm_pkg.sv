@@ -11,7 +11,10 @@ package ilm_pkg;
   } ilm_cfg_t;
 
   localparam ilm_cfg_t IlmCfgRef = '{ports: 32, layers: 8, prbs: 273, ues: 16, qr_lanes: 1};
+  // the reference build leaves this unused, as ILM_CFG_IMPL selects it
+  /* verilator lint_off UNUSEDPARAM */
   localparam ilm_cfg_t IlmCfgImpl = '{ports: 8, layers: 4, prbs: 24, ues: 16, qr_lanes: 1};
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned MaxPorts = 32;
   localparam int unsigned MaxLayers = 8;

@@ -1,7 +1,11 @@
 module ilm_top
   import ilm_pkg::*;
 #(
+`ifdef ILM_CFG_IMPL
+    parameter ilm_cfg_t Cfg = IlmCfgImpl
+`else
     parameter ilm_cfg_t Cfg = IlmCfgRef
+`endif
 ) (
     input logic clk,
     input logic rst_n,

@@ -1,0 +1,103 @@
+# Recipes run with pipefail, so a test piped into tee still fails.
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+export TMPDIR := /tmp
+
+BUILD ?= build
+FLOW_HOME ?= /opt/orfs/flow
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+CONFIGS := ref impl
+TOP := ilm_top
+SYN_UNITS := $(patsubst syn/%/config.mk,%,$(wildcard syn/*/config.mk))
+
+# test fragments append their make targets to these lists
+UNIT_TESTS :=
+TOP_TESTS :=
+-include $(sort $(wildcard dv/*.mk))
+
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: help lint elab test mutants synth pnr clean
+.PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
+.PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
+
+help:
+	@echo "targets: lint elab test mutants synth pnr clean"
+	@echo "tests: $(TESTS)"
+
+# lint
+# Verilator -Wall and the default slang warnings both fail the build.
+# Waivers sit next to the code they cover.
+lint: $(addprefix lint-,$(CONFIGS))
+
+$(addprefix lint-,$(CONFIGS)): lint-%: rtl/ilm_%.f
+	@mkdir -p $(BUILD)/lint/$*
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $< \
+		--Mdir $(BUILD)/lint/$*/obj 2>&1 | tee $(BUILD)/lint/$*/verilator.log
+	$(SLANG) --top $(TOP) -f $< --quiet -Werror 2>&1 | tee $(BUILD)/lint/$*/slang.log
+
+# elaboration checks
+elab: $(addprefix elab-,$(CONFIGS))
+
+ELAB_DIR = $(BUILD)/elab/$*
+ELAB_LATCHES = t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+ELAB_SCRIPT = read_slang --top $(TOP) -f $< $(wildcard syn/models/*.sv); hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+	tee -q -o $(ELAB_DIR)/check.log check; \
+	tee -q -o $(ELAB_DIR)/latches.log select -count $(ELAB_LATCHES); \
+	select w:*; write_json -selected $(ELAB_DIR)/netlist.json
+
+$(addprefix elab-,$(CONFIGS)): elab-%: rtl/ilm_%.f syn/elab_check.py
+	@mkdir -p $(ELAB_DIR)
+	rm -f $(ELAB_DIR)/{yosys.log,check.log,latches.log,netlist.json}
+	$(YOSYS) -q -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)'
+	$(PYTHON) syn/elab_check.py $(ELAB_DIR)/{yosys.log,check.log,latches.log,netlist.json}
+
+# tests
+# Targets run one after another because fragments may share build folders.
+# A target's own recipe still sees the job server.
+test:
+	@passed=0; failed=0; failures=; \
+	for target in $(TESTS); do \
+		echo "== $$target"; \
+		if $(MAKE) --no-print-directory $$target; then \
+			passed=$$((passed + 1)); \
+		else \
+			failed=$$((failed + 1)); failures="$$failures $$target"; \
+		fi; \
+	done; \
+	if [ -n "$$failures" ]; then echo "failed:$$failures"; fi; \
+	if [ -z "$(strip $(TESTS))" ]; then echo "no test targets registered"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# mutants
+mutants:
+	dv/mutants/run.sh
+
+# synthesis and layout, outside CI
+# Units run one at a time to keep memory within one machine.
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$< WORK_HOME=$(CURDIR)/$(BUILD)/syn
+
+synth:
+	for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory synth-$$unit; done
+	$(PYTHON) syn/report.py $(BUILD)/syn $(SYN_UNITS)
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%: syn/%/config.mk
+	@mkdir -p $(BUILD)/syn
+	$(ORFS) synth-report
+
+pnr:
+	for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done
+
+$(addprefix pnr-,$(SYN_UNITS)): pnr-%: syn/%/config.mk
+	@mkdir -p $(BUILD)/syn
+	$(ORFS)
+
+clean:
+	rm -rf $(BUILD)

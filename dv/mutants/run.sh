@@ -1,0 +1,98 @@
+#!/usr/bin/env bash
+set -euo pipefail
+self=$(realpath "$0")
+cd "$(dirname "$self")/../.."
+
+table=${MUTANT_TABLE:-dv/mutants/table.tsv}
+out=build/mutants
+jobs=${MUTANT_JOBS:-2}
+limit=${MUTANT_TIMEOUT:-1800}
+
+# a compile error prints a column, a runtime check does not
+build_error=': error: |%Error: Exiting due to|%Error(-[A-Z0-9]+)?: [^ :]+:[0-9]+:[0-9]+: |No rule to make target|command not found'
+caught='Assertion failed|%Error: [^ :]+:[0-9]+: |%Fatal: [^ :]+:[0-9]+: |watchdog|\bFAIL|mismatch'
+# harness lines that report a crash, a missing result or the wall-clock limit, none of them a kill
+not_caught='wall-clock|no result|no such test|no \+seed|exception'
+
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+snapshot() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  git ls-files -z -co --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$1"
+}
+
+run_one() {
+  local id file line old new unit class target enabled dir status
+  IFS=$'\t' read -r id file line old new unit class target enabled < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  dir=$out/$id
+  snapshot "$dir"
+
+  # the text identifies the line, and the number only breaks ties, so edits above it do not lose it
+  export MUTANT_OLD=$old MUTANT_NEW=$new
+  line=$(awk -v n="$line" '{ text = $0; sub(/^ +/, "", text) }
+    text == ENVIRON["MUTANT_OLD"] { count++; found = NR; if (NR == n) exact = NR }
+    END { print exact ? exact : (count == 1 ? found : 0) }' "$dir/$file")
+  if [ "$line" -eq 0 ]; then
+    status=line-gone
+  else
+    awk -v n="$line" 'NR == n { match($0, /^ */); $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] } { print }' \
+      "$dir/$file" > "$dir/$file.mutant"
+    mv "$dir/$file.mutant" "$dir/$file"
+    set +e
+    # shellcheck disable=SC2086
+    timeout "$limit" make -C "$dir" --no-print-directory $target > "$dir/test.log" 2>&1
+    local rc=$?
+    set -e
+    if [ $rc -eq 0 ]; then
+      status=survived
+    elif [ $rc -eq 124 ]; then
+      status=timeout
+    elif grep -Eq "$build_error" "$dir/test.log"; then
+      status=build-error
+    elif grep -E "$caught" "$dir/test.log" | grep -Ev "$not_caught" >/dev/null; then
+      status=killed
+    else
+      status=unclassified
+    fi
+  fi
+  printf '%s\t%s\t%s:%s\t%s\n' "$id" "$status" "$file" "$line" "$target"
+}
+
+if [ "${1:-}" = --one ]; then
+  run_one "$2"
+  exit 0
+fi
+
+[ -f "$table" ] || { echo "mutants: $table is missing"; exit 1; }
+if [ "$table" = dv/mutants/table.tsv ] && ! { git ls-files --error-unmatch "$table" && git diff --quiet HEAD -- "$table"; } >/dev/null 2>&1; then
+  echo "mutants: $table must be committed before a run"
+  exit 1
+fi
+mkdir -p "$out"
+
+mapfile -t enabled < <(awk -F'\t' 'NR > 2 && $9 == "yes" { print $1 }' "$table")
+total=$(awk 'NR > 2' "$table" | wc -l)
+if [ ${#enabled[@]} -eq 0 ]; then
+  echo "mutants: 0 of $total rows enabled, none run"
+  exit 0
+fi
+
+# every catching test must pass on the unchanged tree first
+snapshot "$out/base"
+failed=0
+while read -r target; do
+  # shellcheck disable=SC2086
+  if ! timeout "$limit" make -C "$out/base" --no-print-directory $target > "$out/base/${target// /_}.log" 2>&1; then
+    echo "mutants: '$target' fails without a mutant, see $out/base/${target// /_}.log"
+    failed=1
+  fi
+done < <(awk -F'\t' 'NR > 2 && $9 == "yes" { print $8 }' "$table" | sort -u)
+[ $failed -eq 0 ] || exit 1
+
+printf '%s\n' "${enabled[@]}" | xargs -P "$jobs" -I{} "$self" --one {} | sort > "$out/results.tsv"
+cat "$out/results.tsv"
+
+killed=$(awk -F'\t' '$2 == "killed"' "$out/results.tsv" | wc -l)
+echo "mutants: $killed killed of ${#enabled[@]} enabled ($total in table)"
+awk -F'\t' '$2 != "killed" { bad = 1 } END { exit bad }' "$out/results.tsv"
