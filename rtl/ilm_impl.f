@@ -1,0 +1,38 @@
++define+ILM_CFG_IMPL
+rtl/ilm_pkg.sv
+rtl/ilm_rst_sync.sv
+rtl/ilm_skid.sv
+rtl/ilm_fifo.sv
+rtl/ilm_ram_sp.sv
+rtl/ilm_ram_1r1w.sv
+rtl/ilm_coef_cache.sv
+rtl/ilm_io_ce.sv
+rtl/ilm_io_llr.sv
+rtl/ilm_io_admit.sv
+rtl/ilm_io_rx.sv
+rtl/ilm_io.sv
+rtl/ilm_llr_pam.sv
+rtl/ilm_llr_scale.sv
+rtl/ilm_llr.sv
+rtl/ilm_order_mult.sv
+rtl/ilm_order_filter.sv
+rtl/ilm_order_inverse.sv
+rtl/ilm_order_output.sv
+rtl/ilm_rsqrt_table.sv
+rtl/ilm_rsqrt.sv
+rtl/ilm_order.sv
+rtl/ilm_qr_cmul.sv
+rtl/ilm_qr_norm2.sv
+rtl/ilm_qr_scale.sv
+rtl/ilm_qr_core.sv
+rtl/ilm_qr_load.sv
+rtl/ilm_qr_matrix.sv
+rtl/ilm_qr_out.sv
+rtl/ilm_qr.sv
+rtl/ilm_regs.sv
+rtl/ilm_sched_commit.sv
+rtl/ilm_sched.sv
+rtl/ilm_sfa_lane.sv
+rtl/ilm_sfa.sv
+rtl/ilm_wstore.sv
+rtl/ilm_top.sv
