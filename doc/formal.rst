@@ -1,0 +1,116 @@
+Formal proofs of bank handover and job retirement
+==================================================
+
+The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``). Both units are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. Each proof is a wrapper module that instantiates the bench and adds its own reference counters and properties.
+
+Every property is written twice in its wrapper. Under ``FORMAL`` it is a clocked ``assert property`` of one expression, which Yosys reads. Otherwise it is a concurrent assertion with ``disable iff (!rst_n)``, which runs in a Verilator simulation of the same wrapper along with the units' own assertions.
+
+Environment
+-----------
+
+The units see the rest of the block through ``ilm_formal_env``, which is driven by one free stimulus word per cycle. It behaves as the neighbouring units are specified to behave, and it is built from registers rather than assumptions, so the same code serves the proof and the simulation. The only assumption is that ``rst_n`` is low in the first step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Interface
+     - Model
+   * - ``commit_req``
+     - As ``ilm_regs`` issues it: one pulse, then nothing until ``commit_done`` and one cycle more.
+   * - ``desc_rd_data``, ``page_cfg``
+     - Any value in every cycle. Three quarters of the values are folded into legal ranges so that simulated commits succeed, and the rest are passed through unchanged.
+   * - ``ce_first_beat``
+     - At most once per pending slot that has jobs, never in a swap cycle.
+   * - Weight-store writes
+     - The pending slot's jobs in sequence order from 0, each a run of words with one ``seq`` that ends with ``last``, with gaps anywhere. Writes may start in the cycle after a swap.
+   * - Refill requests
+     - Any reader, group and region, held until taken, and raised only while an active slot runs.
+   * - ``active_done``
+     - High after reset and low from the cycle after a swap. It rises when the active slot finishes, which is allowed only while no refill is requested or streaming, because the slot's last vector has then left the combiner.
+
+Properties
+----------
+
+The rules are those of the interface specification (Bank swap). ``ref_bank`` is the wrapper's own copy of the active bank, which starts at bank 0 and toggles at every swap.
+
+.. list-table:: Handover (``ilm_formal_handover``)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``no_active_write``
+     - No bank RAM write goes to ``ref_bank``.
+   * - ``no_pending_read``
+     - No bank RAM read goes to the bank that is not ``ref_bank``.
+   * - ``response_bank``
+     - Every response word comes from ``ref_bank``, so no read stream crosses a swap.
+   * - ``swap_rule``
+     - ``swap`` is high exactly in the cycles in which a slot is pending, all of its jobs have retired, and no slot is active or ``active_done`` is high.
+   * - ``page_roles``
+     - A page is pending exactly while successful commits outnumber swaps, and a page is active from the first swap on.
+   * - ``commit_order``
+     - The slot that becomes active at the n-th swap carries tag n modulo 256, so slots become active in commit order.
+   * - ``page_freed``
+     - ``page_clear`` names the old active page in a swap cycle and is zero otherwise.
+   * - ``bookkeeping``
+     - The reference counters agree with the scheduler's bank, page roles, retire count and next tag.
+
+.. list-table:: Retirement (``ilm_formal_order``)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``sequence``
+     - Each retirement carries the sequence number of the jobs retired so far in the slot, and that number is below the slot's job count.
+   * - ``complete``
+     - Retirements never outnumber the jobs whose last word was accepted, and a job retires within two cycles of its last word, so no job is lost or retired twice.
+   * - ``before_swap``
+     - At a swap every job of the pending slot has been accepted and retired.
+   * - ``bookkeeping``
+     - The reference counters agree with the scheduler's retire count, the environment's job count and the write pipeline.
+
+Both proofs also carry the lemmas of ``ilm_formal_bench`` (``pages``, ``write_page``, ``engine``, ``writes``, ``reads`` and ``tags``). They relate the page states, the commit engine, the write pipeline, the read stream and the slot tags, and they make the properties inductive. They are proved, not assumed.
+
+Results
+-------
+
+Each proof is unbounded, by k-induction with k = 4 (``smtbmc yices``). A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assertions
+     - Result
+     - Measured by
+   * - ``handover.sby``
+     - 14
+     - proved, unbounded
+     - ``make formal-prove-handover``
+   * - ``order.sby``
+     - 10
+     - proved, unbounded
+     - ``make formal-prove-order``
+   * - Handover twins in Verilator
+     - 14 and the units' own
+     - no failure in 4 seeds of 200,000 cycles
+     - ``make formal-sim-handover``
+   * - Retirement twins in Verilator
+     - 10 and the units' own
+     - no failure in 4 seeds of 200,000 cycles
+     - ``make formal-sim-order``
+
+``make formal`` runs all four. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams, because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+
+Limits
+------
+
+* Job ordering upstream of the weight store is not proved. The write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count, not ``ilm_io``, ``ilm_qr`` or ``ilm_order``.
+* The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
+* ``active_done`` is an input. The proofs rely on the drain rule in the environment table and do not check how ``ilm_io`` computes it.
+* Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
+* No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached.
+* Yosys defines ``SYNTHESIS``, so the proofs see the RAM wrapper's macro path with the simulation model of ``fakeram7_64x256``, and they do not see the units' own concurrent assertions. The Verilator twins use the flop path and run those assertions.

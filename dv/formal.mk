@@ -1,0 +1,41 @@
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_PROOFS := handover order
+FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv
+FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_formal_bench.sv
+FORMAL_SEEDS := 1 2 3 4
+FORMAL_CYCLES := 200000
+
+# -O2 for the generated and the driver C++, never -march=native.
+# UNUSEDPARAM is off because these builds take only two units of the package's design.
+FORMAL_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+	--prefix Vformal -Wall -Wno-UNUSEDPARAM -CFLAGS "-O2 -std=c++17" \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+
+.PHONY: formal formal-prove formal-sim
+.PHONY: $(addprefix formal-prove-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
+
+formal: formal-prove formal-sim
+
+formal-prove: $(addprefix formal-prove-,$(FORMAL_PROOFS))
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_PROOFS))
+
+$(addprefix formal-prove-,$(FORMAL_PROOFS)): formal-prove-%: formal/%.sby formal/ilm_formal_%.sv \
+		$(FORMAL_RTL) $(FORMAL_BENCH) syn/models/fakeram7_64x256.sv
+	formal/prove.sh $< $(FORMAL_BUILD)/$*
+
+$(FORMAL_BUILD)/sim/%/Vformal: formal/ilm_formal_%.sv formal/sim_main.cpp $(FORMAL_RTL) $(FORMAL_BENCH)
+	@mkdir -p $(FORMAL_BUILD)/sim/$*
+	$(VERILATOR) $(FORMAL_VERILATOR_FLAGS) --top-module ilm_formal_$* $(FORMAL_RTL) $(FORMAL_BENCH) $< \
+		$(abspath formal/sim_main.cpp) --Mdir $(FORMAL_BUILD)/sim/$*/obj -o ../Vformal \
+		>$(FORMAL_BUILD)/sim/$*/build.log 2>&1 || { tail -n 40 $(FORMAL_BUILD)/sim/$*/build.log; exit 1; }
+
+$(addprefix formal-sim-,$(FORMAL_PROOFS)): formal-sim-%: $(FORMAL_BUILD)/sim/%/Vformal
+	@failed=0; for seed in $(FORMAL_SEEDS); do \
+		log=$(FORMAL_BUILD)/sim/$*/seed_$$seed.log; \
+		if $< --seed=$$seed --cycles=$(FORMAL_CYCLES) >$$log 2>&1 && grep -q "^PASS seed $$seed$$" $$log; then \
+			echo "PASS $* twins, $$(grep '^seed ' $$log)"; \
+		else \
+			echo "FAIL $* twins, seed $$seed"; tail -n 5 $$log | sed 's/^/  /'; failed=1; \
+		fi; \
+	done; exit $$failed

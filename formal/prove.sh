@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# prove.sh PROOF.sby WORK_DIR
+set -u
+
+sby_file=$(cd "$(dirname "$1")" && pwd)/$(basename "$1")
+work=$(mkdir -p "$2" && cd "$2" && pwd)
+proof=$(basename "$sby_file" .sby)
+limit=${FORMAL_TIMEOUT:-600}
+
+# sby resolves its file list from the folder it runs in
+cd "$(dirname "$sby_file")"
+rm -rf "$work/run"
+timeout "$limit" sby -f -d "$work/run" "$sby_file" >"$work/sby.log" 2>&1
+code=$?
+
+status=$(awk '{ print $1 }' "$work/run/status" 2>/dev/null)
+mode=$(awk '$1 == "mode" { print $2 }' "$sby_file")
+depth=$(awk '$1 == "depth" { print $2 }' "$sby_file")
+engine=$(awk '/^\[engines\]/ { getline; print; exit }' "$sby_file")
+asserts=$(grep -c 'cell \$assert' "$work/run/model/design_prep.il" 2>/dev/null)
+
+if [ "$code" -ne 0 ] || [ "${status:-NONE}" != "PASS" ] || [ -z "$asserts" ] || [ "$asserts" -eq 0 ]; then
+  echo "FAIL $proof: sby status ${status:-NONE}, exit code $code"
+  grep -E "failed assertion|summary|ERROR" "$work/sby.log" | sed 's/^/  /'
+  exit 1
+fi
+
+if [ "$mode" = prove ] && grep -q "successful proof by k-induction" "$work/sby.log"; then
+  reach="unbounded, k-induction with k = $depth"
+elif [ "$mode" = prove ]; then
+  reach="unbounded"
+else
+  reach="bounded to depth $depth only"
+fi
+echo "PASS $proof: $asserts assertions proved, $reach ($engine)"
+grep 'cell \$assert' "$work/run/model/design_prep.il" | sed 's/.*\\/  /' | sort
