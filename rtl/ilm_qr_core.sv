@@ -356,6 +356,10 @@ module ilm_qr_core
   logic [2*QrW-1:0] mu_high;
   logic [QrW-1:0] mu_value;
 
+  logic [Layers-1:0] remaining_before;
+
+  assign remaining_before = start ? Layers'((1 << start_layers) - 1) : remaining[choice_buffer];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= '0;
@@ -377,9 +381,7 @@ module ilm_qr_core
         newest <= start_buffer;
       end
       if (choice_valid) begin
-        logic [Layers-1:0] previous;
-        previous = start ? Layers'((1 << start_layers) - 1) : remaining[choice_buffer];
-        remaining[choice_buffer] <= previous & ~(Layers'(1) << choice_pivot);
+        remaining[choice_buffer] <= remaining_before & ~(Layers'(1) << choice_pivot);
         chosen[choice_buffer] <= CountW'(choice_step) + 1'b1;
         scale_mant_valid[choice_buffer] <= 1'b0;
         scale_mu_valid[choice_buffer] <= 1'b0;
@@ -784,6 +786,7 @@ module ilm_qr_core
   // saturations
 
   logic [1:0] saturation_seen;
+  logic [IncW-1:0] sat_total;
 
   always_comb begin
     int unsigned total;
@@ -797,7 +800,16 @@ module ilm_qr_core
     if (c_saturation) saturation_seen[coef_write_buffer] = 1'b1;
     if (rsqrt_rsp_valid && rsp_exp_clip) saturation_seen[rsp_buffer] = 1'b1;
     total += int'(r_saturations) + int'(c_saturation) + int'(rsqrt_rsp_valid && rsp_exp_clip);
-    sat_inc = IncW'(total);
+    sat_total = IncW'(total);
+  end
+
+  // registered so the count leaves the unit from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_inc <= '0;
+    end else begin
+      sat_inc <= sat_total;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

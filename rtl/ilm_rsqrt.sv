@@ -67,8 +67,8 @@ module ilm_rsqrt
   logic [Stages-1:0] valid;
   tag_t [Stages-1:0] tag;
   logic [Stages-1:0][RequesterW-1:0] owner;
-  logic [Stages-1:0] zero;
-  logic [Stages-1:0][HalfW-1:0] half_shift;
+  logic [Stages-1:1] zero;
+  logic [Stages-1:1][HalfW-1:0] half_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
