@@ -33,6 +33,10 @@ module ilm_order
   localparam int unsigned FWordW = 2 * PortsPerBeat * 2 * PhiW;
   localparam int unsigned QWordW = Layers * 2 * QrW;
   localparam int unsigned RowW = $clog2(Layers);
+  localparam int unsigned Slots = 3;
+  localparam int unsigned SlotW = 2;
+  localparam int unsigned Entries = Layers * (Layers + 1) / 2;
+  localparam int unsigned GramW = 2 * QrW + 1 + PortW;
 
   typedef enum logic {
     CAP_HEADER,
@@ -47,9 +51,10 @@ module ilm_order
   logic                                               r_busy;
   logic                                               start_pending;
   logic                                               first_q;
-  logic           [       1:0]                        q_full;
-  logic                                               q_write_half;
-  logic                                               q_read_half;
+  logic           [ Slots-1:0]                        q_full;
+  logic           [ SlotW-1:0]                        q_write_slot;
+  logic           [ SlotW-1:0]                        q_read_slot;
+  logic                                               gram_in_ready;
   logic                                               take;
   logic                                               take_header;
   logic                                               take_r;
@@ -59,11 +64,12 @@ module ilm_order
   logic                                               r_release;
   logic                                               q_release;
 
+  // a Q word is taken only when the Gram array is free, which is once every Layers/2 cycles
   always_comb begin
     case (qr_word.kind)
       ILM_QRW_HEADER: qr_ready = cap_state == CAP_HEADER && !r_busy;
       ILM_QRW_R: qr_ready = cap_state == CAP_BODY;
-      default: qr_ready = cap_state == CAP_BODY && !q_full[q_write_half];
+      default: qr_ready = cap_state == CAP_BODY && !q_full[q_write_slot] && gram_in_ready;
     endcase
   end
 
@@ -80,8 +86,8 @@ module ilm_order
       start_pending <= 1'b0;
       first_q <= 1'b0;
       q_full <= '0;
-      q_write_half <= 1'b0;
-      q_read_half <= 1'b0;
+      q_write_slot <= '0;
+      q_read_slot <= '0;
     end else begin
       if (take_header) begin
         cap_state <= CAP_BODY;
@@ -95,8 +101,8 @@ module ilm_order
         end
         if (qr_word.last) begin
           cap_state <= CAP_HEADER;
-          q_full[q_write_half] <= 1'b1;
-          q_write_half <= !q_write_half;
+          q_full[q_write_slot] <= 1'b1;
+          q_write_slot <= (q_write_slot == SlotW'(Slots - 1)) ? '0 : q_write_slot + 1'b1;
         end
       end
       if (inv_start) begin
@@ -106,8 +112,8 @@ module ilm_order
         r_busy <= 1'b0;
       end
       if (q_release) begin
-        q_full[q_read_half] <= 1'b0;
-        q_read_half <= !q_read_half;
+        q_full[q_read_slot] <= 1'b0;
+        q_read_slot <= (q_read_slot == SlotW'(Slots - 1)) ? '0 : q_read_slot + 1'b1;
       end
     end
   end
@@ -126,7 +132,10 @@ module ilm_order
     end
   end
 
-  // Q1 rows, one half per job
+  // Q1 rows, three jobs in flight
+
+  // The third slot lets the next job be captured while one job is in the correction section and
+  // another is still in its filter pass.
 
   logic              q_read;
   logic [ PortW-1:0] q_read_port;
@@ -140,16 +149,42 @@ module ilm_order
   end
 
   ilm_ram_1r1w #(
-      .Words(2 * Ports),
+      .Words(Slots * Ports),
       .Width(QWordW)
   ) u_q_ram (
       .clk  (clk),
       .we   (take_q),
-      .waddr({q_write_half, qr_word.row[PortW-1:0]}),
+      .waddr({q_write_slot, qr_word.row[PortW-1:0]}),
       .wdata(q_write_data),
       .re   (q_read),
-      .raddr({q_read_half, q_read_port}),
+      .raddr({q_read_slot, q_read_port}),
       .rdata(q_read_data)
+  );
+
+  // Gram matrix of the captured rows
+
+  logic                            gram_in_valid;
+  logic                            gram_valid;
+  logic                            gram_ready;
+  logic [Entries-1:0][2*GramW-1:0] gram;
+
+  assign gram_in_valid = qr_valid && qr_word.kind == ILM_QRW_Q && cap_state == CAP_BODY
+      && !q_full[q_write_slot];
+
+  ilm_order_gram #(
+      .Cfg(Cfg)
+  ) u_gram (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gram_in_valid),
+      .in_ready (gram_in_ready),
+      .in_first (first_q),
+      .in_last  (qr_word.last),
+      .in_layers(cap_header.job.layers),
+      .in_row   (qr_word.data),
+      .out_valid(gram_valid),
+      .out_ready(gram_ready),
+      .out_gram (gram)
   );
 
   // inverse and weights
@@ -163,6 +198,7 @@ module ilm_order
   logic                                                inv_ready;
   ilm_qr_header_t                                      inv_header;
   logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] inv_tau;
+  logic           [Layers-1:0][RowExpW-1:0]            inv_tau_exp;
   logic           [Layers-1:0][  GainW-1:0]            inv_gain;
   logic           [Layers-1:0][RowExpW-1:0]            inv_row_exp;
   logic           [Layers-1:0]                         inv_live;
@@ -189,6 +225,7 @@ module ilm_order
       .out_ready       (inv_ready),
       .out_header      (inv_header),
       .out_tau         (inv_tau),
+      .out_tau_exp     (inv_tau_exp),
       .out_gain        (inv_gain),
       .out_row_exp     (inv_row_exp),
       .out_live        (inv_live),
@@ -209,6 +246,49 @@ module ilm_order
       .rsp      (rsqrt_rsp)
   );
 
+  // orthogonality correction
+
+  logic                                                cor_valid;
+  logic                                                cor_ready;
+  ilm_qr_header_t                                      cor_header;
+  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] cor_tau;
+  logic           [Layers-1:0][  GainW-1:0]            cor_gain;
+  logic           [Layers-1:0][RowExpW-1:0]            cor_row_exp;
+  logic           [Layers-1:0]                         cor_live;
+  logic           [Layers-1:0][       15:0]            cor_weight_mant;
+  logic           [Layers-1:0][        5:0]            cor_weight_shift;
+  logic           [  IncW-1:0]                         cor_sat_inc;
+
+  ilm_order_correct #(
+      .Cfg(Cfg)
+  ) u_correct (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (inv_valid),
+      .in_ready        (inv_ready),
+      .in_header       (inv_header),
+      .in_tau          (inv_tau),
+      .in_tau_exp      (inv_tau_exp),
+      .in_gain         (inv_gain),
+      .in_row_exp      (inv_row_exp),
+      .in_live         (inv_live),
+      .in_weight_mant  (inv_weight_mant),
+      .in_weight_shift (inv_weight_shift),
+      .gram_valid      (gram_valid),
+      .gram_ready      (gram_ready),
+      .gram            (gram),
+      .out_valid       (cor_valid),
+      .out_ready       (cor_ready),
+      .out_header      (cor_header),
+      .out_tau         (cor_tau),
+      .out_gain        (cor_gain),
+      .out_row_exp     (cor_row_exp),
+      .out_live        (cor_live),
+      .out_weight_mant (cor_weight_mant),
+      .out_weight_shift(cor_weight_shift),
+      .sat_inc         (cor_sat_inc)
+  );
+
   // filter
 
   logic                                           flt_in_valid;
@@ -227,8 +307,8 @@ module ilm_order
   logic           [      Layers-1:0][        5:0] flt_weight_shift;
 
   // a job enters the filter only once its Q1 rows are all written
-  assign flt_in_valid = inv_valid && q_full[q_read_half];
-  assign inv_ready = flt_in_ready && q_full[q_read_half];
+  assign flt_in_valid = cor_valid && q_full[q_read_slot];
+  assign cor_ready = flt_in_ready && q_full[q_read_slot];
 
   ilm_order_filter #(
       .Cfg(Cfg)
@@ -237,13 +317,13 @@ module ilm_order
       .rst_n           (rst_n),
       .in_valid        (flt_in_valid),
       .in_ready        (flt_in_ready),
-      .in_header       (inv_header),
-      .in_tau          (inv_tau),
-      .in_gain         (inv_gain),
-      .in_row_exp      (inv_row_exp),
-      .in_live         (inv_live),
-      .in_weight_mant  (inv_weight_mant),
-      .in_weight_shift (inv_weight_shift),
+      .in_header       (cor_header),
+      .in_tau          (cor_tau),
+      .in_gain         (cor_gain),
+      .in_row_exp      (cor_row_exp),
+      .in_live         (cor_live),
+      .in_weight_mant  (cor_weight_mant),
+      .in_weight_shift (cor_weight_shift),
       .q_read          (q_read),
       .q_read_port     (q_read_port),
       .q_read_data     (q_read_data),
@@ -318,7 +398,7 @@ module ilm_order
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= inv_sat_inc + out_sat_inc;
+      sat_inc <= inv_sat_inc + cor_sat_inc + out_sat_inc;
     end
   end
 
@@ -334,6 +414,9 @@ module ilm_order
   ilm_order_body_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       qr_valid && cap_state == CAP_BODY |-> qr_word.kind != ILM_QRW_HEADER);
+  ilm_order_slot_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(q_write_slot) < Slots && 32'(q_read_slot) < Slots);
   ilm_order_q_row_range :
   assert property (@(posedge clk) disable iff (!rst_n) take_q |-> 32'(qr_word.row) < Ports);
   ilm_order_job_order :

@@ -29,6 +29,7 @@ module ilm_order_inverse
     input  logic                                                out_ready,
     output ilm_qr_header_t                                      out_header,
     output logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] out_tau,
+    output logic           [Layers-1:0][RowExpW-1:0]            out_tau_exp,
     output logic           [Layers-1:0][  GainW-1:0]            out_gain,
     output logic           [Layers-1:0][RowExpW-1:0]            out_row_exp,
     output logic           [Layers-1:0]                         out_live,
@@ -45,8 +46,6 @@ module ilm_order_inverse
   localparam int unsigned AW = AccW - 19;
   localparam int unsigned ScaledW = AW + QrW;
   localparam int unsigned MaxShift = ScaledW + 1;
-  localparam int unsigned MseProdW = 32 + QrW;
-  localparam int unsigned MseW = 33;
   localparam int unsigned RoundStage = 3 + TreeLevels;
   localparam int unsigned ShiftStage = RoundStage + 3;
   localparam int unsigned Lat = ShiftStage + 1;
@@ -66,65 +65,6 @@ module ilm_order_inverse
 
   inv_state_e state;
 
-  // modulation constants
-
-  function automatic logic [23:0] gain_const(logic [3:0] code);
-    case (code)
-      ILM_MOD_QPSK: return 24'd11863283;
-      ILM_MOD_QAM16: return 24'd13263554;
-      ILM_MOD_QAM64: return 24'd13591098;
-      default: return 24'd13671758;
-    endcase
-  endfunction
-
-  function automatic logic [4:0] gain_exp(logic [3:0] code);
-    case (code)
-      ILM_MOD_QPSK: return 5'd23;
-      ILM_MOD_QAM16: return 5'd22;
-      ILM_MOD_QAM64: return 5'd21;
-      default: return 5'd20;
-    endcase
-  endfunction
-
-  function automatic logic [23:0] weight_const(logic [3:0] code);
-    case (code)
-      ILM_MOD_QPSK: return 24'd8388608;
-      ILM_MOD_QAM16: return 24'd13421773;
-      ILM_MOD_QAM64: return 24'd12782641;
-      default: return 24'd12632257;
-    endcase
-  endfunction
-
-  function automatic logic [4:0] weight_exp(logic [3:0] code);
-    case (code)
-      ILM_MOD_QPSK: return 5'd24;
-      ILM_MOD_QAM16: return 5'd27;
-      ILM_MOD_QAM64: return 5'd29;
-      default: return 5'd31;
-    endcase
-  endfunction
-
-  function automatic logic [4:0] leading_zeros(logic [QrW-1:0] value);
-    logic [4:0] count;
-    count = 5'(QrW);
-    for (int pos = 0; pos < QrW; pos++) begin
-      if (value[pos]) begin
-        count = 5'(QrW - 1 - pos);
-      end
-    end
-    return count;
-  endfunction
-
-  function automatic logic [5:0] msb_index(logic [MseW+QrW:0] value);
-    logic [5:0] index;
-    index = '0;
-    for (int pos = 0; pos <= MseW + QrW; pos++) begin
-      if (value[pos]) begin
-        index = 6'(pos);
-      end
-    end
-    return index;
-  endfunction
 
   function automatic logic singular_job(logic [LayerCntW-1:0] layers,
                                         logic [MaxLayers-1:0][ExpW-1:0] inv_r_exp);
@@ -140,23 +80,17 @@ module ilm_order_inverse
 
   // job registers
 
-  ilm_qr_header_t                   hdr;
-  logic           [Layers-1:0]      row_valid;
-  logic           [Layers-1:0]      code_valid;
-  logic           [Layers-1:0][3:0] row_code;
-  logic                             singular;
-  logic           [       4:0]      sigma_lz;
-  logic           [   QrW-1:0]      sigma_sq;
+  ilm_qr_header_t              hdr;
+  logic           [Layers-1:0] row_valid;
+  logic                        singular;
 
-  tword_t                           t_re       [Layers] [Layers];
-  tword_t                           t_im       [Layers] [Layers];
-  logic           [  RowW-1:0]      col_done   [Layers];
+  tword_t                      t_re      [Layers] [Layers];
+  tword_t                      t_im      [Layers] [Layers];
+  logic           [  RowW-1:0] col_done  [Layers];
 
   always_comb begin
     for (int row = 0; row < Layers; row++) begin
-      row_valid[row]  = LayerCntW'(row) < hdr.job.layers;
-      row_code[row]   = hdr.job.layer_code[hdr.perm[row]];
-      code_valid[row] = row_code[row] >= ILM_MOD_QPSK && row_code[row] <= ILM_MOD_QAM256;
+      row_valid[row] = LayerCntW'(row) < hdr.job.layers;
     end
   end
 
@@ -441,293 +375,56 @@ module ilm_order_inverse
 
   assign retire_step = step_done;
 
-  // MSE
 
-  logic            mse_in_valid;
-  logic [RowW-1:0] mse_in_row;
-  logic [    31:0] norm_round;
+  // MSE, LLR weight and row gain
 
-  assign mse_in_valid = pipe_valid[RoundStage] && pipe_norm[RoundStage];
-  assign mse_in_row   = pipe_row[RoundStage];
-  assign norm_round   = 32'(a_re);
-
-  logic                sq_start;
-  logic                m0_valid;
-  logic                m0_sigma;
-  logic [    RowW-1:0] m0_row;
-  logic [        31:0] m0_a;
-  logic [     QrW-1:0] m0_b;
-  logic [MseProdW-1:0] mse_prod;
-  logic [         1:0] m_valid;
-  logic [         1:0] m_sigma;
-  logic [    RowW-1:0] m_row    [3];
-
-  always_ff @(posedge clk) begin
-    if (sq_start) begin
-      m0_a <= 32'(hdr.sigma << sigma_lz);
-      m0_b <= hdr.sigma << sigma_lz;
-    end else begin
-      m0_a <= norm_round;
-      m0_b <= sigma_sq;
-    end
-    m0_row <= mse_in_row;
-  end
-
-  ilm_order_mult #(
-      .AW(32),
-      .BW(QrW),
-      .ASigned(1'b0),
-      .BSigned(1'b0)
-  ) u_mse (
-      .clk(clk),
-      .a  (m0_a),
-      .b  (m0_b),
-      .p  (mse_prod)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      m0_valid <= 1'b0;
-      m0_sigma <= 1'b0;
-      m_valid  <= '0;
-      m_sigma  <= '0;
-    end else begin
-      m0_valid <= mse_in_valid || sq_start;
-      m0_sigma <= sq_start;
-      m_valid  <= {m_valid[0], m0_valid};
-      m_sigma  <= {m_sigma[0], m0_sigma};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    m_row[0] <= m0_row;
-    m_row[1] <= m_row[0];
-  end
-
-  logic signed [11:0] mse_shift;
-  logic [MseW-1:0]    mse_value;
+  logic                           weights_done;
+  logic                           weight_clamp;
+  logic [Layers-1:0]              dead;
+  logic [Layers-1:0][        3:0] norm_shift_bus;
+  logic [Layers-1:0][  GainW-1:0] gain;
+  logic [Layers-1:0][RowExpW-1:0] row_exp;
+  logic [Layers-1:0][       15:0] weight_mant;
+  logic [Layers-1:0][        5:0] weight_shift;
 
   always_comb begin
-    logic signed [11:0] h;
-    logic [MseProdW+33:0] wide;
-    h = 12'($signed(hdr.inv_r_exp[m_row[1]])) - 12'd10 - 12'(norm_shift[m_row[1]]);
-    mse_shift = 12'(2 * sigma_lz) - 2 * h - 12'sd29;
-    if (hdr.sigma == '0) begin
-      wide = '0;
-    end else if (mse_shift <= 0) begin
-      wide = (MseProdW + 34)'(mse_prod) << ((mse_shift < -12'sd33) ? 6'd33 : 6'(-mse_shift));
-    end else if (mse_shift > 12'sd60) begin
-      wide = '0;
-    end else begin
-      wide = ((MseProdW + 34)'(mse_prod) + ((MseProdW + 34)'(1) << (mse_shift - 1))) >> mse_shift;
-    end
-    mse_value = (wide > (MseProdW + 34)'(64'h1_0000_0000)) ? MseW'(64'h1_0000_0000) : MseW'(wide);
-  end
-
-  logic [MseW-1:0] mse[Layers];
-  logic [MseW-1:0] one_minus[Layers];
-  logic [Layers-1:0] mse_ready;
-  logic [Layers-1:0] dead;
-
-  always_ff @(posedge clk) begin
-    if (m_valid[1] && m_sigma[1]) begin
-      sigma_sq <= QrW'((mse_prod + MseProdW'(1 << 23)) >> 24);
-    end
-    if (m_valid[1] && !m_sigma[1]) begin
-      mse[m_row[1]] <= mse_value;
-      one_minus[m_row[1]] <= MseW'(64'h1_0000_0000) - mse_value;
+    for (int row = 0; row < Layers; row++) begin
+      norm_shift_bus[row] = norm_shift[row];
     end
   end
 
-  // tag bit 0 selects 1 - MSE, the upper bits give the row
-
-  logic [RsqrtTagW-1:0] req_tag;
-  logic [     RowW-1:0] req_row;
-  logic                 req_done;
-
-  assign req_row = RowW'(req_tag >> 1);
-  assign rsqrt_req_valid = state == INV_WEIGHTS && !req_done && mse_ready[req_row];
-  assign rsqrt_req.tag = req_tag;
-  assign rsqrt_req.value = RsqrtInW'(req_tag[0] ? one_minus[req_row] : mse[req_row]);
-
-  // reciprocal chain
-
-  logic        [RsqrtTagW-1:0] c_tag        [10];
-  logic        [          9:0] c_valid;
-  logic        [      QrW-1:0] c0_mant;
-  logic signed [     ExpW-1:0] c_exp        [10];
-  logic        [    2*QrW-1:0] c_square;
-  logic        [        QrW:0] c3_first;
-  logic        [      QrW-1:0] c3_const;
-  logic        [      2*QrW:0] c_scaled;
-  logic        [        QrW:0] c6_second;
-  logic        [     MseW-1:0] c6_one_minus;
-  logic        [   MseW+QrW:0] c_product;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid <= '0;
-    end else begin
-      c_valid <= {c_valid[8:0], rsqrt_rsp_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    c0_mant  <= rsqrt_rsp.mant;
-    c_tag[0] <= rsqrt_rsp.tag;
-    c_exp[0] <= rsqrt_rsp.exponent;
-    for (int stage = 1; stage < 10; stage++) begin
-      c_tag[stage] <= c_tag[stage-1];
-      c_exp[stage] <= c_exp[stage-1];
-    end
-  end
-
-  ilm_order_mult #(
-      .AW(QrW),
-      .BW(QrW),
-      .ASigned(1'b0),
-      .BSigned(1'b0)
-  ) u_square (
-      .clk(clk),
-      .a  (c0_mant),
-      .b  (c0_mant),
-      .p  (c_square)
-  );
-
-  always_ff @(posedge clk) begin
-    logic [RowW-1:0] row;
-    row = RowW'(c_tag[2] >> 1);
-    c3_first <= (QrW + 1)'((c_square + (2 * QrW)'(1 << 23)) >> 24);
-    c3_const <= c_tag[2][0] ? gain_const(row_code[row]) : weight_const(row_code[row]);
-  end
-
-  ilm_order_mult #(
-      .AW(QrW + 1),
-      .BW(QrW),
-      .ASigned(1'b0),
-      .BSigned(1'b0)
-  ) u_const (
-      .clk(clk),
-      .a  (c3_first),
-      .b  (c3_const),
-      .p  (c_scaled)
-  );
-
-  always_ff @(posedge clk) begin
-    c6_second <= (QrW + 1)'((c_scaled + (2 * QrW + 1)'(1 << 23)) >> 24);
-    c6_one_minus <= one_minus[RowW'(c_tag[5]>>1)];
-  end
-
-  ilm_order_mult #(
-      .AW(MseW),
-      .BW(QrW + 1),
-      .ASigned(1'b0),
-      .BSigned(1'b0)
+  ilm_order_weight #(
+      .Cfg(Cfg)
   ) u_weight (
-      .clk(clk),
-      .a  (c6_one_minus),
-      .b  (c6_second),
-      .p  (c_product)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (state == INV_IDLE && start),
+      .header          (hdr),
+      .singular        (singular),
+      .norm_valid      (pipe_valid[RoundStage] && pipe_norm[RoundStage]),
+      .norm_row        (pipe_row[RoundStage]),
+      .norm_value      (32'(a_re)),
+      .norm_shift      (norm_shift_bus),
+      .request_enable  (state == INV_WEIGHTS),
+      .rsqrt_req_valid (rsqrt_req_valid),
+      .rsqrt_req_ready (rsqrt_req_ready),
+      .rsqrt_req       (rsqrt_req),
+      .rsqrt_rsp_valid (rsqrt_rsp_valid),
+      .rsqrt_rsp       (rsqrt_rsp),
+      .done            (weights_done),
+      .out_gain        (gain),
+      .out_row_exp     (row_exp),
+      .out_weight_mant (weight_mant),
+      .out_weight_shift(weight_shift),
+      .out_dead        (dead),
+      .clamp           (weight_clamp)
   );
-
-  // gain and row exponent, stage 6
-
-  logic [GainW-1:0] gain[Layers];
-  logic signed [RowExpW-1:0] row_exp[Layers];
-
-  always_ff @(posedge clk) begin
-    logic [RowW-1:0] row;
-    row = RowW'(c_tag[6] >> 1);
-    if (c_valid[6] && c_tag[6][0]) begin
-      gain[row] <= c6_second;
-      row_exp[row] <= RowExpW'(2 * c_exp[6]) + RowExpW'(54) - RowExpW'(gain_exp(
-          row_code[row]
-      )) - RowExpW'($signed(
-          hdr.exponent
-      )) + RowExpW'($signed(
-          hdr.inv_r_exp[row]
-      )) - RowExpW'(10) - RowExpW'(norm_shift[row]);
-    end
-  end
-
-  // weight normalization, stages 9 and 10
-
-  logic [5:0] c9_msb;
-  logic [MseW+QrW:0] c9_product;
-  logic signed [RowExpW-1:0] c9_x;
-
-  always_ff @(posedge clk) begin
-    logic [RowW-1:0] row;
-    row = RowW'(c_tag[8] >> 1);
-    c9_product <= c_product;
-    c9_x <= RowExpW'(2 * c_exp[8]) + RowExpW'(2) - RowExpW'(weight_exp(row_code[row]));
-    c9_msb <= msb_index(c_product);
-  end
-
-  logic [    15:0] weight_mant       [Layers];
-  logic [     5:0] weight_shift      [Layers];
-  logic            weight_write;
-  logic [    15:0] weight_mant_next;
-  logic [     5:0] weight_shift_next;
-  logic            weight_clamp;
-  logic [RowW-1:0] weight_row;
-
-  assign weight_write = c_valid[9] && !c_tag[9][0];
-  assign weight_row   = RowW'(c_tag[9] >> 1);
-
-  always_comb begin
-    logic signed [RowExpW-1:0] first_shift;
-    logic signed [RowExpW-1:0] right;
-    logic [MseW+QrW+1:0] rounded;
-    logic [6:0] amount;
-    first_shift = RowExpW'(15) - RowExpW'(c9_msb) - c9_x;
-    right = '0;
-    amount = '0;
-    rounded = '0;
-    weight_clamp = 1'b0;
-    weight_mant_next = 16'hffff;
-    weight_shift_next = '0;
-    if (first_shift < 0) begin
-      weight_clamp = 1'b1;
-    end else begin
-      if (first_shift > 63) begin
-        first_shift = 63;
-      end
-      right = -(c9_x + first_shift);
-      if (right < 1) begin
-        amount = 7'd1;
-      end else if (right > RowExpW'(MseW + QrW + 2)) begin
-        amount = 7'(MseW + QrW + 2);
-      end else begin
-        amount = 7'(right);
-      end
-      rounded = ((MseW + QrW + 2)'(c9_product) + ((MseW + QrW + 2)'(1) << (amount - 1'b1))) >> amount;
-      if (rounded < (MseW + QrW + 2)'(1 << 16)) begin
-        weight_mant_next  = 16'(rounded);
-        weight_shift_next = 6'(first_shift);
-      end else if (first_shift == 0) begin
-        weight_clamp = 1'b1;
-      end else begin
-        weight_mant_next  = 16'h8000;
-        weight_shift_next = 6'(first_shift - 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (weight_write) begin
-      weight_mant[weight_row]  <= weight_mant_next;
-      weight_shift[weight_row] <= weight_shift_next;
-    end
-  end
 
   // control
 
-  logic [Layers-1:0] gain_seen;
-  logic [Layers-1:0] weight_seen;
-  logic              step_sat_any;
-  logic [       4:0] norm_sat_count;
-  logic [       4:0] norm_sat_next;
+  logic       step_sat_any;
+  logic [4:0] norm_sat_count;
+  logic [4:0] norm_sat_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,35 +435,14 @@ module ilm_order_inverse
       norm_row <= '0;
       n1_valid <= 1'b0;
       n2_valid <= 1'b0;
-      sq_start <= 1'b0;
-      mse_ready <= '0;
-      req_tag <= '0;
-      req_done <= 1'b0;
-      gain_seen <= '0;
-      weight_seen <= '0;
       r_release <= 1'b0;
       singular <= 1'b0;
-      sigma_lz <= '0;
     end else begin
       r_release <= 1'b0;
-      sq_start  <= 1'b0;
       n1_valid  <= norm_issue;
       n2_valid  <= n1_valid;
       inflight  <= inflight + 5'(backsub_issue) - 5'(retire_step);
 
-      if (m_valid[1] && !m_sigma[1]) begin
-        mse_ready[m_row[1]] <= 1'b1;
-      end
-      if (rsqrt_req_valid && rsqrt_req_ready) begin
-        req_tag  <= req_tag + 1'b1;
-        req_done <= req_tag == RsqrtTagW'(2 * Layers - 1);
-      end
-      if (c_valid[6] && c_tag[6][0]) begin
-        gain_seen[RowW'(c_tag[6]>>1)] <= 1'b1;
-      end
-      if (c_valid[9] && !c_tag[9][0]) begin
-        weight_seen[RowW'(c_tag[9]>>1)] <= 1'b1;
-      end
 
       case (state)
         INV_IDLE: begin
@@ -774,14 +450,7 @@ module ilm_order_inverse
             state <= INV_BACKSUB;
             issue_row <= '0;
             issue_col <= RowW'(1);
-            sq_start <= 1'b1;
-            mse_ready <= '0;
-            req_tag <= '0;
-            req_done <= 1'b0;
-            gain_seen <= '0;
-            weight_seen <= '0;
             singular <= singular_job(header.job.layers, header.inv_r_exp);
-            sigma_lz <= leading_zeros(header.sigma);
           end
         end
         INV_BACKSUB: begin
@@ -810,7 +479,7 @@ module ilm_order_inverse
           end
         end
         INV_WEIGHTS: begin
-          if (&gain_seen && &weight_seen) begin
+          if (weights_done) begin
             state <= INV_DONE;
           end
         end
@@ -870,12 +539,6 @@ module ilm_order_inverse
     end
   end
 
-  always_comb begin
-    for (int row = 0; row < Layers; row++) begin
-      dead[row] = !row_valid[row] || !code_valid[row] || one_minus[row] < MseW'(1 << 24);
-    end
-  end
-
   // results
 
   assign idle = state == INV_IDLE;
@@ -889,6 +552,8 @@ module ilm_order_inverse
       out_row_exp[row] = row_exp[row];
       out_weight_mant[row] = out_live[row] ? weight_mant[row] : '0;
       out_weight_shift[row] = out_live[row] ? weight_shift[row] : '0;
+      out_tau_exp[row] = RowExpW'($signed(hdr.inv_r_exp[row])) - RowExpW'(10) -
+          RowExpW'(norm_shift[row]);
       for (int col = 0; col < Layers; col++) begin
         out_tau[row][col] = {tau_im[row][col], tau_re[row][col]};
       end
@@ -907,7 +572,7 @@ module ilm_order_inverse
       norm_sat_count <= (n1_valid && !singular) ? norm_sat_next : '0;
       sat_inc <= IncW'(norm_sat_count)
           + (step_sat_any ? IncW'(step_sat_re) + IncW'(step_sat_im) : '0)
-          + ((weight_write && weight_clamp && !dead[weight_row] && !singular) ? IncW'(1) : '0);
+          + IncW'(weight_clamp);
     end
   end
 
@@ -922,13 +587,6 @@ module ilm_order_inverse
       out_gain
   ) && $stable(
       out_live
-  ));
-  ilm_order_inverse_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) rsqrt_rsp_valid |-> state == INV_WEIGHTS);
-  ilm_order_inverse_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsqrt_req_valid && !rsqrt_req_ready |=> rsqrt_req_valid && $stable(
-      rsqrt_req
   ));
 `endif
 

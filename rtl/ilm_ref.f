@@ -14,7 +14,10 @@ rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
 rtl/ilm_order_mult.sv
+rtl/ilm_order_correct.sv
 rtl/ilm_order_filter.sv
+rtl/ilm_order_gram.sv
+rtl/ilm_order_weight.sv
 rtl/ilm_order_inverse.sv
 rtl/ilm_order_output.sv
 rtl/ilm_rsqrt_table.sv

@@ -1,7 +1,7 @@
 Order unit in LMMSE mode
 ------------------------
 
-``ilm_order`` turns one QR result into the unbiased LMMSE filter and the per-layer LLR weights of one PRB group. It inverts ``R̂`` by back-substitution with the reciprocals ``1/r̂_kk`` of the QR header, takes each layer's MSE from the row norm of the inverse, and forms the filter from the inverse and ``Q̂1``. Every step below is defined on integers, and every sum is exact, so the order of accumulation does not matter. Rows and columns are in sorted order until the filter is written out, where row ``k`` goes to natural layer ``perm[k]``.
+``ilm_order`` turns one QR result into the unbiased LMMSE filter and the per-layer LLR weights of one PRB group. It inverts ``R̂`` by back-substitution with the reciprocals ``1/r̂_kk`` of the QR header, takes each layer's MSE from the row norm of the inverse, and forms the filter as ``T (I - D) Q̂1^H``. The term ``D`` corrects the small loss of orthogonality that the 24-bit QR leaves in ``Q̂1``, which the filter would otherwise amplify by ``T``. Every step below is defined on integers, and every sum is exact, so the order of accumulation does not matter. Rows and columns are in sorted order until the filter is written out, where row ``k`` goes to natural layer ``perm[k]``.
 
 In this section ``L`` is the job's layer count (``job.layers``), ``Lmax`` the configured layer count and ``P`` the configured port count. ``rnd(x, n)`` for ``n < 0`` stands for ``x * 2^-n``. ``rsqrt(x)`` is the result ``(m, e)`` of the shared reciprocal square root for the unsigned integer ``x``, so that ``m * 2^(e-23)`` approximates ``x^(-1/2)``, bit for bit as the weight engine section defines it.
 
@@ -135,16 +135,53 @@ The row gain ``sqrt(c_M) / (1 - MSE_k)`` is formed from ``(β, b) = rsqrt(d_k)``
 
 The gain is ``g_k * 2^(2b + 34 - k_M)``. Since ``d_k >= 2^24`` the gain never exceeds ``256 * sqrt(c_M)``.
 
+Orthogonality correction
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For an exact QR of the regularized channel, ``Q1^H Q1 + ŝ^2 T^H T = I``. The deviation
+
+``D = Q̂1^H Q̂1 + ŝ^2 T^H T - I``
+
+is an ``L x L`` Hermitian matrix, and the filter uses the corrected rows ``τ' = τ (I - D)``. ``D`` is formed for ``a <= b < L`` only, and the lower triangle is ``D_ba = conj(D_ab)``. Unlike the weights, the correction covers every row below ``L``, live or dead, because ``D`` depends on the whole of ``T``.
+
+The Gram term is exact over every port:
+
+``G_ab = sum over p = 0 .. P-1 of conj(κ_pa) * κ_pb``
+
+with ``(Q̂1^H Q̂1)_ab = G_ab * 2^-46``.
+
+The noise term uses the rows of ``T`` scaled by ``ŝ``. For every row ``j < L`` and column ``a >= j``:
+
+``ζ_ja = sat_24(rnd(σ̂ * τ_ja, 1 - h_j))``
+
+so that ``ŝ * T_ja ≈ ζ_ja * 2^-22``. A row of ``ŝ T`` has squared norm ``MSE_j``, so ``ζ`` does not saturate unless the QR result is badly wrong. Then, exact:
+
+``H_ab = sum over j = 0 .. a of conj(ζ_ja) * ζ_jb``
+
+with ``(ŝ^2 T^H T)_ab ≈ H_ab * 2^-44``. Both sums are combined exactly at 46 fraction bits and rounded once:
+
+* ``e_ab = G_ab + 4 * H_ab``, less ``2^46`` when ``a = b``.
+* ``D_ab = rnd(e_ab, 22)``, each part clamped to ``[-(2^23-1), 2^23-1]``.
+
+``D`` has 24 fraction bits. The clamp is symmetric so that the conjugate of the lower triangle is always representable. A diagonal entry has a zero imaginary part because ``e_aa`` is real.
+
+The corrected rows run over every column ``b < L``, including ``b < k``, for every row ``k < L``:
+
+* ``x_kb = sum over j = k .. L-1 of τ_kj * D_jb``, exact complex.
+* ``τ'_kb = sat_24(τ_kb - rnd(x_kb, 24))``, where ``τ_kb`` is zero for ``b < k``.
+
+``τ'`` keeps the scale ``2^(h_k)`` of its row. The MSE, the LLR weight, the row gain and ``h_k`` are taken from ``τ``, not from ``τ'``.
+
 Filter
 ~~~~~~
 
 For every live row ``k`` and every port ``p`` (0 to ``P-1``):
 
-* ``acc_kp = sum over j = k .. L-1 of τ_kj * conj(κ_pj)``, exact complex.
+* ``acc_kp = sum over j = 0 .. L-1 of τ'_kj * conj(κ_pj)``, exact complex.
 * ``v_kp = rnd(acc_kp, 23)``, which fits in 29 bits.
 * ``φ_kp = rnd(v_kp * g_k, 20)``, which fits in 33 bits.
 
-``F_kp = φ_kp * 2^(c_k)`` in grid units per unit of ``y``, with ``c_k = 2b + 54 - k_M - E + h_k``. This is ``sqrt(c_M) / (1 - MSE_k) * (T Q̂1^H)_kp * 2^-E``.
+``F_kp = φ_kp * 2^(c_k)`` in grid units per unit of ``y``, with ``c_k = 2b + 54 - k_M - E + h_k``. This is ``sqrt(c_M) / (1 - MSE_k) * (T (I - D) Q̂1^H)_kp * 2^-E``.
 
 Filter shift and coefficients
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -182,4 +219,30 @@ Each job writes every word of its group's filter and record regions. Natural lay
 Saturation count
 ~~~~~~~~~~~~~~~~
 
-A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``t`` and ``τ`` in rows below ``L``, one for each ``w_m`` of a live row clamped to ``2^16 - 1``, one for a clamped ``s_F`` and one for each saturated part of ``f``. A dead row still counts its ``t`` and ``τ`` saturations. A singular job counts nothing. The ``μ`` clamp is not counted.
+A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``t``, ``τ``, ``ζ`` and ``τ'`` in rows below ``L``, one for each clamped part of ``D_ab`` with ``a <= b``, one for each ``w_m`` of a live row clamped to ``2^16 - 1``, one for a clamped ``s_F`` and one for each saturated part of ``f``. A dead row still counts its ``t``, ``τ``, ``ζ`` and ``τ'`` saturations. A singular job counts nothing. The ``μ`` clamp is not counted.
+
+Structure and timing
+~~~~~~~~~~~~~~~~~~~~
+
+The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The Q1 rows are kept in a RAM with three job slots, so a job's rows stay readable from capture until its filter pass while the next two jobs are captured.
+
+The Gram array has ``Lmax + 1`` complex MACs and covers the ``Lmax (Lmax + 1) / 2`` entries of ``G`` for one Q word in ``Lmax / 2`` cycles. Q words are therefore taken at most once every ``Lmax / 2`` cycles. The correction section has ``Lmax`` complex MACs, each pass multiplying one scalar by one row per cycle. It forms ``ζ`` in ``Lmax`` cycles, ``H`` in ``Lmax (Lmax + 1) / 2`` cycles and ``τ'`` in another ``Lmax (Lmax + 1) / 2`` cycles, and drains its pipeline after each pass. The filter array already spans every column, so the full rows of ``τ'`` cost it no cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Job interval at ``L = 8``, reference configuration, back to back
+     - 144 cycles
+     - ``make test-order``
+   * - Job interval at ``L = 4``, implementation configuration, back to back
+     - 79 cycles
+     - ``make test-order``
+   * - Worst per-layer SINR deviation of the stored filter up to 30 dB
+     - -0.042 dB
+     - ``make accuracy``
+
+The specification's limits are 200 cycles per job at ``L = 8`` and 0.1 dB.

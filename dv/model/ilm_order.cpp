@@ -160,6 +160,77 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     }
   }
 
+  // rows of s T, 22 fraction bits
+  WideC zeta[8][8];
+  for (int j = 0; j < layers; ++j) {
+    int shift = 1 - h[j];
+    for (int a = j; a < layers; ++a) {
+      wide parts[2] = {wide(qr.sigma) * tau[j][a].re, wide(qr.sigma) * tau[j][a].im};
+      wide result[2];
+      for (int i = 0; i < 2; ++i) {
+        wide value = shift >= 0 ? rnd(parts[i], shift) : shl(parts[i], -shift);
+        result[i] = sat(value, 24);
+        if (result[i] != value) ++count;
+      }
+      zeta[j][a].re = result[0];
+      zeta[j][a].im = result[1];
+    }
+  }
+
+  // deviation from orthogonality, 24 fraction bits
+  WideC dev[8][8];
+  const wide dev_limit = (wide(1) << 23) - 1;
+  for (int a = 0; a < layers; ++a) {
+    for (int b = a; b < layers; ++b) {
+      WideC gram;
+      for (int p = 0; p < ports; ++p) {
+        wide are = qr.q1[p][a].real();
+        wide aim = qr.q1[p][a].imag();
+        wide bre = qr.q1[p][b].real();
+        wide bim = qr.q1[p][b].imag();
+        gram.re += are * bre + aim * bim;
+        gram.im += are * bim - aim * bre;
+      }
+      WideC noise;
+      for (int j = 0; j <= a; ++j) {
+        noise.re += zeta[j][a].re * zeta[j][b].re + zeta[j][a].im * zeta[j][b].im;
+        noise.im += zeta[j][a].re * zeta[j][b].im - zeta[j][a].im * zeta[j][b].re;
+      }
+      wide e[2] = {gram.re + 4 * noise.re, gram.im + 4 * noise.im};
+      if (a == b) e[0] -= wide(1) << 46;
+      wide result[2];
+      for (int i = 0; i < 2; ++i) {
+        wide value = rnd(e[i], 22);
+        result[i] = std::clamp(value, -dev_limit, dev_limit);
+        if (result[i] != value) ++count;
+      }
+      dev[a][b].re = result[0];
+      dev[a][b].im = result[1];
+      dev[b][a].re = result[0];
+      dev[b][a].im = -result[1];
+    }
+  }
+
+  // corrected rows tau (I - D), every row below L
+  WideC corrected[8][8];
+  for (int k = 0; k < layers; ++k) {
+    for (int b = 0; b < layers; ++b) {
+      WideC x;
+      for (int j = k; j < layers; ++j) {
+        x.re += tau[k][j].re * dev[j][b].re - tau[k][j].im * dev[j][b].im;
+        x.im += tau[k][j].re * dev[j][b].im + tau[k][j].im * dev[j][b].re;
+      }
+      wide parts[2] = {tau[k][b].re - rnd(x.re, 24), tau[k][b].im - rnd(x.im, 24)};
+      wide result[2];
+      for (int i = 0; i < 2; ++i) {
+        result[i] = sat(parts[i], 24);
+        if (result[i] != parts[i]) ++count;
+      }
+      corrected[k][b].re = result[0];
+      corrected[k][b].im = result[1];
+    }
+  }
+
   // unbiased filter rows
   wide phi[8][32][2] = {};
   int c[8] = {};
@@ -173,11 +244,11 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     c[k] = 2 * b.exponent + 54 - mc.small_k - qr.exponent + h[k];
     for (int p = 0; p < ports; ++p) {
       WideC acc;
-      for (int j = k; j < layers; ++j) {
+      for (int j = 0; j < layers; ++j) {
         wide kre = qr.q1[p][j].real();
         wide kim = qr.q1[p][j].imag();
-        acc.re += tau[k][j].re * kre + tau[k][j].im * kim;
-        acc.im += tau[k][j].im * kre - tau[k][j].re * kim;
+        acc.re += corrected[k][j].re * kre + corrected[k][j].im * kim;
+        acc.im += corrected[k][j].im * kre - corrected[k][j].re * kim;
       }
       wide v[2] = {rnd(acc.re, 23), rnd(acc.im, 23)};
       for (int i = 0; i < 2; ++i) {

@@ -744,6 +744,140 @@ void test_order_fixed() {
   ILM_CHECK(worst_filter < 1e-2);
 }
 
+// stored filter against T (I - D) Q1^H in long double, from the kernel's own rows of R^-1
+void test_order_correction() {
+  using cld = std::complex<long double>;
+  Rng rng(73);
+  const double bound_lsb = 2.0;
+  double worst = 0;
+  double worst_plain = 0;
+  int compared = 0;
+  int skipped = 0;
+  for (int trial = 0; trial < 240; ++trial) {
+    Config cfg = trial % 2 ? cfg_ref() : cfg_impl();
+    int ports = cfg.ports;
+    int layers = 1 + (trial / 2) % cfg.layers;
+    QrCase c = qr_case(cfg, layers, 1 << (trial % 3), std::ldexp(1.0, -9 + trial % 9), rng, trial % 3);
+    int codes[8];
+    for (int k = 0; k < 8; ++k) codes[k] = 1 + (trial + 3 * k) % 4;
+    QrResult qr = qr_job(c.in);
+    OrderResult order = order_lmmse(qr, ports, layers, codes);
+
+    // the lowest noise levels clamp w_m, and nothing else may saturate
+    int clamped = 0;
+    for (int k = 0; k < layers; ++k) clamped += order.w_m[k] == 0xffff && order.w_s[k] == 0;
+    ILM_CHECK(order.saturations == clamped);
+
+    long double s = std::ldexp((long double)qr.sigma, -23);
+    cld t[8][8] = {};
+    std::vector<std::array<cld, 8>> q(ports);
+    for (int k = 0; k < layers; ++k)
+      for (int j = k; j < layers; ++j)
+        t[k][j] = std::ldexp(1.0L, order.inverse_exp[k]) *
+                  cld(order.inverse[k][j].real(), order.inverse[k][j].imag());
+    for (int p = 0; p < ports; ++p)
+      for (int j = 0; j < layers; ++j)
+        q[p][j] = std::ldexp(1.0L, -23) * cld(qr.q1[p][j].real(), qr.q1[p][j].imag());
+
+    cld dev[8][8] = {};
+    for (int a = 0; a < layers; ++a)
+      for (int b = 0; b < layers; ++b) {
+        cld sum = a == b ? -1.0L : 0.0L;
+        for (int p = 0; p < ports; ++p) sum += std::conj(q[p][a]) * q[p][b];
+        for (int j = 0; j < layers; ++j) sum += s * s * std::conj(t[j][a]) * t[j][b];
+        dev[a][b] = sum;
+      }
+
+    long double lsb = std::ldexp(1.0L, order.filter_shift - 9);
+    for (int k = 0; k < layers; ++k) {
+      long double mse = 0;
+      for (int j = k; j < layers; ++j) mse += s * s * std::norm(t[k][j]);
+      int natural = qr.perm[k];
+      long double margin = 1.0L - mse - std::ldexp(1.0L, -8);
+      if (std::fabs(margin) < std::ldexp(1.0L, -14) || 1.0L - mse < std::ldexp(1.0L, -4)) {
+        ++skipped;
+        continue;
+      }
+      long double gain = margin > 0 ? std::sqrt((long double)mod_energy(codes[natural])) / (1.0L - mse) *
+                                          std::ldexp(1.0L, -qr.exponent)
+                                    : 0.0L;
+      cld row[8];
+      for (int b = 0; b < layers; ++b) {
+        row[b] = t[k][b];
+        for (int j = k; j < layers; ++j) row[b] -= t[k][j] * dev[j][b];
+      }
+      for (int p = 0; p < ports; ++p) {
+        cld want = 0;
+        cld plain = 0;
+        for (int j = 0; j < layers; ++j) {
+          want += gain * row[j] * std::conj(q[p][j]);
+          plain += gain * t[k][j] * std::conj(q[p][j]);
+        }
+        cint f = order.filter[size_t(natural) * ports + p];
+        cld got = lsb * cld(f.real(), f.imag());
+        auto parts_off = [&](cld expect) {
+          return double(std::max(std::fabs(got.real() - expect.real()), std::fabs(got.imag() - expect.imag())) / lsb);
+        };
+        worst = std::max(worst, parts_off(want));
+        worst_plain = std::max(worst_plain, parts_off(plain));
+      }
+      ++compared;
+    }
+  }
+  std::printf("  %d rows: worst %.3f LSB from T (I - D) Q1^H, %.1f LSB from T Q1^H, %d rows skipped\n",
+              compared, worst, worst_plain, skipped);
+  ILM_CHECK(compared > 500);
+  ILM_CHECK(worst <= bound_lsb);
+  // the same check on the uncorrected filter must fail, or these jobs do not exercise D
+  ILM_CHECK(worst_plain > 4 * bound_lsb);
+}
+
+QrResult synthetic_qr(int ports, int layers, uint32_t sigma) {
+  QrResult qr{};
+  qr.q1.assign(ports, std::array<cint, 8>{});
+  qr.sigma = sigma;
+  for (int k = 0; k < layers; ++k) {
+    qr.perm[k] = k;
+    qr.inv_r_mant[k] = 1u << 23;
+    qr.inv_r_exp[k] = 0;
+  }
+  return qr;
+}
+
+// saturation counts of the correction, worked out by hand from the numerics rules
+void test_order_saturation() {
+  int codes[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  auto all_zero = [](const OrderResult& order) {
+    return std::all_of(order.filter.begin(), order.filter.end(), [](cint v) { return v == cint(0, 0); });
+  };
+
+  // s T_00 = 4: zeta saturates, D_00 clamps high, the row is dead
+  QrResult wide_noise = synthetic_qr(8, 1, 1u << 23);
+  wide_noise.inv_r_exp[0] = 2;
+  OrderResult order = order_lmmse(wide_noise, 8, 1, codes);
+  ILM_CHECK(order.saturations == 2);
+  ILM_CHECK(order.w_m[0] == 0 && order.w_s[0] == 0 && order.filter_shift == 0 && all_zero(order));
+
+  // Q1 = 0 and no noise: D_00 = -1 clamps, tau'_00 = 1.5 tau_00 saturates, w_m clamps
+  QrResult empty = synthetic_qr(8, 1, 0);
+  empty.inv_r_mant[0] = (1u << 24) - (1u << 21);
+  order = order_lmmse(empty, 8, 1, codes);
+  ILM_CHECK(order.saturations == 3);
+  ILM_CHECK(order.w_m[0] == 0xffff && order.w_s[0] == 0 && order.filter_shift == 0 && all_zero(order));
+
+  // columns 0.5 and 0.5i on every port: D_00, D_11 and Im D_01 clamp, the lower triangle is
+  // not counted, and tau (I - D) cancels Q1^H exactly
+  QrResult skew = synthetic_qr(8, 2, 0);
+  for (int p = 0; p < 8; ++p) {
+    skew.q1[p][0] = cint(1 << 22, 0);
+    skew.q1[p][1] = cint(0, 1 << 22);
+  }
+  order = order_lmmse(skew, 8, 2, codes);
+  ILM_CHECK(order.saturations == 5);
+  ILM_CHECK(order.w_m[0] == 0xffff && order.w_m[1] == 0xffff);
+  ILM_CHECK(order.filter_shift == 0 && all_zero(order));
+}
+
 // one slot through both modes: shape identical, LLRs within 2 LSB almost everywhere
 void test_slot_modes() {
   Config cfg = cfg_impl();
@@ -803,6 +937,8 @@ int main() {
       {"rsqrt", test_rsqrt},
       {"qr_fixed", test_qr_fixed},
       {"order_fixed", test_order_fixed},
+      {"order_correction", test_order_correction},
+      {"order_saturation", test_order_saturation},
       {"slot_modes", test_slot_modes},
   };
   int failed_cases = 0;
