@@ -43,24 +43,76 @@ module ilm_io_admit
     return (cache.valid[0] && cache.group[0] == group) || (cache.valid[1] && cache.group[1] == group);
   endfunction
 
-  logic               data_push_ready;
-  logic   [AxisW-1:0] data_head;
-  logic               tag_push_ready;
-  entry_t             tag_head;
+  localparam int unsigned DataAddrW = $clog2(DataDepth);
+  localparam int unsigned HeadDepth = 2;
+  localparam int unsigned HeadCountW = $clog2(HeadDepth + 1);
+
+  logic                    data_push_ready;
+  logic   [     AxisW-1:0] data_head;
+  logic                    tag_push_ready;
+  entry_t                  tag_head;
+
+  // data fifo, a ram with a two-beat head
+
+  logic   [ DataAddrW-1:0] data_write;
+  logic   [ DataAddrW-1:0] data_read;
+  logic   [DataCountW-1:0] ram_count;
+  logic                    ram_read;
+  logic                    ram_read_q;
+  logic   [     AxisW-1:0] ram_data;
+  logic   [HeadCountW-1:0] head_count;
+  logic                    head_push_ready;
+
+  assign data_push_ready = data_count != DataCountW'(DataDepth);
+  assign ram_read = ram_count != '0
+      && HeadCountW'(head_count) + HeadCountW'(ram_read_q) <= HeadCountW'(1) + HeadCountW'(data_pop);
+
+  ilm_ram_1r1w #(
+      .Words(DataDepth),
+      .Width(AxisW)
+  ) u_data_ram (
+      .clk  (clk),
+      .we   (data_push),
+      .waddr(data_write),
+      .wdata(data_in),
+      .re   (ram_read),
+      .raddr(data_read),
+      .rdata(ram_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_write <= '0;
+      data_read  <= '0;
+      ram_count  <= '0;
+      ram_read_q <= 1'b0;
+      data_count <= '0;
+    end else begin
+      if (data_push) begin
+        data_write <= data_write == DataAddrW'(DataDepth - 1) ? '0 : data_write + 1'b1;
+      end
+      if (ram_read) begin
+        data_read <= data_read == DataAddrW'(DataDepth - 1) ? '0 : data_read + 1'b1;
+      end
+      ram_count  <= ram_count + DataCountW'(data_push) - DataCountW'(ram_read);
+      ram_read_q <= ram_read;
+      data_count <= data_count + DataCountW'(data_push) - DataCountW'(data_pop);
+    end
+  end
 
   ilm_fifo #(
       .T    (logic [AxisW-1:0]),
-      .Depth(DataDepth)
-  ) u_data (
+      .Depth(HeadDepth)
+  ) u_data_head (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(data_push),
-      .push_ready(data_push_ready),
-      .push_data (data_in),
+      .push_valid(ram_read_q),
+      .push_ready(head_push_ready),
+      .push_data (ram_data),
       .pop_valid (data_valid),
       .pop_ready (data_pop),
       .pop_data  (data_head),
-      .count     (data_count)
+      .count     (head_count)
   );
 
   ilm_fifo #(
@@ -91,7 +143,16 @@ module ilm_io_admit
   ilm_vec_tag_t       tag_now;
   logic         [1:0] drop_now;
 
-  assign admit = tag_valid && gap == '0 && slot_reserved
+  logic         [2:0] head_beats;
+  logic               data_primed;
+
+  // a vector starts only when the head holds two beats, or one with the next in flight, because a
+  // beat read from the ram reaches the head a cycle later and the vector's beats leave one per cycle
+  assign head_beats = tag_head.tag.erased ? 3'(tag_head.drop) : 3'(Beats);
+  assign data_primed = head_beats == '0 || (head_count != '0
+      && (head_beats == 3'd1 || HeadCountW'(head_count) + HeadCountW'(ram_read_q) >= HeadCountW'(2)));
+
+  assign admit = tag_valid && gap == '0 && slot_reserved && data_primed
       && credit_free >= CreditW'(tag_head.llrs)
       && (!tag_head.tag.first_of_group
           || (cached(
@@ -179,6 +240,11 @@ module ilm_io_admit
       admit |-> slot_reserved && credit_free >= CreditW'(tag_head.llrs));
   ilm_io_admit_data_present :
   assert property (@(posedge clk) disable iff (!rst_n) data_pop |-> data_valid);
+  ilm_io_admit_head_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read_q |-> head_push_ready);
+  ilm_io_admit_data_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(data_count) == 32'(ram_count) + 32'(ram_read_q) + 32'(head_count));
   ilm_io_admit_data_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> data_push_ready);
   ilm_io_admit_tag_no_overflow :

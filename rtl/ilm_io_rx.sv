@@ -42,8 +42,11 @@ module ilm_io_rx
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
   localparam int unsigned Prbs = Cfg.prbs;
-  localparam int unsigned DataDepth = 2 * Beats + 2;
-  localparam int unsigned TagDepth = 4;
+  // the first group's coefficients reach both caches up to StartupCycles after the swap, and the
+  // data fifo holds every beat a source can send in that time, so the slot starts at line rate
+  localparam int unsigned StartupCycles = ws_filter_words(Cfg) + 2 * WsRecordWords + 8;
+  localparam int unsigned DataDepth = StartupCycles + 2 * Beats + 2;
+  localparam int unsigned TagDepth = (DataDepth + Beats - 1) / Beats + 2;
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
   localparam logic [3:0] LastSc = 4'(ScPerPrb - 1);
@@ -661,7 +664,8 @@ module ilm_io_rx
   assert property (@(posedge clk) disable iff (!rst_n) !(axis_take && hold_valid));
   ilm_io_rx_slot_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_start |-> (state == RX_WAIT || state == RX_SEEK) && !tag_valid && !data_valid);
+      slot_start |-> (state == RX_WAIT || state == RX_SEEK)
+      && !tag_valid && !data_valid && data_count == '0);
   ilm_io_rx_alloc_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_start && cur_valid && next_exists |-> next_span.prb_start >= cur.prb_end);
