@@ -27,8 +27,12 @@ $(TB_BUILD)/ref/Vilm_top: $(TB_DEPS)
 
 tb-build: $(TB_BUILD)/impl/Vilm_top $(TB_BUILD)/ref/Vilm_top
 
+# TB_ONLY names one test of the case list, as the mutant table does
+TB_ONLY ?=
+tb_cases = $(if $(TB_ONLY),<(grep -E '^$(TB_ONLY) ' $(1)),$(1))
+
 test-top: $(TB_BUILD)/impl/Vilm_top
-	dv/tb/run_tests.sh $< dv/tests/cases/top_impl.txt $(TB_BUILD)/impl/logs test-top
+	dv/tb/run_tests.sh $< $(call tb_cases,dv/tests/cases/top_impl.txt) $(TB_BUILD)/impl/logs test-top
 
 test-top-ref: $(TB_BUILD)/ref/Vilm_top
-	dv/tb/run_tests.sh $< dv/tests/cases/top_ref.txt $(TB_BUILD)/ref/logs test-top-ref
+	dv/tb/run_tests.sh $< $(call tb_cases,dv/tests/cases/top_ref.txt) $(TB_BUILD)/ref/logs test-top-ref

@@ -179,6 +179,9 @@ module ilm_io_ce
   ilm_frm_e cause;
 
   assign take = s_axis_ce_tvalid && ready_q;
+
+  // the deadline count starts in the cycle of the beat itself
+  assign ce_first_beat = take && pending_block && !first_sent;
   assign restart = state == CE_IDLE && pending_slot.valid
       && (!walk_valid || pending_slot.tag != walk_tag);
 
@@ -347,7 +350,6 @@ module ilm_io_ce
       first_sent <= 1'b0;
       pending_block <= 1'b0;
       ready_q <= 1'b0;
-      ce_first_beat <= 1'b0;
       events <= '0;
     end else begin
       state <= state_n;
@@ -355,7 +357,6 @@ module ilm_io_ce
       ready_q <= ready_n;
       events.framing <= cause != ILM_FRM_NONE;
       events.cause <= cause;
-      ce_first_beat <= 1'b0;
 
       if (restart) begin
         walk_tag <= pending_slot.tag;
@@ -377,9 +378,8 @@ module ilm_io_ce
         beat <= '0;
       end
 
-      if (take && pending_block && !first_sent) begin
+      if (ce_first_beat) begin
         first_sent <= 1'b1;
-        ce_first_beat <= 1'b1;
       end
       if (take) begin
         pending_block <= 1'b0;

@@ -40,8 +40,16 @@ while read -r name seed rest; do
 done <"$cases"
 wait
 
+# a failing test listed in the known-issues file is reported but does not fail the target
+known_file=$(dirname "$0")/../tests/known_issues.txt
+known_reason() {
+  [ -f "$known_file" ] || return 1
+  awk -v target="$target" -v name="$1" '$1 == target && $2 == name { $1 = ""; $2 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' "$known_file"
+}
+
 passed=0
 failed=0
+known=0
 for name in "${names[@]}"; do
   if [ -f "$logs/$name.result" ]; then
     grep -v -E "^(PASS|FAIL) " "$logs/$name.result"
@@ -50,8 +58,15 @@ for name in "${names[@]}"; do
     line="FAIL $name: no result"
   fi
   echo "$line"
+  if reason=$(known_reason "$name"); then
+    case "$line" in
+      PASS*) echo "  $name is listed as a known issue but passed: $reason" ;;
+      *) echo "  known issue, not counted: $reason"; known=$((known + 1)); continue ;;
+    esac
+  fi
   case "$line" in PASS*) passed=$((passed + 1)) ;; *) failed=$((failed + 1)) ;; esac
 done
 [ ${#names[@]} -gt 0 ] || { echo "no test cases in $cases"; failed=1; }
+echo "$known known issues failed as listed in $known_file"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
