@@ -175,6 +175,38 @@ ILM_TEST(register_access) {
   expect_page_reset(h, "restored");
 }
 
+// every page register holds its own value while the others are written
+ILM_TEST(register_page_crosstalk) {
+  std::vector<RegisterValue> fields = {
+      {ILM_REG_POWER_LIMIT, ILM_POWER_LIMIT_MASK, "POWER_LIMIT"},
+      {ILM_REG_GROUP_SIZE, ILM_GROUP_SIZE_MASK, "GROUP_SIZE"},
+      {ILM_REG_SIGMA, ILM_SIGMA_MANT_MASK | ILM_SIGMA_EXP_MASK, "SIGMA"},
+      {ILM_REG_ALPHA, ILM_ALPHA_MANT_MASK | ILM_ALPHA_EXP_MASK, "ALPHA"},
+      {ILM_REG_LLR_SCALE, ILM_LLR_SCALE_MASK, "LLR_SCALE"},
+      {ILM_REG_DL_SCALE, ILM_DL_SCALE_MASK, "DL_SCALE"},
+      {ILM_REG_SYMBOL_MAP, ILM_SYMBOL_MAP_MASK_ALL, "SYMBOL_MAP"},
+  };
+  for (uint32_t n = 0; n < ILM_NUM_DESC; ++n) {
+    fields.push_back({ILM_REG_DESC_LO(n), ILM_DESC_LO_MASK, "DESC_LO"});
+    fields.push_back({ILM_REG_DESC_HI(n), 0xffffffffu, "DESC_HI"});
+  }
+
+  // two passes with complementary patterns, each written whole before any read
+  for (uint32_t pass = 0; pass < 2; ++pass) {
+    std::vector<uint32_t> written;
+    for (size_t i = 0; i < fields.size(); ++i) {
+      uint32_t pattern = (0x9e3779b9u * uint32_t(i + 1)) ^ (pass ? 0xffffffffu : 0u);
+      pattern = (pattern & ~1u) | pass;
+      written.push_back(pattern & fields[i].value);
+      h.write(fields[i].address, pattern);
+    }
+    for (size_t i = 0; i < fields.size(); ++i)
+      h.expect_register(fields[i].address, written[i], std::string(fields[i].name) + " after every page register was written");
+  }
+  restore_page(h);
+  expect_page_reset(h, "restored");
+}
+
 // unaligned addresses are not listed in the register map
 ILM_TEST(register_unaligned) {
   for (uint32_t address : {0x001u, 0x002u, 0x003u, 0x00Du, 0x086u, 0x10Bu}) {
