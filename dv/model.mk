@@ -7,7 +7,7 @@ MODEL_HDRS := $(wildcard dv/model/*.h)
 MODEL_CASES := dv/tests/cases/model_dump.txt
 ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
 
-UNIT_TESTS += test-model
+UNIT_TESTS += test-model accuracy
 
 .PHONY: test-model accuracy
 
