@@ -77,9 +77,9 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 |---|---|---|---|
 | `ilm_qr` (one lane with its rsqrt) | 272,913 | 32,519 | -222 (missed) |
 | `ilm_sfa` | 89,246 | 11,586 | +609 |
-| `ilm_order` | not finished | | |
+| `ilm_order` (with its rsqrt and the orthogonality correction) | 518,986 | 71,608 | +65 |
 
-The order unit's synthesis had not finished when these figures were taken, and the whole top level and place-and-route were not run this release.
+The whole top level and place-and-route were not run this release.
 
 ## Known issues
 
