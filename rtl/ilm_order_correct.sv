@@ -253,41 +253,19 @@ module ilm_order_correct
   logic [ProdW-1:0] prod_ir[Layers];
 
   for (genvar col = 0; col < Layers; col++) begin : g_lane
-    ilm_order_mult #(
+    ilm_order_cmult #(
         .AW(ScalarW),
         .BW(QrW)
-    ) u_rr (
-        .clk(clk),
-        .a  (s0_scalar_re),
-        .b  (s0_vector_re[col]),
-        .p  (prod_rr[col])
-    );
-    ilm_order_mult #(
-        .AW(ScalarW),
-        .BW(QrW)
-    ) u_ii (
-        .clk(clk),
-        .a  (s0_scalar_im),
-        .b  (s0_vector_im[col]),
-        .p  (prod_ii[col])
-    );
-    ilm_order_mult #(
-        .AW(ScalarW),
-        .BW(QrW)
-    ) u_ri (
-        .clk(clk),
-        .a  (s0_scalar_re),
-        .b  (s0_vector_im[col]),
-        .p  (prod_ri[col])
-    );
-    ilm_order_mult #(
-        .AW(ScalarW),
-        .BW(QrW)
-    ) u_ir (
-        .clk(clk),
-        .a  (s0_scalar_im),
-        .b  (s0_vector_re[col]),
-        .p  (prod_ir[col])
+    ) u_product (
+        .clk (clk),
+        .a_re(s0_scalar_re),
+        .a_im(s0_scalar_im),
+        .b_re(s0_vector_re[col]),
+        .b_im(s0_vector_im[col]),
+        .p_rr(prod_rr[col]),
+        .p_ii(prod_ii[col]),
+        .p_ri(prod_ri[col]),
+        .p_ir(prod_ir[col])
     );
   end
 

@@ -161,41 +161,19 @@ module ilm_order_filter
 
   for (genvar half = 0; half < 2; half++) begin : g_row
     for (genvar col = 0; col < Layers; col++) begin : g_col
-      ilm_order_mult #(
+      ilm_order_cmult #(
           .AW(QrW),
           .BW(QrW)
-      ) u_rr (
-          .clk(clk),
-          .a  (op_t_re[half][col]),
-          .b  (op_q_re[col]),
-          .p  (prod_rr[half][col])
-      );
-      ilm_order_mult #(
-          .AW(QrW),
-          .BW(QrW)
-      ) u_ii (
-          .clk(clk),
-          .a  (op_t_im[half][col]),
-          .b  (op_q_im[col]),
-          .p  (prod_ii[half][col])
-      );
-      ilm_order_mult #(
-          .AW(QrW),
-          .BW(QrW)
-      ) u_ri (
-          .clk(clk),
-          .a  (op_t_re[half][col]),
-          .b  (op_q_im[col]),
-          .p  (prod_ri[half][col])
-      );
-      ilm_order_mult #(
-          .AW(QrW),
-          .BW(QrW)
-      ) u_ir (
-          .clk(clk),
-          .a  (op_t_im[half][col]),
-          .b  (op_q_re[col]),
-          .p  (prod_ir[half][col])
+      ) u_product (
+          .clk (clk),
+          .a_re(op_t_re[half][col]),
+          .a_im(op_t_im[half][col]),
+          .b_re(op_q_re[col]),
+          .b_im(op_q_im[col]),
+          .p_rr(prod_rr[half][col]),
+          .p_ii(prod_ii[half][col]),
+          .p_ri(prod_ri[half][col]),
+          .p_ir(prod_ir[half][col])
       );
     end
   end

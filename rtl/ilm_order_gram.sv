@@ -130,41 +130,19 @@ module ilm_order_gram
   logic [ProdW-1:0] prod_ir[Lanes];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    ilm_order_mult #(
+    ilm_order_cmult #(
         .AW(QrW),
         .BW(QrW)
-    ) u_rr (
-        .clk(clk),
-        .a  (op_a_re[lane]),
-        .b  (op_b_re[lane]),
-        .p  (prod_rr[lane])
-    );
-    ilm_order_mult #(
-        .AW(QrW),
-        .BW(QrW)
-    ) u_ii (
-        .clk(clk),
-        .a  (op_a_im[lane]),
-        .b  (op_b_im[lane]),
-        .p  (prod_ii[lane])
-    );
-    ilm_order_mult #(
-        .AW(QrW),
-        .BW(QrW)
-    ) u_ri (
-        .clk(clk),
-        .a  (op_a_re[lane]),
-        .b  (op_b_im[lane]),
-        .p  (prod_ri[lane])
-    );
-    ilm_order_mult #(
-        .AW(QrW),
-        .BW(QrW)
-    ) u_ir (
-        .clk(clk),
-        .a  (op_a_im[lane]),
-        .b  (op_b_re[lane]),
-        .p  (prod_ir[lane])
+    ) u_product (
+        .clk (clk),
+        .a_re(op_a_re[lane]),
+        .a_im(op_a_im[lane]),
+        .b_re(op_b_re[lane]),
+        .b_im(op_b_im[lane]),
+        .p_rr(prod_rr[lane]),
+        .p_ii(prod_ii[lane]),
+        .p_ri(prod_ri[lane]),
+        .p_ir(prod_ir[lane])
     );
   end
 

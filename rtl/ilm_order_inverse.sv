@@ -196,41 +196,19 @@ module ilm_order_inverse
   logic [ProdW-1:0] prod_ir[Layers];
 
   for (genvar lane = 0; lane < Layers; lane++) begin : g_lane
-    ilm_order_mult #(
+    ilm_order_cmult #(
         .AW(TW),
         .BW(QrW)
-    ) u_rr (
-        .clk(clk),
-        .a  (s0_a_re[lane]),
-        .b  (s0_b_re[lane]),
-        .p  (prod_rr[lane])
-    );
-    ilm_order_mult #(
-        .AW(TW),
-        .BW(QrW)
-    ) u_ii (
-        .clk(clk),
-        .a  (s0_a_im[lane]),
-        .b  (s0_b_im[lane]),
-        .p  (prod_ii[lane])
-    );
-    ilm_order_mult #(
-        .AW(TW),
-        .BW(QrW)
-    ) u_ri (
-        .clk(clk),
-        .a  (s0_a_re[lane]),
-        .b  (s0_b_im[lane]),
-        .p  (prod_ri[lane])
-    );
-    ilm_order_mult #(
-        .AW(TW),
-        .BW(QrW)
-    ) u_ir (
-        .clk(clk),
-        .a  (s0_a_im[lane]),
-        .b  (s0_b_re[lane]),
-        .p  (prod_ir[lane])
+    ) u_product (
+        .clk (clk),
+        .a_re(s0_a_re[lane]),
+        .a_im(s0_a_im[lane]),
+        .b_re(s0_b_re[lane]),
+        .b_im(s0_b_im[lane]),
+        .p_rr(prod_rr[lane]),
+        .p_ii(prod_ii[lane]),
+        .p_ri(prod_ri[lane]),
+        .p_ir(prod_ir[lane])
     );
   end
 

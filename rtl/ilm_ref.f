@@ -14,6 +14,7 @@ rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
 rtl/ilm_order_mult.sv
+rtl/ilm_order_cmult.sv
 rtl/ilm_order_correct.sv
 rtl/ilm_order_filter.sv
 rtl/ilm_order_gram.sv
