@@ -82,3 +82,5 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 .. include:: numerics/weight_engine.rst
 
 .. include:: numerics/order.rst
+
+.. include:: numerics/store.rst

@@ -3,7 +3,15 @@ package ilm_formal_pkg;
   import ilm_pkg::*;
 
   // four PRBs keep the job and group counters small while every group size still applies
-  localparam ilm_cfg_t FormalCfg = '{ports: 8, layers: 2, prbs: 4, ues: 16, qr_lanes: 1};
+  localparam ilm_cfg_t FormalCfg = '{
+      ports: 8,
+      layers: 2,
+      prbs: 4,
+      ues: 16,
+      qr_lanes: 1,
+      order_macs: 4,
+      prec_macs: 2
+  };
 
   localparam int unsigned FormalGroupW = 2;
   localparam int unsigned FormalWordW = 3;

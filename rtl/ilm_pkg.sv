@@ -8,12 +8,30 @@ package ilm_pkg;
     int unsigned prbs;
     int unsigned ues;
     int unsigned qr_lanes;
+    int unsigned order_macs;
+    int unsigned prec_macs;
   } ilm_cfg_t;
 
-  localparam ilm_cfg_t IlmCfgRef = '{ports: 32, layers: 8, prbs: 273, ues: 16, qr_lanes: 1};
+  localparam ilm_cfg_t IlmCfgRef = '{
+      ports: 32,
+      layers: 8,
+      prbs: 273,
+      ues: 16,
+      qr_lanes: 2,
+      order_macs: 32,
+      prec_macs: 8
+  };
   // the reference build leaves this unused, as ILM_CFG_IMPL selects it
   /* verilator lint_off UNUSEDPARAM */
-  localparam ilm_cfg_t IlmCfgImpl = '{ports: 8, layers: 4, prbs: 24, ues: 16, qr_lanes: 1};
+  localparam ilm_cfg_t IlmCfgImpl = '{
+      ports: 8,
+      layers: 4,
+      prbs: 24,
+      ues: 16,
+      qr_lanes: 2,
+      order_macs: 16,
+      prec_macs: 4
+  };
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned MaxPorts = 32;
@@ -89,8 +107,13 @@ package ilm_pkg;
 
   localparam int unsigned WsRecordWords = 2;
 
+  // precoder coefficients, then one downlink record word
   function automatic int unsigned ws_precoder_words(ilm_cfg_t cfg);
-    return cfg.layers * cfg.ports / PortsPerBeat;
+    return cfg.layers * cfg.ports / PortsPerBeat + 1;
+  endfunction
+
+  function automatic int unsigned ws_dl_record_word(ilm_cfg_t cfg);
+    return ws_precoder_base(cfg) + cfg.layers * cfg.ports / PortsPerBeat;
   endfunction
 
   function automatic int unsigned ws_feedback_base(ilm_cfg_t cfg);
@@ -353,7 +376,8 @@ package ilm_pkg;
   } ilm_layer_rec_t;
 
   typedef struct packed {
-    logic [WordW-46-1:0]              rsvd;
+    logic [WordW-54-1:0]              rsvd;
+    logic signed [ExpW-1:0]           feedback_shift;
     logic [MaxLayers-1:0][LayerW-1:0] perm;
     logic [LayerW-1:0]                list_layer;
     logic [3:0]                       list_size;
@@ -362,6 +386,13 @@ package ilm_pkg;
     logic signed [ExpW-1:0]           filter_shift;
     logic                             valid;
   } ilm_group_rec_t;
+
+  typedef struct packed {
+    logic [WordW-14-1:0]    rsvd;
+    logic [LayerCntW-1:0]   layers;
+    logic signed [ExpW-1:0] precoder_shift;
+    logic                   valid;
+  } ilm_dl_rec_t;
 
   // datapath
 

@@ -180,9 +180,12 @@ module ilm_top
   ilm_ws_write_t  ws_write;
 
   logic [Cfg.qr_lanes-1:0] rsqrt_req_valid;
+  // lane 1 is not instantiated yet
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Cfg.qr_lanes-1:0] rsqrt_req_ready;
   ilm_rsqrt_req_t [Cfg.qr_lanes-1:0] rsqrt_req;
   logic [Cfg.qr_lanes-1:0] rsqrt_rsp_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   ilm_rsqrt_rsp_t rsqrt_rsp;
 
   logic [IncW-1:0] qr_sat_inc;
@@ -206,6 +209,10 @@ module ilm_top
       .result         (qr_word),
       .sat_inc        (qr_sat_inc)
   );
+
+  // the second lane joins here
+  assign rsqrt_req_valid[1] = 1'b0;
+  assign rsqrt_req[1] = '0;
 
   ilm_rsqrt #(
       .Requesters(Cfg.qr_lanes)

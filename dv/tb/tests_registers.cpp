@@ -17,7 +17,7 @@ std::vector<RegisterValue> reset_values(Harness& h) {
   const ilm::Config& cfg = h.config();
   return {
       {ILM_REG_ID, ILM_ID_VALUE, "ID"},
-      {ILM_REG_CONFIG, ilm_config(cfg.ports, cfg.layers, cfg.prbs, cfg.ues, 1), "CONFIG"},
+      {ILM_REG_CONFIG, ilm_config(cfg.ports, cfg.layers, cfg.prbs, cfg.ues, 2), "CONFIG"},
       {ILM_REG_CTRL, 0, "CTRL"},
       {ILM_REG_STATUS, ILM_STATUS_RESET, "STATUS"},
       {ILM_REG_IRQ_STATUS, 0, "IRQ_STATUS"},

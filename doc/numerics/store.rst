@@ -1,0 +1,48 @@
+Weight store layout
+-------------------
+
+Each bank holds one record of ``ws_stride`` 288-bit words per PRB group, at word ``g * ws_stride + i`` for group ``g``. A word holds eight 36-bit fields, field ``i`` at bits ``[36i+35:36i]``. A complex coefficient field has its real part in the low 18 bits and its imaginary part in the high 18 bits, both two's complement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 26 50
+
+   * - Region
+     - Words
+     - Content
+   * - Filter
+     - ``Lmax * P/8`` from 0
+     - Word ``n * P/8 + b`` holds ``f`` of natural layer ``n`` for ports ``8b`` to ``8b+7``.
+   * - Feedback
+     - ``Lmax`` from ``Lmax * P/8``
+     - Word ``s`` holds the feedback terms of detection stage ``s``.
+   * - Record
+     - 2
+     - Word 0 holds ``ilm_layer_rec_t`` of natural layer ``n`` in field ``n``. Word 1 holds ``ilm_group_rec_t``.
+   * - Precoder
+     - ``Lmax * P/8 + 1``
+     - Word ``l * P/8 + b`` holds ``w`` of layer ``l`` for ports ``8b`` to ``8b+7``. The last word holds ``ilm_dl_rec_t``.
+
+An uplink job writes the filter, feedback and record regions of its group, and a downlink job writes the precoder region. A group that has both an uplink and a downlink allocation in one slot therefore keeps both sets of terms.
+
+Detection stages
+~~~~~~~~~~~~~~~~
+
+In decision-feedback and Chase modes the layers are detected one stage at a time. Stage 0 is detected first. In Chase mode it is the list layer, and in decision-feedback mode it is the layer that BLAST ordering detects first. ``perm[s]`` of the group record is the natural layer of stage ``s`` for ``s < L``, and ``list_layer`` is ``perm[0]``. In LMMSE mode ``perm`` carries the sorted QR order and is not used by the datapath.
+
+The combiner output ``z_n`` of natural layer ``n`` (16-bit complex, 9 fraction bits) is the unbiased front-end output, in grid units of the layer's own constellation. For the layer at stage ``s``,
+
+``z_perm[s] ≈ x_s + sum over t < s of b_st * x_t + noise``
+
+where ``x_t`` is the grid point (odd integers) of stage ``t``. Feedback word ``s`` field ``t`` holds ``fb_st`` for ``t < s``, and zero for ``t >= s``, with
+
+``b_st = fb_st * 2^(s_B - 16)``
+
+and ``s_B`` the ``feedback_shift`` of the group record. A stage cancels the decisions of the earlier stages, ``u_s = z_perm[s] - sum over t < s of b_st * x̂_t``, and slices ``u_s`` on its own constellation. The stage metric is ``w_s |u_s - x̂_s|^2`` in LLR units (natural log), where ``w_s`` is the LLR weight of the stage's natural layer in record word 0. The unbiasing factor and each layer's grid scale are folded into ``f`` and ``fb``, so the datapath multiplies by no other constant.
+
+In LMMSE mode the LLR weight is ``SINR / c_M`` of the unbiased LMMSE filter. In decision-feedback and Chase modes it is ``(d_kk^2 - σ^2) / (σ^2 c_M)`` of the layer's stage, the unbiased SINR of decision feedback divided by ``c_M``. Dropping the extended model's ``σ^2 |x|^2`` term in this way makes the sum of the stage metrics the ML metric ``||y - Hx||^2 / σ^2`` up to a constant common to every candidate.
+
+Downlink terms
+~~~~~~~~~~~~~~
+
+The precoded sample of port ``p`` is ``sum over layers l of W_pl * d_l``, where ``d_l`` is the 16-bit layer symbol of ``s_axis_dl`` and ``W_pl = w_pl * 2^(s_W - 17)``. ``s_W`` is the ``precoder_shift`` of the downlink record, which also carries the job's layer count. ``W`` already includes the layer amplitude and the power normalization ``beta``. ``DL_SCALE`` is applied by the combiner.
