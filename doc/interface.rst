@@ -393,6 +393,11 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - RO
      - 0
      - ``[7:0]``, ``[15:8]``, ``[23:16]`` slot tags of pages 0, 1, 2.
+   * - ``0x044``
+     - ``DETECT_SAT``
+     - RO, write clears
+     - 0
+     - Saturations inside the list detector.
    * - ``0x080``
      - ``SYMBOL_MAP``
      - RW, page
@@ -412,7 +417,7 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - ``ALPHA``
      - RW, page
      - 0
-     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of the RZF regularization.
+     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of ``sqrt(alpha)``, the square root of the RZF regularization, in the units of the estimates.
    * - ``0x090``
      - ``LLR_SCALE``
      - RW, page

@@ -26,6 +26,7 @@ extern "C" {
 #define ILM_REG_TX_CLIP       0x038u
 #define ILM_REG_WEIGHT_SAT    0x03Cu
 #define ILM_REG_PAGE_TAGS     0x040u
+#define ILM_REG_DETECT_SAT    0x044u
 
 /* page registers, always the write page */
 

@@ -472,6 +472,7 @@ package ilm_pkg;
     logic [IncW-1:0] llr_clip;
     logic [IncW-1:0] tx_clip;
     logic [IncW-1:0] weight_sat;
+    logic [IncW-1:0] detect_sat;
   } ilm_count_inc_t;
 
   // reciprocal square root, shared by the QR lanes and used inside ilm_order

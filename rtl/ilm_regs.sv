@@ -65,6 +65,7 @@ module ilm_regs
   localparam logic [ApbAddrW-1:0] AddrTxClip = 12'h038;
   localparam logic [ApbAddrW-1:0] AddrWeightSat = 12'h03C;
   localparam logic [ApbAddrW-1:0] AddrPageTags = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrDetectSat = 12'h044;
   localparam logic [ApbAddrW-1:0] AddrSymbolMap = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrGroupSize = 12'h084;
   localparam logic [ApbAddrW-1:0] AddrSigma = 12'h088;
@@ -115,6 +116,7 @@ module ilm_regs
   logic          [CounterW-1:0]              llr_clip;
   logic          [CounterW-1:0]              tx_clip;
   logic          [CounterW-1:0]              weight_sat;
+  logic          [CounterW-1:0]              detect_sat;
   ilm_desc_t     [NumPages-1:0][NumDesc-1:0] desc;
   ilm_slot_cfg_t [NumPages-1:0]              slot_cfg;
 
@@ -156,7 +158,7 @@ module ilm_regs
       end
       AddrId, AddrConfig, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrDeadline,
           AddrIdleTimeout, AddrMalInfo, AddrLateTag, AddrLastTag, AddrFramingInfo, AddrSfaSat,
-          AddrLlrClip, AddrTxClip, AddrWeightSat, AddrPageTags: begin
+          AddrLlrClip, AddrTxClip, AddrWeightSat, AddrPageTags, AddrDetectSat: begin
         mapped = 1'b1;
       end
       default: ;
@@ -243,6 +245,7 @@ module ilm_regs
       AddrTxClip: read_data = tx_clip;
       AddrWeightSat: read_data = weight_sat;
       AddrPageTags: read_data = ApbDataW'(page_tag);
+      AddrDetectSat: read_data = detect_sat;
       AddrSymbolMap: read_data = ApbDataW'(read_cfg.symbol_map);
       AddrGroupSize: read_data = ApbDataW'(read_cfg.group_code);
       AddrSigma: read_data = ApbDataW'({read_cfg.sigma_exp, read_cfg.sigma_mant});
@@ -393,12 +396,16 @@ module ilm_regs
       llr_clip <= '0;
       tx_clip <= '0;
       weight_sat <= '0;
+      detect_sat <= '0;
     end else begin
       sfa_sat <= counter_next(sfa_sat, count_inc.sfa_sat, write_en && paddr == AddrSfaSat);
       llr_clip <= counter_next(llr_clip, count_inc.llr_clip, write_en && paddr == AddrLlrClip);
       tx_clip <= counter_next(tx_clip, count_inc.tx_clip, write_en && paddr == AddrTxClip);
       weight_sat <= counter_next(
           weight_sat, count_inc.weight_sat, write_en && paddr == AddrWeightSat
+      );
+      detect_sat <= counter_next(
+          detect_sat, count_inc.detect_sat, write_en && paddr == AddrDetectSat
       );
     end
   end
@@ -466,6 +473,11 @@ module ilm_regs
   assert property (@(posedge clk) disable iff (!rst_n)
       !(write_en && paddr == AddrWeightSat) |=> weight_sat >= $past(
       weight_sat
+  ));
+  ilm_regs_detect_sat_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_en && paddr == AddrDetectSat) |=> detect_sat >= $past(
+      detect_sat
   ));
 `endif
 
