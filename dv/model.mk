@@ -5,6 +5,7 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/model
 MODEL_LIB_SRCS := $(wildcard dv/model/ilm_*.cpp)
 MODEL_HDRS := $(wildcard dv/model/*.h)
 MODEL_CASES := dv/tests/cases/model_dump.txt
+DETECT_CASES := dv/tests/cases/detect_dump.txt
 ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
 
 UNIT_TESTS += test-model accuracy
@@ -19,15 +20,21 @@ $(MODEL_BUILD)/model_dump: $(MODEL_LIB_SRCS) dv/model/model_dump.cpp $(MODEL_HDR
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
+$(MODEL_BUILD)/detect_dump: $(MODEL_LIB_SRCS) dv/model/detect_dump.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+
 $(MODEL_BUILD)/accuracy: $(MODEL_LIB_SRCS) dv/model/accuracy.cpp $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
 # model self-tests, then the NumPy, SciPy and py3gpp checks on dumped cases
-test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/model_dump
+test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/model_dump $(MODEL_BUILD)/detect_dump
 	$(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/model_dump $(MODEL_CASES) $(MODEL_BUILD)/cases.txt
 	$(PYTHON) dv/py/check_model.py $(MODEL_BUILD)/cases.txt
+	$(MODEL_BUILD)/detect_dump $(DETECT_CASES) $(MODEL_BUILD)/detect.txt
+	$(PYTHON) dv/py/check_detect.py $(MODEL_BUILD)/detect.txt
 
 accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS)

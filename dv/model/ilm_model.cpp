@@ -77,6 +77,7 @@ struct Model::State {
   uint64_t sfa_sat = 0;
   uint64_t llr_clip = 0;
   uint64_t weight_sat = 0;
+  uint64_t detect_sat = 0;
 
   State(const Config& config, Arith mode_arith)
       : cfg(config),
@@ -112,6 +113,7 @@ struct Model::State {
     sfa_sat = 0;
     llr_clip = 0;
     weight_sat = 0;
+    detect_sat = 0;
   }
 
   void error(const std::string& text) { errors.push_back(text); }
@@ -468,25 +470,29 @@ void Model::State::finish_job(SlotRun& run, int job_index) {
              run.info.cfg.sigma_exp};
   weights.zero = std::all_of(in.prbs.begin(), in.prbs.end(), [](const QrPrb& p) { return p.zero; });
 
+  weights.mode = alloc.mode;
   if (arith == Arith::Float64) {
-    QrFloat qr = qr_job_float(in);
-    LmmseFloat lmmse = lmmse_float(qr, alloc.layer_code);
-    weights.filter_f = lmmse.filter;
+    auto order = std::make_shared<OrderFloat>(
+        order_float(qr_job_float(in), alloc.layer_code, alloc.mode, alloc.list_size));
+    weights.filter_f = order->filter;
     for (int k = 0; k < alloc.layers; ++k) {
-      weights.sinr[k] = lmmse.sinr[k];
-      weights.weight[k] = lmmse.weight[k];
+      weights.sinr[k] = order->sinr[k];
+      weights.weight[k] = order->weight[k];
     }
+    weights.order_f = order;
   } else {
     QrResult qr = qr_job(in);
-    OrderResult order = order_lmmse(qr, cfg.ports, alloc.layers, alloc.layer_code);
-    weights.filter = order.filter;
-    weights.filter_shift = order.filter_shift;
+    auto order = std::make_shared<OrderResult>(
+        order_job(qr, cfg.ports, alloc.layers, alloc.layer_code, alloc.mode, alloc.list_size));
+    weights.filter = order->filter;
+    weights.filter_shift = order->filter_shift;
     for (int k = 0; k < 8; ++k) {
-      weights.w_m[k] = order.w_m[k];
-      weights.w_s[k] = order.w_s[k];
+      weights.w_m[k] = order->w_m[k];
+      weights.w_s[k] = order->w_s[k];
     }
-    weights.saturated = order.saturated;
-    weight_sat += order.saturations + qr.saturations;
+    weights.saturated = order->saturated;
+    weight_sat += order->saturations + qr.saturations;
+    weights.order = order;
   }
 }
 
@@ -708,27 +714,32 @@ void Model::State::vector_out(int symbol_index, int subcarrier, const cint* data
     }
   }
 
-  for (int k = 0; k < alloc.layers; ++k) {
-    int code = alloc.layer_code[k];
-    int count = mod_bits(code);
-    int8_t hard[8] = {};
-    double soft[8] = {};
-    if (data) {
-      if (arith == Arith::Float64) {
-        layer_llrs_float(z_float[k], code, weights->weight[k], scale, soft);
-        for (int i = 0; i < count; ++i) {
-          hard[i] = llr_quantize(soft[i]);
-          if (soft[i] >= 127.5 || soft[i] < -128.5) ++llr_clip;
+  int8_t hard[8][8] = {};
+  double soft[8][8] = {};
+  if (data) {
+    if (arith == Arith::Float64) {
+      DetectTrace trace;
+      detect_float(*weights->order_f, alloc.layer_code, z_float.data(), scale, &trace);
+      for (int k = 0; k < alloc.layers; ++k)
+        for (int i = 0; i < mod_bits(alloc.layer_code[k]); ++i) {
+          soft[k][i] = trace.llr[k][i];
+          hard[k][i] = llr_quantize(soft[k][i]);
+          if (soft[k][i] >= 127.5 || soft[k][i] < -128.5) ++llr_clip;
         }
-      } else {
-        int clips = 0;
-        layer_llrs(z[k], code, weights->w_m[k], weights->w_s[k], scale, hard, &clips);
-        llr_clip += clips;
-        for (int i = 0; i < count; ++i) soft[i] = hard[i];
-      }
+    } else {
+      int clips = 0;
+      int sats = 0;
+      detect_llrs(*weights->order, alloc.layer_code, z.data(), false, scale, hard, &clips, &sats);
+      llr_clip += clips;
+      detect_sat += sats;
+      for (int k = 0; k < alloc.layers; ++k)
+        for (int i = 0; i < 8; ++i) soft[k][i] = hard[k][i];
     }
-    for (int i = 0; i < count; ++i) push_llr(alloc.layer_ue[k], hard[i], soft[i]);
   }
+
+  // each UE's layers in order, each symbol's bits in order
+  for (int k = 0; k < alloc.layers; ++k)
+    for (int i = 0; i < mod_bits(alloc.layer_code[k]); ++i) push_llr(alloc.layer_ue[k], hard[k][i], soft[k][i]);
 }
 
 void Model::State::push_llr(int ue, int8_t value, double soft) {
@@ -805,6 +816,7 @@ const std::vector<std::string>& Model::errors() const { return state_->errors; }
 uint64_t Model::sfa_sat() const { return state_->sfa_sat; }
 uint64_t Model::llr_clip() const { return state_->llr_clip; }
 uint64_t Model::weight_sat() const { return state_->weight_sat; }
+uint64_t Model::detect_sat() const { return state_->detect_sat; }
 
 Status Model::status() const {
   const State& s = *state_;

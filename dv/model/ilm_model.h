@@ -179,8 +179,12 @@ struct SlotInfo {
   std::array<long, 16> llr_total{};  // LLRs each UE receives in the slot
 };
 
+struct OrderResult;
+struct OrderFloat;
+
 // one group's uplink weights, natural layer order
 struct GroupWeights {
+  int mode = 0;
   bool valid = false;
   bool zero = false;
   int layers = 0;
@@ -193,6 +197,8 @@ struct GroupWeights {
   std::vector<cdouble> filter_f;  // float64 mode
   double sinr[8] = {};
   double weight[8] = {};
+  std::shared_ptr<const OrderResult> order;     // bit-accurate mode
+  std::shared_ptr<const OrderFloat> order_f;  // float64 mode
   bool saturated = false;
 };
 
@@ -240,6 +246,7 @@ class Model {
   uint64_t sfa_sat() const;
   uint64_t llr_clip() const;
   uint64_t weight_sat() const;
+  uint64_t detect_sat() const;
 
   // float64 LLRs before rounding, per UE in stream order, when enabled
   void keep_soft(bool on);
@@ -296,6 +303,7 @@ QrFloat sorted_qr(const std::vector<cdouble>& h, int ports, int layers, double s
 QrFloat qr_job_float(const QrJobIn& job);
 
 struct OrderResult {
+  int mode;
   int layers;
   int filter_shift;
   std::vector<cint> filter;  // layers x ports, natural layer order
@@ -303,11 +311,18 @@ struct OrderResult {
   int w_s[8];
   cint inverse[8][8];  // sorted rows of R^-1 as tau * 2^inverse_exp
   int inverse_exp[8];
+  int list_size;  // as the job requested, which the detector takes from the group record
+  int list_layer;
+  int perm[8];  // natural layer of detection stage s
+  int feedback_shift;
+  cint feedback[8][8];  // [s][t], t < s
   bool saturated;
   int saturations;  // counted into WEIGHT_SAT
 };
 
 OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8]);
+OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer_code[8], int mode,
+                      int list_size);
 
 struct LmmseFloat {
   int layers = 0;
@@ -319,6 +334,25 @@ struct LmmseFloat {
 };
 
 LmmseFloat lmmse_float(const QrFloat& qr, const int layer_code[8]);
+
+// float64 weights of any mode; stage s detects natural layer perm[s]
+struct OrderFloat {
+  int mode = 0;
+  int layers = 0;
+  int ports = 0;
+  int list_size = 1;
+  int list_layer = 0;
+  int perm[8] = {};
+  std::vector<cdouble> filter;  // grid units per unit of y, natural layer order
+  cdouble feedback[8][8] = {};  // [s][t] in grid units of stage s per grid unit of stage t
+  double weight[8] = {};        // LLR weight, natural layer order
+  double sinr[8] = {};          // unbiased SINR, natural layer order
+  double d2[8] = {};            // squared post-sort diagonal of stage s, 0 in LMMSE mode
+  double selection[8] = {};     // least SNR of each list-layer choice, sorted column order
+};
+
+OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size);
+double list_gain(int mod_code, int list_size);
 LmmseFloat lmmse_direct(const std::vector<cdouble>& h, int ports, int layers, double sigma,
                         const int layer_code[8]);
 
@@ -336,5 +370,25 @@ void layer_llrs(cint z, int mod_code, uint16_t w_m, int w_s, uint16_t llr_scale,
                 int* clips);
 void layer_llrs_float(cdouble z, int mod_code, double weight, uint16_t llr_scale, double* out);
 int8_t llr_quantize(double llr);
+
+void detect_llrs(const OrderResult& w, const int layer_code[8], const cint z[8], bool erased,
+                 uint16_t llr_scale, int8_t llr[8][8], int* clips, int* detect_sats);
+
+// one vector through the detector, with the candidate list and the LLRs before clipping
+struct DetectTrace {
+  int candidates = 0;
+  cint point[8][8] = {};  // [candidate][stage], grid points
+  double cost[8] = {};
+  double llr[8][8] = {};  // natural layer, bit; LLR_SCALE applied, before rounding and clipping
+  cint decision[8] = {};  // natural layer, grid point of the least-cost candidate
+};
+
+void detect_trace(const OrderResult& w, const int layer_code[8], const cint z[8],
+                  uint16_t llr_scale, DetectTrace* trace);
+void detect_float(const OrderFloat& w, const int layer_code[8], const cdouble z[8],
+                  uint16_t llr_scale, DetectTrace* trace);
+// float costs of a given candidate list, as the max-log reference of the bit-accurate LLRs
+void detect_float_list(const OrderFloat& w, const int layer_code[8], const cdouble z[8],
+                       uint16_t llr_scale, const DetectTrace& list, DetectTrace* trace);
 
 }  // namespace ilm

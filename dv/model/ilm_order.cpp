@@ -45,17 +45,20 @@ int floor_log2(wide value) {
 
 wide abs_wide(wide value) { return value < 0 ? -value : value; }
 
-}  // namespace
-
-OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8]) {
-  OrderResult out{};
-  out.layers = layers;
-  out.filter.assign(size_t(layers) * ports, cint(0, 0));
+struct Front {
+  WideC tau[8][8];
+  int h[8] = {};
+  WideC zeta[8][8];
+  WideC dev[8][8];
+  cint inverse[8][8] = {};
+  int inverse_exp[8] = {};
   int count = 0;
+};
 
-  for (int k = 0; k < layers; ++k)
-    if (qr.inv_r_exp[k] >= 24) return out;
-
+// triangular inverse, normalized rows, rows of s T and the orthogonality correction, shared by
+// every mode
+void order_front(const QrResult& qr, int ports, int layers, Front& f) {
+  int& count = f.count;
   // triangular inverse, one scale per row
   WideC t[8][8];
   for (int k = 0; k < layers; ++k) {
@@ -84,8 +87,8 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
   }
 
   // row normalization to 24 bits
-  WideC tau[8][8];
-  int h[8] = {};
+  auto& tau = f.tau;
+  auto& h = f.h;
   for (int k = 0; k < layers; ++k) {
     int n = 12;
     for (; n > 0; --n) {
@@ -108,8 +111,84 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
       tau[k][j].im = result[1];
     }
     h[k] = qr.inv_r_exp[k] - 10 - n;
-    out.inverse_exp[k] = h[k];
-    for (int j = k; j < layers; ++j) out.inverse[k][j] = cint(int32_t(tau[k][j].re), int32_t(tau[k][j].im));
+    f.inverse_exp[k] = h[k];
+    for (int j = k; j < layers; ++j) f.inverse[k][j] = cint(int32_t(tau[k][j].re), int32_t(tau[k][j].im));
+  }
+
+  // rows of s T, 22 fraction bits
+  auto& zeta = f.zeta;
+  for (int j = 0; j < layers; ++j) {
+    int shift = 1 - h[j];
+    for (int a = j; a < layers; ++a) {
+      wide parts[2] = {wide(qr.sigma) * tau[j][a].re, wide(qr.sigma) * tau[j][a].im};
+      wide result[2];
+      for (int i = 0; i < 2; ++i) {
+        wide value = shift >= 0 ? rnd(parts[i], shift) : shl(parts[i], -shift);
+        result[i] = sat(value, 24);
+        if (result[i] != value) ++count;
+      }
+      zeta[j][a].re = result[0];
+      zeta[j][a].im = result[1];
+    }
+  }
+
+  // deviation from orthogonality, 24 fraction bits
+  auto& dev = f.dev;
+  const wide dev_limit = (wide(1) << 23) - 1;
+  for (int a = 0; a < layers; ++a) {
+    for (int b = a; b < layers; ++b) {
+      WideC gram;
+      for (int p = 0; p < ports; ++p) {
+        wide are = qr.q1[p][a].real();
+        wide aim = qr.q1[p][a].imag();
+        wide bre = qr.q1[p][b].real();
+        wide bim = qr.q1[p][b].imag();
+        gram.re += are * bre + aim * bim;
+        gram.im += are * bim - aim * bre;
+      }
+      WideC noise;
+      for (int j = 0; j <= a; ++j) {
+        noise.re += zeta[j][a].re * zeta[j][b].re + zeta[j][a].im * zeta[j][b].im;
+        noise.im += zeta[j][a].re * zeta[j][b].im - zeta[j][a].im * zeta[j][b].re;
+      }
+      wide e[2] = {gram.re + 4 * noise.re, gram.im + 4 * noise.im};
+      if (a == b) e[0] -= wide(1) << 46;
+      wide result[2];
+      for (int i = 0; i < 2; ++i) {
+        wide value = rnd(e[i], 22);
+        result[i] = std::clamp(value, -dev_limit, dev_limit);
+        if (result[i] != value) ++count;
+      }
+      dev[a][b].re = result[0];
+      dev[a][b].im = result[1];
+      dev[b][a].re = result[0];
+      dev[b][a].im = -result[1];
+    }
+  }
+
+}
+
+}  // namespace
+
+OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8]) {
+  OrderResult out{};
+  out.mode = 0;
+  out.layers = layers;
+  for (int k = 0; k < 8; ++k) out.perm[k] = qr.perm[k] & 7;
+  out.filter.assign(size_t(layers) * ports, cint(0, 0));
+
+  for (int k = 0; k < layers; ++k)
+    if (qr.inv_r_exp[k] >= 24) return out;
+
+  Front f;
+  order_front(qr, ports, layers, f);
+  int count = f.count;
+  auto& tau = f.tau;
+  auto& h = f.h;
+  auto& dev = f.dev;
+  for (int k = 0; k < 8; ++k) {
+    out.inverse_exp[k] = f.inverse_exp[k];
+    for (int j = 0; j < 8; ++j) out.inverse[k][j] = f.inverse[k][j];
   }
 
   // MSE, dead rows and weights
@@ -157,57 +236,6 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
       while (s > 0 && weight_at(s) >= limit) --s;
       w_m[k] = uint16_t(weight_at(s));
       w_s[k] = s;
-    }
-  }
-
-  // rows of s T, 22 fraction bits
-  WideC zeta[8][8];
-  for (int j = 0; j < layers; ++j) {
-    int shift = 1 - h[j];
-    for (int a = j; a < layers; ++a) {
-      wide parts[2] = {wide(qr.sigma) * tau[j][a].re, wide(qr.sigma) * tau[j][a].im};
-      wide result[2];
-      for (int i = 0; i < 2; ++i) {
-        wide value = shift >= 0 ? rnd(parts[i], shift) : shl(parts[i], -shift);
-        result[i] = sat(value, 24);
-        if (result[i] != value) ++count;
-      }
-      zeta[j][a].re = result[0];
-      zeta[j][a].im = result[1];
-    }
-  }
-
-  // deviation from orthogonality, 24 fraction bits
-  WideC dev[8][8];
-  const wide dev_limit = (wide(1) << 23) - 1;
-  for (int a = 0; a < layers; ++a) {
-    for (int b = a; b < layers; ++b) {
-      WideC gram;
-      for (int p = 0; p < ports; ++p) {
-        wide are = qr.q1[p][a].real();
-        wide aim = qr.q1[p][a].imag();
-        wide bre = qr.q1[p][b].real();
-        wide bim = qr.q1[p][b].imag();
-        gram.re += are * bre + aim * bim;
-        gram.im += are * bim - aim * bre;
-      }
-      WideC noise;
-      for (int j = 0; j <= a; ++j) {
-        noise.re += zeta[j][a].re * zeta[j][b].re + zeta[j][a].im * zeta[j][b].im;
-        noise.im += zeta[j][a].re * zeta[j][b].im - zeta[j][a].im * zeta[j][b].re;
-      }
-      wide e[2] = {gram.re + 4 * noise.re, gram.im + 4 * noise.im};
-      if (a == b) e[0] -= wide(1) << 46;
-      wide result[2];
-      for (int i = 0; i < 2; ++i) {
-        wide value = rnd(e[i], 22);
-        result[i] = std::clamp(value, -dev_limit, dev_limit);
-        if (result[i] != value) ++count;
-      }
-      dev[a][b].re = result[0];
-      dev[a][b].im = result[1];
-      dev[b][a].re = result[0];
-      dev[b][a].im = -result[1];
     }
   }
 
@@ -307,6 +335,427 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     out.w_m[n] = w_m[row];
     out.w_s[n] = w_s[row];
   }
+  out.saturations = count;
+  out.saturated = count > 0;
+  return out;
+}
+
+namespace {
+
+int bitlen(wide value) {
+  int bits = 0;
+  while (value > 0) {
+    value >>= 1;
+    ++bits;
+  }
+  return bits;
+}
+
+// 1/sqrt(c_M) as J_M * 2^-j_M
+void inverse_root(int code, int64_t* big_j, int* small_j) {
+  switch (code) {
+    case kModQpsk: *big_j = 11863283; *small_j = 24; break;
+    case kModQam16: *big_j = 10610843; *small_j = 25; break;
+    case kModQam64: *big_j = 10355123; *small_j = 26; break;
+    default: *big_j = 10294030; *small_j = 27; break;
+  }
+}
+
+// list gain exponent, -1 for an unbounded gain
+int gain_exponent(int code, int list_size) {
+  int q = std::min(list_size, 8);
+  if (code < 1 || code > 4 || q <= 1) return 0;
+  if (q == 2) return 1;
+  if (q == 3) return 2;
+  if (code == kModQpsk) return -1;
+  return q == 8 ? 3 : 2;
+}
+
+WideC cmul(const WideC& a, const WideC& b) {
+  return WideC{a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+}
+
+WideC cmul_conj(const WideC& a, const WideC& b) {
+  return WideC{a.re * b.re + a.im * b.im, a.im * b.re - a.re * b.im};
+}
+
+wide shr(wide x, int n) { return n >= 0 ? rnd(x, n) : shl(x, -n); }
+
+struct Projection {
+  WideC c;
+  int shift;
+  bool clamped;
+};
+
+// c * 2^-shift approximates value / norm, where (m, e) = rsqrt(norm)
+Projection projection(const WideC& value, const Rsqrt& root) {
+  wide iota = rnd(wide(root.mant) * root.mant, 24);
+  WideC x{value.re * iota, value.im * iota};
+  int beta = bitlen(std::max(abs_wide(x.re), abs_wide(x.im)));
+  int drop = std::max(0, beta - 22);
+  Projection out{WideC{rnd(x.re, drop), rnd(x.im, drop)}, 22 - 2 * root.exponent - drop, false};
+  if (out.shift < 0) {
+    out.shift = 0;
+    out.clamped = true;
+  }
+  return out;
+}
+
+// list-layer selection on the MSE matrix, Schur complement per candidate
+int select_list_row(const WideC omega[8][8], int layers, const int perm[8], const int layer_code[8],
+                    int list_size, int& count) {
+  WideC psi[8][8];
+  for (int i = 0; i < layers; ++i)
+    for (int j = i; j < layers; ++j) {
+      WideC acc;
+      for (int b = 0; b < layers; ++b) {
+        WideC term = cmul_conj(omega[i][b], omega[j][b]);
+        acc.re += term.re;
+        acc.im += term.im;
+      }
+      wide parts[2] = {rnd(acc.re, 14), rnd(acc.im, 14)};
+      wide result[2];
+      for (int n = 0; n < 2; ++n) {
+        result[n] = sat(parts[n], 32);
+        if (result[n] != parts[n]) ++count;
+      }
+      psi[i][j] = WideC{result[0], result[1]};
+      psi[j][i] = WideC{result[0], -result[1]};
+    }
+
+  int best = 0;
+  wide best_metric = 0;
+  for (int k = 0; k < layers; ++k) {
+    WideC w[8][8];
+    for (int i = 0; i < layers; ++i)
+      for (int j = 0; j < layers; ++j) w[i][j] = psi[i][j];
+    bool left[8] = {};
+    for (int j = 0; j < layers; ++j) left[j] = true;
+    wide pi[8] = {};
+    for (int u = 0; u < layers; ++u) {
+      int p = k;
+      if (u > 0) {
+        p = -1;
+        for (int j = 0; j < layers; ++j)
+          if (left[j] && (p < 0 || w[j][j].re < w[p][p].re)) p = j;
+      }
+      left[p] = false;
+      pi[u] = std::max(w[p][p].re, wide(1));
+      bool any = false;
+      for (int j = 0; j < layers; ++j) any = any || left[j];
+      if (!any) break;
+
+      Rsqrt root = rsqrt(uint64_t(pi[u]));
+      Projection c[8];
+      for (int j = 0; j < layers; ++j)
+        if (left[j]) c[j] = projection(w[p][j], root);
+      WideC next[8][8];
+      for (int i = 0; i < layers; ++i)
+        for (int j = 0; j < layers; ++j) next[i][j] = w[i][j];
+      for (int j = 0; j < layers; ++j) {
+        if (!left[j]) continue;
+        for (int i = 0; i <= j; ++i) {
+          if (!left[i]) continue;
+          if (i < j) {
+            WideC product = cmul(w[i][p], c[j].c);
+            wide parts[2] = {w[i][j].re - rnd(product.re, c[j].shift), w[i][j].im - rnd(product.im, c[j].shift)};
+            wide result[2];
+            for (int n = 0; n < 2; ++n) {
+              result[n] = sat(parts[n], 32);
+              if (result[n] != parts[n]) ++count;
+            }
+            next[i][j] = WideC{result[0], result[1]};
+            next[j][i] = WideC{result[0], -result[1]};
+          } else {
+            WideC product = cmul(w[j][p], c[j].c);
+            wide part = w[j][j].re - rnd(product.re, c[j].shift);
+            wide result = sat(part, 32);
+            if (result != part) ++count;
+            next[j][j] = WideC{result, 0};
+          }
+        }
+      }
+      for (int i = 0; i < layers; ++i)
+        for (int j = 0; j < layers; ++j) w[i][j] = next[i][j];
+    }
+
+    int g = gain_exponent(layer_code[perm[k] & 7], list_size);
+    wide metric = 0;
+    if (g >= 0) metric = floor_shift(pi[0], g);
+    for (int u = 1; u < layers; ++u) metric = std::max(metric, pi[u]);
+    if (k == 0 || metric < best_metric) {
+      best = k;
+      best_metric = metric;
+    }
+  }
+  return best;
+}
+
+}  // namespace
+
+OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer_code[8], int mode,
+                      int list_size) {
+  if (mode != 1 && mode != 2) {
+    OrderResult lmmse = order_lmmse(qr, ports, layers, layer_code);
+    lmmse.list_size = list_size;
+    return lmmse;
+  }
+
+  OrderResult out{};
+  out.mode = mode;
+  out.list_size = list_size;
+  out.layers = layers;
+  for (int k = 0; k < 8; ++k) out.perm[k] = k < layers ? qr.perm[k] & 7 : 0;
+  out.list_layer = out.perm[0];
+  out.filter.assign(size_t(layers) * ports, cint(0, 0));
+
+  bool singular = qr.sigma == 0;
+  for (int k = 0; k < layers; ++k)
+    if (qr.inv_r_exp[k] >= 24) singular = true;
+  if (singular) return out;
+
+  Front f;
+  order_front(qr, ports, layers, f);
+  int count = f.count;
+  for (int k = 0; k < 8; ++k) {
+    out.inverse_exp[k] = f.inverse_exp[k];
+    for (int j = 0; j < 8; ++j) out.inverse[k][j] = f.inverse[k][j];
+  }
+
+  // corrected rows of s R^-1, 22 fraction bits
+  WideC omega[8][8];
+  for (int k = 0; k < layers; ++k)
+    for (int b = 0; b < layers; ++b) {
+      WideC y;
+      for (int j = k; j < layers; ++j) {
+        WideC term = cmul(f.zeta[k][j], f.dev[j][b]);
+        y.re += term.re;
+        y.im += term.im;
+      }
+      wide zeta_re = b >= k ? f.zeta[k][b].re : 0;
+      wide zeta_im = b >= k ? f.zeta[k][b].im : 0;
+      wide parts[2] = {zeta_re - rnd(y.re, 24), zeta_im - rnd(y.im, 24)};
+      wide result[2];
+      for (int n = 0; n < 2; ++n) {
+        result[n] = sat(parts[n], 24);
+        if (result[n] != parts[n]) ++count;
+      }
+      omega[k][b] = WideC{result[0], result[1]};
+    }
+
+  int first = -1;
+  if (mode == 2 && list_size >= 2 && layers > 0)
+    first = select_list_row(omega, layers, qr.perm, layer_code, list_size, count);
+
+  // post-sort, least remaining norm first
+  WideC xi[8][8];
+  for (int j = 0; j < layers; ++j) xi[j][j].re = wide(1) << 16;
+  bool left[8] = {};
+  for (int j = 0; j < layers; ++j) left[j] = true;
+  int pivot[8] = {};
+  wide mu[8] = {};
+  WideC omega_stage[8][8];
+  WideC xi_stage[8][8];
+  for (int s = 0; s < layers; ++s) {
+    wide norm[8] = {};
+    for (int j = 0; j < layers; ++j)
+      if (left[j])
+        for (int b = 0; b < layers; ++b) norm[j] += omega[j][b].re * omega[j][b].re + omega[j][b].im * omega[j][b].im;
+    int p = -1;
+    if (s == 0 && first >= 0) {
+      p = first;
+    } else {
+      for (int j = 0; j < layers; ++j)
+        if (left[j] && (p < 0 || norm[j] < norm[p])) p = j;
+    }
+    left[p] = false;
+    pivot[s] = p;
+    mu[s] = std::min(wide(1) << 32, rnd(norm[p], 12));
+    for (int b = 0; b < layers; ++b) {
+      omega_stage[s][b] = omega[p][b];
+      xi_stage[s][b] = xi[p][b];
+    }
+
+    bool any = false;
+    for (int j = 0; j < layers; ++j) any = any || left[j];
+    if (!any || norm[p] == 0) continue;
+    Rsqrt root = rsqrt(uint64_t(norm[p]));
+    for (int j = 0; j < layers; ++j) {
+      if (!left[j]) continue;
+      WideC d;
+      for (int b = 0; b < layers; ++b) {
+        WideC term = cmul_conj(omega[j][b], omega[p][b]);
+        d.re += term.re;
+        d.im += term.im;
+      }
+      Projection c = projection(d, root);
+      if (c.clamped) ++count;
+      for (int b = 0; b < layers; ++b) {
+        WideC po = cmul(omega[p][b], c.c);
+        WideC px = cmul(xi[p][b], c.c);
+        wide parts[4] = {omega[j][b].re - rnd(po.re, c.shift), omega[j][b].im - rnd(po.im, c.shift),
+                         xi[j][b].re - rnd(px.re, c.shift), xi[j][b].im - rnd(px.im, c.shift)};
+        wide result[4];
+        for (int n = 0; n < 4; ++n) {
+          result[n] = sat(parts[n], n < 2 ? 24 : 32);
+          if (result[n] != parts[n]) ++count;
+        }
+        omega[j][b] = WideC{result[0], result[1]};
+        xi[j][b] = WideC{result[2], result[3]};
+      }
+    }
+  }
+  int order[8] = {};
+  for (int s = 0; s < layers; ++s) {
+    order[s] = qr.perm[pivot[s]] & 7;
+    out.perm[s] = order[s];
+  }
+  out.list_layer = order[0];
+
+  // stages: weights and unbiased gains
+  const wide one32 = wide(1) << 32;
+  bool live[8] = {};
+  wide gain[8] = {};
+  int gain_exp[8] = {};
+  uint16_t w_m[8] = {};
+  int w_s[8] = {};
+  for (int s = 0; s < layers; ++s) {
+    int code = layer_code[order[s]];
+    wide d = one32 - mu[s];
+    live[s] = code >= 1 && code <= 4 && d >= (wide(1) << 24);
+    if (!live[s]) continue;
+    ModConst mc = mod_const(code);
+    Rsqrt a = rsqrt(uint64_t(mu[s]));
+    wide p1 = rnd(wide(a.mant) * a.mant, 24);
+    wide p2 = rnd(p1 * mc.big_v, 24);
+    wide p3 = d * p2;
+    int x = 2 * a.exponent + 2 - mc.small_v;
+    auto weight_at = [&](int shift_s) { return shr(p3, -(x + shift_s)); };
+    const wide limit = wide(1) << 16;
+    if (weight_at(0) >= limit) {
+      w_m[s] = 0xffff;
+      w_s[s] = 0;
+      ++count;
+    } else {
+      int shift_s = 63;
+      while (shift_s > 0 && weight_at(shift_s) >= limit) --shift_s;
+      w_m[s] = uint16_t(weight_at(shift_s));
+      w_s[s] = shift_s;
+    }
+    Rsqrt b = rsqrt(uint64_t(d));
+    wide g1 = rnd(wide(b.mant) * b.mant, 24);
+    gain[s] = rnd(g1 * mc.big_k, 24);
+    gain_exp[s] = b.exponent;
+  }
+
+  // filter rows of the live stages
+  Rsqrt noise = rsqrt(uint64_t(wide(qr.sigma) * qr.sigma));
+  wide phi[8][32][2] = {};
+  int c_exp[8] = {};
+  wide row_max[8] = {};
+  for (int s = 0; s < layers; ++s) {
+    if (!live[s]) continue;
+    ModConst mc = mod_const(layer_code[order[s]]);
+    wide big_g = rnd(gain[s] * noise.mant, 24);
+    c_exp[s] = 2 * gain_exp[s] + 56 - mc.small_k - qr.exponent + noise.exponent;
+    for (int p = 0; p < ports; ++p) {
+      WideC acc;
+      for (int j = 0; j < layers; ++j) {
+        WideC kappa{wide(qr.q1[p][j].real()), wide(qr.q1[p][j].imag())};
+        WideC term = cmul_conj(omega_stage[s][j], kappa);
+        acc.re += term.re;
+        acc.im += term.im;
+      }
+      wide v[2] = {rnd(acc.re, 23), rnd(acc.im, 23)};
+      for (int n = 0; n < 2; ++n) {
+        phi[s][p][n] = rnd(v[n] * big_g, 20);
+        row_max[s] = std::max(row_max[s], abs_wide(phi[s][p][n]));
+      }
+    }
+  }
+  bool any = false;
+  int top = 0;
+  for (int s = 0; s < layers; ++s) {
+    if (!live[s] || row_max[s] == 0) continue;
+    int candidate = floor_log2(row_max[s]) + c_exp[s];
+    top = any ? std::max(top, candidate) : candidate;
+    any = true;
+  }
+  int shift_f = 0;
+  if (any) {
+    shift_f = top - 7;
+    if (shift_f < -128 || shift_f > 127) {
+      shift_f = std::clamp(shift_f, -128, 127);
+      ++count;
+    }
+  }
+  out.filter_shift = shift_f;
+  for (int s = 0; s < layers; ++s) {
+    int n = order[s];
+    out.w_m[n] = w_m[s];
+    out.w_s[n] = w_s[s];
+    if (!live[s]) continue;
+    for (int p = 0; p < ports; ++p) {
+      int32_t parts[2];
+      for (int i = 0; i < 2; ++i) {
+        wide value = shr(phi[s][p][i], shift_f - 9 - c_exp[s]);
+        wide clipped = sat(value, 18);
+        if (clipped != value) ++count;
+        parts[i] = int32_t(clipped);
+      }
+      out.filter[size_t(n) * ports + p] = cint(parts[0], parts[1]);
+    }
+  }
+
+  // feedback terms between live stages
+  WideC eta[8][8];
+  int e_exp[8][8] = {};
+  bool any_b = false;
+  int top_b = 0;
+  for (int s = 0; s < layers; ++s) {
+    if (!live[s]) continue;
+    ModConst ms = mod_const(layer_code[order[s]]);
+    for (int t = 0; t < s; ++t) {
+      if (!live[t]) continue;
+      int64_t big_j = 0;
+      int small_j = 0;
+      inverse_root(layer_code[order[t]], &big_j, &small_j);
+      const WideC& chi = xi_stage[s][pivot[t]];
+      wide a[2] = {rnd(chi.re * gain[s], 24), rnd(chi.im * gain[s], 24)};
+      eta[s][t] = WideC{rnd(a[0] * big_j, 24), rnd(a[1] * big_j, 24)};
+      e_exp[s][t] = 2 * gain_exp[s] + 66 - ms.small_k - small_j;
+      wide largest = std::max(abs_wide(eta[s][t].re), abs_wide(eta[s][t].im));
+      if (largest == 0) continue;
+      int candidate = floor_log2(largest) + e_exp[s][t];
+      top_b = any_b ? std::max(top_b, candidate) : candidate;
+      any_b = true;
+    }
+  }
+  int shift_b = 0;
+  if (any_b) {
+    shift_b = top_b;
+    if (shift_b < -128 || shift_b > 127) {
+      shift_b = std::clamp(shift_b, -128, 127);
+      ++count;
+    }
+  }
+  out.feedback_shift = shift_b;
+  for (int s = 0; s < layers; ++s) {
+    if (!live[s]) continue;
+    for (int t = 0; t < s; ++t) {
+      if (!live[t]) continue;
+      wide parts[2] = {eta[s][t].re, eta[s][t].im};
+      int32_t result[2];
+      for (int i = 0; i < 2; ++i) {
+        wide value = shr(parts[i], shift_b - 16 - e_exp[s][t]);
+        wide clipped = sat(value, 18);
+        if (clipped != value) ++count;
+        result[i] = int32_t(clipped);
+      }
+      out.feedback[s][t] = cint(result[0], result[1]);
+    }
+  }
+
   out.saturations = count;
   out.saturated = count > 0;
   return out;

@@ -915,6 +915,200 @@ void test_slot_modes() {
   ILM_CHECK(bit_errors == 0);
 }
 
+// decision-feedback and Chase weights against the float64 model of the same mode
+void test_order_modes() {
+  Rng rng(91);
+  int jobs = 0;
+  int reordered = 0;
+  double worst_filter = 0;
+  double worst_feedback = 0;
+  double worst_weight_db = 0;
+  for (int n = 0; n < 300; ++n) {
+    Config cfg = rng.uniform(0, 1) ? cfg_ref() : cfg_impl();
+    int layers = rng.uniform(1, cfg.layers);
+    int mode = rng.uniform(1, 2);
+    int list = rng.uniform(1, 8);
+    int codes[8];
+    for (int k = 0; k < 8; ++k) codes[k] = rng.uniform(1, 4);
+    std::vector<cdouble> h = rng.uniform(0, 1)
+                                 ? uplink_channel(cfg.ports, layers, Correlation{4.0 + rng.uniform(0, 16), 0.5, 30.0}, rng)
+                                 : uncorrelated_channel(cfg.ports, layers, rng);
+    for (cdouble& v : h) v *= 1000.0;
+    QrJobIn in{cfg, layers, {}, 0, 0};
+    QuantizedPrb q = quantize_channel(h, 1);
+    in.prbs.push_back(QrPrb{false, q.exponent, q.h});
+    double sigma = 1000.0 * std::pow(10.0, -rng.uniform(-5, 35) / 20.0);
+    int e = int(std::ceil(std::log2(sigma))) - 15;
+    in.sigma_exp = e & 0x3f;
+    in.sigma_mant = uint16_t(std::min(65535.0, std::round(std::ldexp(sigma, -e))));
+    QrResult qr = qr_job(in);
+    QrFloat qf = qr_job_float(in);
+    OrderResult fixed = order_job(qr, cfg.ports, layers, codes, mode, list);
+    OrderFloat ref = order_float(qf, codes, mode, list);
+    ++jobs;
+    ILM_CHECK(fixed.mode == mode && fixed.list_layer == fixed.perm[0]);
+
+    // Chase with one candidate is decision feedback, word for word
+    if (mode == 2 && list == 1) {
+      OrderResult df = order_job(qr, cfg.ports, layers, codes, 1, 1);
+      ILM_CHECK(df.filter == fixed.filter && df.filter_shift == fixed.filter_shift);
+      ILM_CHECK(df.feedback_shift == fixed.feedback_shift);
+      for (int s = 0; s < 8; ++s) {
+        ILM_CHECK(df.perm[s] == fixed.perm[s] && df.w_m[s] == fixed.w_m[s] && df.w_s[s] == fixed.w_s[s]);
+        for (int t = 0; t < 8; ++t) ILM_CHECK(df.feedback[s][t] == fixed.feedback[s][t]);
+      }
+    }
+
+    bool same = true;
+    for (int s = 0; s < layers; ++s) same = same && fixed.perm[s] == ref.perm[s];
+    if (!same) {
+      // only a list-layer choice within rounding of the float optimum may differ
+      ++reordered;
+      int chosen = -1;
+      double best = 0;
+      for (int k = 0; k < layers; ++k) {
+        if (qf.perm[k] == fixed.perm[0]) chosen = k;
+        best = std::max(best, ref.selection[k]);
+      }
+      ILM_CHECK(mode == 2 && chosen >= 0 && ref.selection[chosen] >= best * (1 - 1e-3));
+      continue;
+    }
+    for (int k = 0; k < layers; ++k) {
+      double row = 0;
+      for (int p = 0; p < cfg.ports; ++p) row = std::max(row, std::abs(ref.filter[size_t(k) * cfg.ports + p]));
+      for (int p = 0; p < cfg.ports && row > 0; ++p) {
+        cint f = fixed.filter[size_t(k) * cfg.ports + p];
+        cdouble value(std::ldexp(f.real(), fixed.filter_shift - 9), std::ldexp(f.imag(), fixed.filter_shift - 9));
+        worst_filter = std::max(worst_filter, std::abs(value - ref.filter[size_t(k) * cfg.ports + p]) / row);
+      }
+      double weight = std::ldexp(double(fixed.w_m[k]), -fixed.w_s[k]);
+      if (ref.sinr[k] > 0.02 && ref.sinr[k] < 1000)
+        worst_weight_db = std::max(worst_weight_db, std::abs(10 * std::log10(weight / ref.weight[k])));
+    }
+    for (int s = 0; s < layers; ++s)
+      for (int t = 0; t < s; ++t) {
+        cint b = fixed.feedback[s][t];
+        cdouble value(std::ldexp(b.real(), fixed.feedback_shift - 16), std::ldexp(b.imag(), fixed.feedback_shift - 16));
+        worst_feedback = std::max(worst_feedback, std::abs(value - ref.feedback[s][t]) / std::max(1.0, std::abs(ref.feedback[s][t])));
+      }
+  }
+  std::printf("  %d jobs, %d with a tied list layer, worst filter %.3g of its row, feedback %.3g, weight %.4f dB\n",
+              jobs, reordered, worst_filter, worst_feedback, worst_weight_db);
+  ILM_CHECK(worst_filter < 0.002 && worst_feedback < 0.002 && worst_weight_db < 0.05);
+  ILM_CHECK(reordered * 10 < jobs);
+}
+
+// the LLRs of detect_llrs are the clipped LLRs of the trace, and Chase with q = 1 is decision feedback
+void test_detect_consistency() {
+  Rng rng(93);
+  Config cfg = cfg_ref();
+  int mismatches = 0;
+  for (int n = 0; n < 60; ++n) {
+    int layers = rng.uniform(1, 8);
+    int codes[8];
+    for (int k = 0; k < 8; ++k) codes[k] = rng.uniform(1, 4);
+    std::vector<cdouble> h = uplink_channel(cfg.ports, layers, Correlation{4.0, 0.5, 30.0}, rng);
+    for (cdouble& v : h) v *= 1200.0 / std::sqrt(double(layers));
+    QrJobIn in{cfg, layers, {}, 0, 0};
+    QuantizedPrb q = quantize_channel(h, 1);
+    in.prbs.push_back(QrPrb{false, q.exponent, q.h});
+    in.sigma_mant = uint16_t(rng.uniform(2000, 30000));
+    in.sigma_exp = 0x3f & -rng.uniform(3, 7);
+    QrResult qr = qr_job(in);
+    int list_size = rng.uniform(1, 8);
+    OrderResult chase = order_job(qr, cfg.ports, layers, codes, 2, list_size);
+    OrderResult one = chase;
+    one.list_size = 1;
+    OrderResult df = order_job(qr, cfg.ports, layers, codes, 1, 1);
+    std::vector<cdouble> average = group_average(in);
+    for (int v = 0; v < 20; ++v) {
+      std::vector<cdouble> x(layers);
+      for (int k = 0; k < layers; ++k) x[k] = qam_symbols(codes[k], 1, rng).value[0];
+      std::vector<cint> y = receive(average, cfg.ports, layers, x, sigma_value(in.sigma_mant, in.sigma_exp), rng, nullptr);
+      std::array<cint, 8> z = combine(chase.filter, chase.filter_shift, layers, cfg.ports, y.data(), nullptr);
+      uint16_t scale = uint16_t(rng.uniform(16, 4095));
+      int8_t llr[8][8];
+      int clips = 0;
+      int sats = 0;
+      detect_llrs(chase, codes, z.data(), false, scale, llr, &clips, &sats);
+      DetectTrace trace;
+      detect_trace(chase, codes, z.data(), scale, &trace);
+      int expected_clips = 0;
+      for (int k = 0; k < layers; ++k)
+        for (int i = 0; i < mod_bits(codes[k]); ++i) {
+          double clipped = std::clamp(trace.llr[k][i], -128.0, 127.0);
+          expected_clips += clipped != trace.llr[k][i];
+          mismatches += llr[k][i] != int8_t(clipped);
+        }
+      ILM_CHECK(clips == expected_clips);
+
+      int8_t llr_one[8][8];
+      int8_t llr_df[8][8];
+      std::array<cint, 8> z_df = combine(df.filter, df.filter_shift, layers, cfg.ports, y.data(), nullptr);
+      detect_llrs(one, codes, z.data(), false, scale, llr_one, nullptr, nullptr);
+      one.mode = 1;
+      int8_t llr_mode[8][8];
+      detect_llrs(one, codes, z.data(), false, scale, llr_mode, nullptr, nullptr);
+      detect_llrs(df, codes, z_df.data(), false, scale, llr_df, nullptr, nullptr);
+      for (int k = 0; k < 8; ++k)
+        for (int i = 0; i < 8; ++i) {
+          ILM_CHECK(llr_one[k][i] == llr_mode[k][i]);
+          if (list_size == 1) ILM_CHECK(llr_df[k][i] == llr[k][i]);
+        }
+
+      int8_t erased[8][8];
+      clips = 0;
+      detect_llrs(chase, codes, z.data(), true, scale, erased, &clips, &sats);
+      for (int k = 0; k < 8; ++k)
+        for (int i = 0; i < 8; ++i) ILM_CHECK(erased[k][i] == 0);
+      ILM_CHECK(clips == 0);
+    }
+  }
+  ILM_CHECK(mismatches == 0);
+}
+
+// a decision-feedback and a Chase slot through both arithmetic modes
+void test_slot_detect_modes() {
+  Config cfg = cfg_impl();
+  for (int mode = 1; mode <= 2; ++mode) {
+    Model fixed(cfg, Arith::BitAccurate);
+    Model ref(cfg, Arith::Float64);
+    Page page = traffic_page();
+    page.cfg.llr_scale = 64;
+    for (Descriptor& desc : page.desc) {
+      desc.mode = mode;
+      desc.list_size = mode == 2 ? 6 : 1;
+    }
+    fixed.commit(page);
+    ref.commit(page);
+    Rng rng(83 + mode);
+    ChannelPlan plan;
+    plan.snr_db = 24;
+    SlotTraffic traffic = make_traffic(cfg, *fixed.slot(0), plan, rng);
+    send_all(fixed, traffic);
+    send_all(ref, traffic);
+    ILM_CHECK(fixed.errors().empty() && ref.errors().empty());
+    long total = 0;
+    long close = 0;
+    int bit_errors = 0;
+    for (int ue = 0; ue < 16; ++ue) {
+      ILM_CHECK(fixed.llr(ue).size() == ref.llr(ue).size());
+      std::vector<int> a = collect(fixed.llr(ue));
+      std::vector<int> b = collect(ref.llr(ue));
+      ILM_CHECK(a.size() == b.size());
+      for (size_t i = 0; i < a.size() && i < b.size(); ++i) {
+        ++total;
+        close += std::abs(a[i] - b[i]) <= 2;
+        if ((a[i] > 0) != (traffic.sent_bits[ue][i] == 0)) ++bit_errors;
+      }
+    }
+    std::printf("  mode %d: %ld LLRs, %.4f within 2 LSB of float64, %d bit errors\n", mode, total,
+                double(close) / double(total), bit_errors);
+    ILM_CHECK(total > 0 && close >= total * 99 / 100);
+    ILM_CHECK(bit_errors == 0);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -940,6 +1134,9 @@ int main() {
       {"order_correction", test_order_correction},
       {"order_saturation", test_order_saturation},
       {"slot_modes", test_slot_modes},
+      {"order_modes", test_order_modes},
+      {"detect_consistency", test_detect_consistency},
+      {"slot_detect_modes", test_slot_detect_modes},
   };
   int failed_cases = 0;
   for (const Case& c : cases) {
