@@ -326,7 +326,256 @@ void add_channel(const Sweep& sweep, const Draw& draw, const ChannelResult& resu
   }
 }
 
-bool read_sweeps(const char* path, std::vector<Sweep>& sweeps) {
+// uncoded BER of the bit-accurate model against the float64 model of the same mode
+
+constexpr double kBerTarget = 1e-3;
+constexpr double kBerLimitDb = 0.25;
+constexpr double kLlrLsb = 2.0;
+constexpr double kLlrShare = 0.99;
+
+// the LLR figure is taken around the BER target, where the LLRs matter to the decoder
+constexpr double kLlrBerLow = 1e-4;
+constexpr double kLlrBerHigh = 1e-2;
+constexpr double kBerAmplitude = 2000.0;
+constexpr uint16_t kLlrScale = 256;
+
+struct BerSweep {
+  int mode = 0;
+  int code = 0;
+  int layers = 0;
+  int list_size = 1;
+  double sigma_phi = 4;
+  double spacing = 0.5;
+  double snr_start = 0;
+  double snr_step = 1;
+  int points = 1;
+  int channels = 1;
+  int vectors = 1;
+  uint64_t seed = 0;
+};
+
+struct BerPoint {
+  double snr_db = 0;
+  long bits = 0;
+  long errors_fixed = 0;
+  long errors_float = 0;
+  long llrs = 0;
+  long llrs_close = 0;
+  long llrs_in_range = 0;
+  long llrs_in_range_close = 0;
+  long reordered = 0;
+};
+
+int hard_bits(int code, cint point) { return int(qam_bits(code, point)); }
+
+BerPoint run_ber_point(const BerSweep& sweep, double snr_db, uint64_t seed) {
+  Config cfg = cfg_ref();
+  int ports = cfg.ports;
+  int layers = sweep.layers;
+  int codes[8];
+  for (int k = 0; k < 8; ++k) codes[k] = sweep.code;
+  BerPoint point;
+  point.snr_db = snr_db;
+  Rng rng(seed);
+  for (int c = 0; c < sweep.channels; ++c) {
+    Correlation corr{sweep.sigma_phi, sweep.spacing, rng.uniform(0, 359) * 1.0};
+    std::vector<cdouble> h = uplink_channel(ports, layers, corr, rng);
+    for (cdouble& v : h) v *= kBerAmplitude / std::sqrt(double(layers));
+    QuantizedPrb q = quantize_channel(h, 1);
+    for (size_t i = 0; i < h.size(); ++i)
+      h[i] = cdouble(q.h[i].real(), q.h[i].imag()) * std::ldexp(1.0, q.exponent);
+    double sigma_target = kBerAmplitude / std::sqrt(double(layers)) * std::pow(10.0, -snr_db / 20.0);
+    int exponent = int(std::ceil(std::log2(sigma_target))) - 15;
+    uint16_t mant = uint16_t(std::min(65535.0, std::round(std::ldexp(sigma_target, -exponent))));
+    double sigma = std::ldexp(double(mant), exponent);
+    QrJobIn in{cfg, layers, {QrPrb{false, q.exponent, q.h}}, mant, exponent & 0x3f};
+
+    QrResult qr = qr_job(in);
+    OrderResult fixed = order_job(qr, ports, layers, codes, sweep.mode, sweep.list_size);
+    OrderFloat ref = order_float(qr_job_float(in), codes, sweep.mode, sweep.list_size);
+    bool same_order = true;
+    for (int s = 0; s < layers; ++s) same_order = same_order && (sweep.mode == 0 || fixed.perm[s] == ref.perm[s]);
+    if (!same_order) ++point.reordered;
+
+    // a list layer tied within rounding is scored in the bit-accurate model's order
+    OrderFloat scored = same_order ? ref
+                                   : order_float(qr_job_float(in), codes, sweep.mode, sweep.list_size, fixed.perm[0]);
+
+    for (int v = 0; v < sweep.vectors; ++v) {
+      std::vector<cdouble> x(layers);
+      std::vector<unsigned> sent(layers);
+      for (int k = 0; k < layers; ++k) {
+        QamSymbols symbol = qam_symbols(codes[k], 1, rng);
+        x[k] = symbol.value[0];
+        sent[k] = symbol.bits[0];
+      }
+      std::vector<cint> y = receive(h, ports, layers, x, sigma, rng, nullptr);
+      std::array<cint, 8> z = combine(fixed.filter, fixed.filter_shift, layers, ports, y.data(), nullptr);
+      std::array<cdouble, 8> z_float = combine_float(ref.filter, layers, ports, y.data());
+      DetectTrace trace_fixed;
+      DetectTrace trace_float;
+      detect_trace(fixed, codes, z.data(), kLlrScale, &trace_fixed);
+      detect_float(ref, codes, z_float.data(), kLlrScale, &trace_float);
+
+      // float max-log values of the bit-accurate candidate list, in the float model's stage order
+      DetectTrace same_list;
+      if (sweep.mode == 0) {
+        same_list = trace_float;
+      } else {
+        std::array<cdouble, 8> z_scored = combine_float(scored.filter, layers, ports, y.data());
+        DetectTrace list = trace_fixed;
+        for (int k = 0; k < trace_fixed.candidates; ++k)
+          for (int s = 0; s < layers; ++s)
+            for (int t = 0; t < layers; ++t)
+              if (scored.perm[s] == fixed.perm[t]) list.point[k][s] = trace_fixed.point[k][t];
+        detect_float_list(scored, codes, z_scored.data(), kLlrScale, list, &same_list);
+      }
+
+      for (int k = 0; k < layers; ++k) {
+        int count = mod_bits(codes[k]);
+        unsigned got_fixed = unsigned(hard_bits(codes[k], trace_fixed.decision[k]));
+        unsigned got_float = unsigned(hard_bits(codes[k], trace_float.decision[k]));
+        point.errors_fixed += __builtin_popcount((got_fixed ^ sent[k]) & ((1u << count) - 1));
+        point.errors_float += __builtin_popcount((got_float ^ sent[k]) & ((1u << count) - 1));
+        point.bits += count;
+        for (int i = 0; i < count; ++i) {
+          ++point.llrs;
+          bool near = std::abs(trace_fixed.llr[k][i] - same_list.llr[k][i]) <= kLlrLsb;
+          point.llrs_close += near;
+          if (std::abs(same_list.llr[k][i]) <= 127.5) {
+            ++point.llrs_in_range;
+            point.llrs_in_range_close += near;
+          }
+        }
+      }
+    }
+  }
+  return point;
+}
+
+// SNR where the BER falls through the target, by log-linear interpolation
+bool crossing(const std::vector<BerPoint>& points, bool fixed, double* snr) {
+  for (size_t i = 1; i < points.size(); ++i) {
+    auto ber = [&](const BerPoint& p) {
+      return double(fixed ? p.errors_fixed : p.errors_float) / double(std::max(1L, p.bits));
+    };
+    double a = ber(points[i - 1]);
+    double b = ber(points[i]);
+    if (a >= kBerTarget && b < kBerTarget && b > 0) {
+      double fa = std::log10(a) - std::log10(kBerTarget);
+      double fb = std::log10(b) - std::log10(kBerTarget);
+      *snr = points[i - 1].snr_db + (points[i].snr_db - points[i - 1].snr_db) * fa / (fa - fb);
+      return true;
+    }
+  }
+  return false;
+}
+
+bool parse_ber(std::istringstream& fields, BerSweep& sweep) {
+  std::string mode;
+  std::string mod;
+  fields >> mode >> mod >> sweep.layers >> sweep.list_size >> sweep.sigma_phi >> sweep.spacing >> sweep.snr_start >>
+      sweep.snr_step >> sweep.points >> sweep.channels >> sweep.vectors >> sweep.seed;
+  sweep.mode = mode == "lmmse" ? 0 : mode == "df" ? 1 : mode == "chase" ? 2 : -1;
+  sweep.code = mod == "qpsk" ? 1 : mod == "16qam" ? 2 : mod == "64qam" ? 3 : mod == "256qam" ? 4 : 0;
+  std::string extra;
+  return bool(fields) && sweep.mode >= 0 && sweep.code > 0 && sweep.layers >= 1 && sweep.layers <= 8 &&
+         sweep.points >= 2 && sweep.channels > 0 && sweep.vectors > 0 && !(fields >> extra);
+}
+
+bool run_ber(const std::vector<BerSweep>& sweeps) {
+  static const char* mode_names[] = {"LMMSE", "DF", "Chase"};
+  static const char* mod_names[] = {"", "QPSK", "16QAM", "64QAM", "256QAM"};
+  std::vector<std::vector<BerPoint>> results(sweeps.size());
+  std::vector<std::pair<size_t, int>> tasks;
+  for (size_t i = 0; i < sweeps.size(); ++i) {
+    results[i].resize(size_t(sweeps[i].points));
+    for (int p = 0; p < sweeps[i].points; ++p) tasks.push_back({i, p});
+  }
+  std::atomic<size_t> next{0};
+  auto worker = [&] {
+    for (size_t t = next++; t < tasks.size(); t = next++) {
+      const BerSweep& sweep = sweeps[tasks[t].first];
+      int p = tasks[t].second;
+      results[tasks[t].first][size_t(p)] =
+          run_ber_point(sweep, sweep.snr_start + p * sweep.snr_step, sweep.seed);
+    }
+  };
+  std::vector<std::thread> pool;
+  for (int t = 0; t < kThreads; ++t) pool.emplace_back(worker);
+  for (std::thread& thread : pool) thread.join();
+
+  std::printf("\nuncoded BER at %.0e of the bit-accurate model against the float64 model of the same mode,\n",
+              kBerTarget);
+  std::printf("%d ports, per-port SNR of each layer, the same channels and noise at every SNR of a sweep and for\n",
+              cfg_ref().ports);
+  std::printf("both models, LLR_SCALE %u, vectors per SNR point\n\n", kLlrScale);
+  std::printf("%-6s %-7s %6s %4s %9s %7s %9s %10s %10s %9s %8s %10s\n", "mode", "mod", "layers", "q", "sigma_phi",
+              "d/lambda", "vectors", "float dB", "fixed dB", "loss dB", "limit", "LLR <=2");
+  bool pass = true;
+  long llrs = 0;
+  long close = 0;
+  long llrs_all = 0;
+  long close_all = 0;
+  for (size_t i = 0; i < sweeps.size(); ++i) {
+    const BerSweep& sweep = sweeps[i];
+    double snr_fixed = 0;
+    double snr_float = 0;
+    bool found = crossing(results[i], true, &snr_fixed) && crossing(results[i], false, &snr_float);
+    long sweep_llrs = 0;
+    long sweep_close = 0;
+    long reordered = 0;
+    for (const BerPoint& point : results[i]) {
+      double ber = double(point.errors_float) / double(std::max(1L, point.bits));
+      if (ber >= kLlrBerLow && ber <= kLlrBerHigh) {
+        sweep_llrs += point.llrs;
+        sweep_close += point.llrs_close;
+      }
+      llrs_all += point.llrs;
+      close_all += point.llrs_close;
+      reordered += point.reordered;
+    }
+    llrs += sweep_llrs;
+    close += sweep_close;
+    double loss = snr_fixed - snr_float;
+    bool met = found && loss <= kBerLimitDb;
+    pass = pass && met;
+    std::printf("%-6s %-7s %6d %4d %9g %7g %9ld ", mode_names[sweep.mode], mod_names[sweep.code], sweep.layers,
+                sweep.mode == 2 ? sweep.list_size : 1, sweep.sigma_phi, sweep.spacing,
+                long(sweep.channels) * sweep.vectors);
+    if (found)
+      std::printf("%10.2f %10.2f %+9.3f %8.2f", snr_float, snr_fixed, loss, kBerLimitDb);
+    else
+      std::printf("%10s %10s %9s %8.2f", "-", "-", "-", kBerLimitDb);
+    if (sweep_llrs)
+      std::printf(" %9.4f", double(sweep_close) / double(sweep_llrs));
+    else
+      std::printf(" %9s", "-");
+    std::printf("%s\n", met ? "" : "  FAIL");
+    if (!found) std::printf("  BER does not cross %.0e inside the swept SNRs, so the point is not measured\n", kBerTarget);
+    if (reordered)
+      std::printf("  %ld channels with a list layer tied within rounding, LLRs scored in the bit-accurate order\n",
+                  reordered);
+    for (const BerPoint& point : results[i])
+      std::printf("  SNR %5.1f dB: BER float %.3e, fixed %.3e, %ld bits; LLRs within 2 LSB %.4f, %.4f of the %ld in the 8-bit range\n",
+                  point.snr_db, double(point.errors_float) / double(point.bits),
+                  double(point.errors_fixed) / double(point.bits), point.bits,
+                  double(point.llrs_close) / double(point.llrs),
+                  double(point.llrs_in_range_close) / double(std::max(1L, point.llrs_in_range)), point.llrs_in_range);
+  }
+  double share = double(close) / double(std::max(1L, llrs));
+  std::printf("\nLLRs before clipping within %.0f LSB of the float64 max-log values of the same candidate list,\n",
+              kLlrLsb);
+  std::printf("at the SNR points whose float64 BER lies between %.0e and %.0e:\n", kLlrBerLow, kLlrBerHigh);
+  std::printf("%.4f of %ld (specification limit %.2f)\n", share, llrs, kLlrShare);
+  std::printf("information only, at every SNR point of the sweeps: %.4f of %ld\n",
+              double(close_all) / double(std::max(1L, llrs_all)), llrs_all);
+  pass = pass && llrs > 0 && share >= kLlrShare;
+  std::printf("BER and LLR accuracy: %s\n", pass ? "pass" : "FAIL");
+  return pass;
+}
+
+bool read_sweeps(const char* path, std::vector<Sweep>& sweeps, std::vector<BerSweep>& ber) {
   std::ifstream input(path);
   if (!input) {
     std::fprintf(stderr, "cannot read %s\n", path);
@@ -338,6 +587,17 @@ bool read_sweeps(const char* path, std::vector<Sweep>& sweeps) {
     ++lineno;
     if (line.find_first_not_of(" \t\r") == std::string::npos || line[0] == '#') continue;
     std::istringstream fields(line);
+    if (line.compare(0, 4, "ber ") == 0) {
+      std::string kind;
+      fields >> kind;
+      BerSweep sweep;
+      if (!parse_ber(fields, sweep)) {
+        std::fprintf(stderr, "%s:%d: cannot parse\n", path, lineno);
+        return false;
+      }
+      ber.push_back(sweep);
+      continue;
+    }
     Sweep sweep{};
     std::string extra;
     fields >> sweep.sigma_phi >> sweep.snr_db >> sweep.channels >> sweep.seed;
@@ -362,7 +622,12 @@ int main(int argc, char** argv) {
     return 2;
   }
   std::vector<Sweep> sweeps;
-  if (!read_sweeps(argv[1], sweeps)) return 2;
+  std::vector<BerSweep> ber;
+  if (!read_sweeps(argv[1], sweeps, ber)) return 2;
+  if (ber.empty()) {
+    std::fprintf(stderr, "%s: no BER sweeps\n", argv[1]);
+    return 2;
+  }
 
   // one sweep per task, largest first, each drawing its channels from its own seed
   std::vector<size_t> order(sweeps.size());
@@ -441,6 +706,9 @@ int main(int argc, char** argv) {
   bool pass = total.compared > 0 && std::abs(total.deviation.value) <= kLimitDb &&
               std::abs(total.weight.value) <= kLimitDb && total.zeroed == 0 && total.invalid == 0 &&
               total.self_check_db <= kSelfCheckDb;
+  std::printf("SINR accuracy: %s\n", pass ? "pass" : "FAIL");
+  bool ber_pass = run_ber(ber);
+  pass = pass && ber_pass;
   std::printf("accuracy: %s\n", pass ? "pass" : "FAIL");
   return pass ? 0 : 1;
 }

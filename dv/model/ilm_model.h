@@ -351,7 +351,9 @@ struct OrderFloat {
   double selection[8] = {};     // least SNR of each list-layer choice, sorted column order
 };
 
-OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size);
+// forced_list_layer, a natural layer, replaces the selection where it is not negative
+OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size,
+                       int forced_list_layer = -1);
 double list_gain(int mod_code, int list_size);
 LmmseFloat lmmse_direct(const std::vector<cdouble>& h, int ports, int layers, double sigma,
                         const int layer_code[8]);

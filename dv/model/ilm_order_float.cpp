@@ -103,7 +103,8 @@ double list_gain(int mod_code, int list_size) {
   return q == 8 ? 8.0 : 4.0;
 }
 
-OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size) {
+OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size,
+                       int forced_list_layer) {
   OrderFloat out;
   out.mode = mode;
   out.layers = qr.layers;
@@ -143,6 +144,9 @@ OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int
       }
     }
   }
+  if (mode == 2 && list_size >= 2 && forced_list_layer >= 0)
+    for (int i = 0; i < layers; ++i)
+      if (qr.perm[i] == forced_list_layer) first = i;
   PostSort sort = post_sort(inverse, layers, first);
 
   // L = U^-H, lower triangular; stage s sees x_s + sum over t < s of L_st / L_ss x_t

@@ -1,5 +1,6 @@
 #include "harness.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <sstream>
@@ -103,6 +104,7 @@ void Harness::forget_state() {
   idle_timeout_ = ILM_IDLE_TIMEOUT_RESET;
   idle_count_ = 0;
   for (auto& base : counter_base_) base = 0;
+  detect_sat_base_ = 0;
   ce_first_ = true;
   irq_check_ = false;
   llr_check_.reset();
@@ -429,6 +431,9 @@ void Harness::apb_complete(bool error, uint32_t data) {
     case ILM_REG_WEIGHT_SAT:
       counter_base_[3] = model_->weight_sat();
       break;
+    case ILM_REG_DETECT_SAT:
+      detect_sat_base_ = model_->detect_sat();
+      break;
     default:
       break;
   }
@@ -599,6 +604,8 @@ void Harness::check_counters() {
     if (expected > kCounterMax) expected = kCounterMax;
     expect_register(kCounterBase + 4 * i, uint32_t(expected), names[i]);
   }
+  const uint64_t detect = std::min<uint64_t>(model_->detect_sat() - detect_sat_base_, kCounterMax);
+  expect_register(ILM_REG_DETECT_SAT, uint32_t(detect), "DETECT_SAT");
 }
 
 void Harness::finish(uint64_t limit) {

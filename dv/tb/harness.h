@@ -143,6 +143,7 @@ class Harness {
   uint64_t idle_count_ = 0;
   ilm::CommitResult last_commit_{};
   uint64_t counter_base_[4] = {};
+  uint64_t detect_sat_base_ = 0;
 
   // irq monitor
   bool irq_ = false;

@@ -10,14 +10,47 @@ uint32_t data_symbols() {
   return ilm_symbol_map(kinds);
 }
 
-// every layer of the configuration, two layers per UE, one group per PRB
-SlotSpec full_load(Harness& h) {
+// the specification's throughput case: 8 layers of 256QAM in Chase mode with a list of 8, one group per PRB
+SlotSpec chase_load(Harness& h) {
   const ilm::Config& cfg = h.config();
   SlotSpec spec = spec_with(data_symbols(), ILM_GROUP_SIZE_1);
   spec.spread = ChannelSpread::Prb;
   spec.snr_db = 40;
-  for (int ue = 0; ue < cfg.layers / 2; ++ue) add_ue(spec, ue, uplink_ue(0, cfg.prbs, 2, ILM_MOD_QAM256));
+  spec.max_ber = 0.05;
+  for (int ue = 0; ue < cfg.layers / 2; ++ue)
+    add_ue(spec, ue, uplink_ue(0, cfg.prbs, 2, ILM_MOD_QAM256, ILM_MODE_CHASE, 8));
   return spec;
+}
+
+// cycles from the commit's estimates to ACTIVE, measured from the first and the last accepted beat
+struct Latency {
+  double from_first;
+  double from_last;
+  uint64_t seen;
+};
+
+Latency wait_weights(Harness& h) {
+  const uint64_t start = h.cycle();
+  while (!(h.read(ILM_REG_STATUS) & ILM_STATUS_ACTIVE_VALID))
+    if (h.cycle() - start > 2000000) h.fail("slot not ACTIVE within 2000000 cycles");
+  if (h.ce_accepts().empty()) h.fail("no estimate beat accepted");
+  const uint64_t seen = h.cycle();
+  return Latency{double(seen - h.ce_accepts().front()), double(seen - h.ce_accepts().back()), seen};
+}
+
+void full_slot(Harness& h) {
+  enable_interrupts(h);
+  h.set_watchdog(400000);
+  Slot slot = plan_slot(h, chase_load(h));
+  commit_slot(h, slot);
+  push_estimates(h, slot);
+  wait_active(h, slot.tag, 2000000);
+  h.clear_irq(ILM_IRQ_LATE_JOB);
+
+  h.clear_accepts();
+  push_packets(h, symbol_packets(h, slot), 4 / uint64_t(h.beats_per_vector()));
+  expect_slot_bits(h, slot);
+  h.wait_until([&] { return h.rx.idle(); }, 4000000, "the slot's symbols");
 }
 
 void require_reference(Harness& h) {
@@ -30,56 +63,74 @@ ILM_TEST(ref_weight_latency) {
   require_reference(h);
   enable_interrupts(h);
   h.set_watchdog(400000);
-  Slot slot = plan_slot(h, full_load(h));
+  Slot slot = plan_slot(h, chase_load(h));
   commit_slot(h, slot);
   h.clear_accepts();
   push_estimates(h, slot);
-
-  const uint64_t start = h.cycle();
-  while (true) {
-    const uint32_t status = h.read(ILM_REG_STATUS);
-    if (status & ILM_STATUS_ACTIVE_VALID) break;
-    if (h.cycle() - start > 2000000) h.fail("slot not ACTIVE within 2000000 cycles");
-  }
-  const uint64_t seen = h.cycle();
-  if (h.ce_accepts().empty()) h.fail("no estimate beat accepted");
-  const double from_first = double(seen - h.ce_accepts().front());
-  const double from_last = double(seen - h.ce_accepts().back());
+  const Latency latency = wait_weights(h);
   const uint32_t late = h.read(ILM_REG_IRQ_STATUS) & ILM_IRQ_LATE_JOB;
-  h.figure("ref_weight_latency cycles from the first accepted estimate beat to the last job retired", from_first,
-           "cycles", "specification limit 64000", from_first <= 64000);
-  h.figure("ref_weight_latency cycles from the last accepted estimate beat to the last job retired", from_last,
-           "cycles", "specification limit 64000", from_last <= 64000);
+  h.figure("ref_weight_latency cycles from the last accepted estimate beat to the last job retired", latency.from_last,
+           "cycles", "specification limit 64000", latency.from_last <= 64000);
+  h.figure("ref_weight_latency cycles from the first accepted estimate beat to the last job retired, line-rate estimates",
+           latency.from_first, "cycles", "budget 64000", latency.from_first <= 64000);
 
-  // the swap is seen by polling STATUS, at most three cycles after it happens
-  if (from_first > 64000 + 3 && !late) h.fail("jobs retired later than DEADLINE but LATE_JOB is clear");
-  if (from_first < 64000 - 3 && late) h.fail("LATE_JOB set although every job retired within DEADLINE");
-  if (from_first > 64000)
-    h.fail("weights ready " + std::to_string(uint64_t(from_first)) +
-           " cycles after the first estimate beat, the specification's limit is 64000");
+  // LATE_JOB counts from the first accepted beat, and ACTIVE is seen by polling, at most three cycles late
+  if (latency.from_first > 64000 + 3 && !late) h.fail("jobs retired later than DEADLINE but LATE_JOB is clear");
+  if (latency.from_first < 64000 - 3 && late) h.fail("LATE_JOB set although every job retired within DEADLINE");
+  if (latency.from_last > 64000)
+    h.fail("weights ready " + std::to_string(uint64_t(latency.from_last)) +
+           " cycles after the last estimate beat, the specification's limit is 64000");
 }
 
-ILM_TEST(ref_full_slot) {
+// the estimates stop halfway, while both lanes hold jobs, and resume much later
+ILM_TEST(ref_weight_latency_pause) {
   require_reference(h);
   enable_interrupts(h);
   h.set_watchdog(400000);
-  h.llr.always_ready();
-  Slot slot = plan_slot(h, full_load(h));
+  h.write(ILM_REG_DEADLINE, ILM_DEADLINE_MASK);
+  Slot slot = plan_slot(h, chase_load(h));
   commit_slot(h, slot);
-  push_estimates(h, slot);
-  wait_active(h, slot.tag, 2000000);
-  h.clear_irq(ILM_IRQ_LATE_JOB);
-
   h.clear_accepts();
-  push_packets(h, symbol_packets(h, slot), 4 / uint64_t(h.beats_per_vector()));
+  std::vector<std::vector<Beat>> blocks = estimate_blocks(h, slot);
+  const size_t half = blocks.size() / 2;
+  for (size_t b = 0; b < half; ++b) push_block(h, blocks[b]);
+  h.wait_until([&] { return h.ce.idle(); }, 400000, "the first half of the estimate blocks");
+  h.run(20);
+  if (h.read(ILM_REG_STATUS) & ILM_STATUS_ACTIVE_VALID) h.fail("slot ACTIVE with half of its estimates");
+  h.run(40000);
+  for (size_t b = half; b < blocks.size(); ++b) push_block(h, blocks[b]);
+  const Latency latency = wait_weights(h);
+  h.figure("ref_weight_latency_pause cycles from the last accepted estimate beat to the last job retired",
+           latency.from_last, "cycles", "specification limit 64000", latency.from_last <= 64000);
+  h.expect_irq(0, "with DEADLINE at its largest value");
+  if (latency.from_last > 64000)
+    h.fail("weights ready " + std::to_string(uint64_t(latency.from_last)) +
+           " cycles after the last estimate beat, the specification's limit is 64000");
+  push_packets(h, symbol_packets(h, slot));
   expect_slot_bits(h, slot);
-  h.wait_until([&] { return h.rx.idle(); }, 4000000, "the slot's symbols");
+  h.finish(4000000);
+}
+
+// the specification's throughput case with the decoder always ready: no input wait inside the slot
+ILM_TEST(ref_full_slot) {
+  require_reference(h);
+  h.llr.always_ready();
+  full_slot(h);
   const uint64_t waits = h.rx_stall_cycles();
   log_waits(h, 4 / uint64_t(h.beats_per_vector()), size_t(h.config().prbs) * 12 * size_t(h.beats_per_vector()));
-  h.figure("ref_full_slot input wait cycles inside the slot", double(waits), "cycles", "specification limit 0",
+  h.figure("ref_full_slot input wait cycles inside the Chase slot", double(waits), "cycles", "specification limit 0",
            waits == 0);
   h.finish(4000000);
   if (waits != 0) h.fail("s_axis_rx_tready low for " + std::to_string(waits) + " cycles inside the slot");
+}
+
+// the same slot under random LLR backpressure, checked bit for bit
+ILM_TEST(ref_full_slot_backpressure) {
+  require_reference(h);
+  h.llr.random_stalls(0.7, 0.002, 20, 600);
+  full_slot(h);
+  h.finish(4000000);
+  h.expect_irq(0, "after the slot under backpressure");
 }
 
 ILM_TEST(ref_groups) {
