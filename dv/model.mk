@@ -15,6 +15,10 @@ $(MODEL_BUILD)/test_model: $(MODEL_LIB_SRCS) dv/model/test_model.cpp dv/model/te
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
+$(MODEL_BUILD)/test_downlink: $(MODEL_LIB_SRCS) dv/model/test_downlink.cpp dv/model/test_support.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+
 $(MODEL_BUILD)/model_dump: $(MODEL_LIB_SRCS) dv/model/model_dump.cpp $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
@@ -24,8 +28,9 @@ $(MODEL_BUILD)/accuracy: $(MODEL_LIB_SRCS) dv/model/accuracy.cpp $(MODEL_HDRS)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
 # model self-tests, then the NumPy, SciPy and py3gpp checks on dumped cases
-test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/model_dump
+test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD)/model_dump
 	$(MODEL_BUILD)/test_model
+	$(MODEL_BUILD)/test_downlink
 	$(MODEL_BUILD)/model_dump $(MODEL_CASES) $(MODEL_BUILD)/cases.txt
 	$(PYTHON) dv/py/check_model.py $(MODEL_BUILD)/cases.txt
 

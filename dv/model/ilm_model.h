@@ -258,12 +258,15 @@ struct QrPrb {
   std::vector<cint> h;  // column-major, L columns of P entries
 };
 
+// sigma_mant and sigma_exp carry the level the lane inserts below H, as the job header
+// does: SIGMA for an uplink job, ALPHA for a downlink job. A downlink job loads conj(H).
 struct QrJobIn {
   Config cfg;
   int layers;
   std::vector<QrPrb> prbs;
   uint16_t sigma_mant;
   int sigma_exp;
+  int dir = kDirUl;
 };
 
 struct QrResult {

@@ -226,8 +226,9 @@ std::vector<cdouble> group_average(const QrJobIn& job) {
   for (const QrPrb& prb : job.prbs) {
     if (prb.zero) continue;
     double scale = std::ldexp(1.0, sext(prb.exponent, 6));
+    double sign = job.dir == kDirDl ? -1.0 : 1.0;
     for (size_t i = 0; i < h.size() && i < prb.h.size(); ++i)
-      h[i] += cdouble(prb.h[i].real(), prb.h[i].imag()) * scale;
+      h[i] += cdouble(prb.h[i].real(), sign * prb.h[i].imag()) * scale;
   }
   for (cdouble& value : h) value /= double(job.prbs.size());
   return h;

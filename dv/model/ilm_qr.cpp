@@ -75,6 +75,7 @@ QrResult qr_job(const QrJobIn& job) {
     int e = sext(prb.exponent, 6);
     for (size_t n = 0; n < acc.size(); ++n) {
       cint u = n < prb.h.size() ? prb.h[n] : cint(0, 0);
+      if (job.dir == kDirDl) u = std::conj(u);
       wide u_parts[2] = {32 * wide(u.real()), 32 * wide(u.imag())};
       wide* acc_parts[2] = {&acc[n].re, &acc[n].im};
       for (int i = 0; i < 2; ++i) {
