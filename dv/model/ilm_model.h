@@ -341,3 +341,5 @@ void layer_llrs_float(cdouble z, int mod_code, double weight, uint16_t llr_scale
 int8_t llr_quantize(double llr);
 
 }  // namespace ilm
+
+#include "ilm_downlink.h"
