@@ -77,12 +77,14 @@ struct Model::State {
   uint64_t sfa_sat = 0;
   uint64_t llr_clip = 0;
   uint64_t weight_sat = 0;
+  DlPort dl;
 
   State(const Config& config, Arith mode_arith)
       : cfg(config),
         arith(mode_arith),
         beats_per_vector(config.ports / kPortsPerBeat),
-        vectors_per_symbol(config.prbs * kScPerPrb) {
+        vectors_per_symbol(config.prbs * kScPerPrb),
+        dl(config, mode_arith, framing, errors) {
     clear();
   }
 
@@ -112,6 +114,7 @@ struct Model::State {
     sfa_sat = 0;
     llr_clip = 0;
     weight_sat = 0;
+    dl.clear();
   }
 
   void error(const std::string& text) { errors.push_back(text); }
@@ -138,11 +141,12 @@ struct Model::State {
 
   bool swap_ready() {
     SlotRun* next = pending_slot();
-    return next && next->walk_done() && (active < 0 || finished);
+    return next && next->walk_done() && (active < 0 || (finished && dl.finished()));
   }
   void swap();
   void settle();
   bool force_swap();
+  void dl_beat(const RxBeat& beat);
 
   // data port
 
@@ -467,6 +471,13 @@ void Model::State::finish_job(SlotRun& run, int job_index) {
   QrJobIn in{cfg, alloc.layers, run.job_prbs[job_index], run.info.cfg.sigma_mant,
              run.info.cfg.sigma_exp};
   weights.zero = std::all_of(in.prbs.begin(), in.prbs.end(), [](const QrPrb& p) { return p.zero; });
+  if (job.dir == kDirDl) {
+    in.dir = kDirDl;
+    in.sigma_mant = run.info.cfg.alpha_mant;
+    in.sigma_exp = run.info.cfg.alpha_exp;
+    weight_sat += downlink_job(in, alloc, run.info.cfg.power_limit, arith, weights);
+    return;
+  }
 
   if (arith == Arith::Float64) {
     QrFloat qr = qr_job_float(in);
@@ -519,6 +530,7 @@ void Model::State::swap() {
   SlotRun* run = active_slot();
   finished = run->info.ul_symbols.empty();
   for (int ue = 0; ue < 16; ++ue) packer[ue] = UePacker{};
+  dl.begin(run->info, run->job_weights);
 }
 
 void Model::State::settle() {
@@ -539,6 +551,7 @@ bool Model::State::force_swap() {
   while (holding || active < 0 || finished) {
     SlotRun* next = pending_slot();
     if (!next) return false;
+    if (!dl.finished()) error("s_axis_rx beat accepted while the downlink part of the active slot runs");
     if (!next->walk_done()) end_walk(*next);
     swap();
     if (holding && !finished) {
@@ -577,7 +590,29 @@ void Model::State::rx_beat(const RxBeat& beat) {
       return;
     }
   }
+  if (!dl.finished()) error("s_axis_rx beat accepted before the downlink part of its slot finished");
   take_beat(beat);
+  settle();
+}
+
+// the downlink port's beats, with the swaps they prove as for s_axis_rx
+void Model::State::dl_beat(const RxBeat& beat) {
+  settle();
+  while (dl.needs_swap(beat)) {
+    SlotRun* next = pending_slot();
+    if (!next) {
+      error("s_axis_dl beat accepted with no slot to take it");
+      return;
+    }
+    if (!finished) error("s_axis_dl beat accepted while the uplink part of the active slot runs");
+    if (!next->walk_done()) end_walk(*next);
+    swap();
+    if (holding && !finished) {
+      holding = false;
+      take_beat(held);
+    }
+  }
+  dl.beat(beat);
   settle();
 }
 
@@ -789,6 +824,16 @@ bool Model::rx_idle_timeout() {
   s.close_slot(kFrmRxTimeout);
   s.settle();
   return true;
+}
+
+void Model::dl_beat(const RxBeat& beat) { state_->dl_beat(beat); }
+std::deque<TxBeat>& Model::tx() { return state_->dl.tx(); }
+uint64_t Model::tx_clip() const { return state_->dl.tx_clip(); }
+
+bool Model::dl_idle_timeout() {
+  bool closed = state_->dl.idle_timeout();
+  state_->settle();
+  return closed;
 }
 
 void Model::reset() {

@@ -133,6 +133,13 @@ struct RxBeat {
   bool tlast;
 };
 
+// one m_axis_tx beat, ports 8b to 8b+7 of beat b of a vector
+struct TxBeat {
+  std::array<cint, 8> data;
+  uint8_t tuser;
+  bool tlast;
+};
+
 struct LlrBeat {
   std::array<int8_t, 16> llr;
   uint16_t keep;
@@ -194,6 +201,9 @@ struct GroupWeights {
   double sinr[8] = {};
   double weight[8] = {};
   bool saturated = false;
+  int precoder_shift = 0;
+  std::vector<cint> precoder;  // layers x ports, layer-major
+  std::vector<cdouble> precoder_f;
 };
 
 struct FramingEvent {
@@ -226,6 +236,12 @@ class Model {
   void rx_beat(const RxBeat& beat);
   bool rx_idle_timeout();
   void reset();
+
+  // downlink port, in ilm_downlink.cpp
+  void dl_beat(const RxBeat& beat);
+  bool dl_idle_timeout();
+  std::deque<TxBeat>& tx();
+  uint64_t tx_clip() const;
 
   std::deque<LlrBeat>& llr(int ue);
 

@@ -158,6 +158,141 @@ void test_rzf_float() {
   ILM_CHECK(limited > 30);
 }
 
+
+struct PrecCase {
+  QrJobIn in;
+  int codes[8] = {};
+  uint16_t power_limit = 65535;
+};
+
+// a downlink group whose precoder is of order one, as at full load
+PrecCase prec_case(const Config& cfg, int layers, int prbs, double alpha_ratio, Rng& rng,
+                   int low = -2, int high = 2) {
+  PrecCase c;
+  std::vector<cdouble> h = uplink_channel(cfg.ports, layers, Correlation{double(rng.uniform(4, 30)), 0.5, 0}, rng);
+  double rms = std::sqrt(double(layers)) / cfg.ports * std::ldexp(1.0, rng.uniform(low, high));
+  for (cdouble& v : h) v *= rms;
+  c.in.cfg = cfg;
+  c.in.layers = layers;
+  c.in.dir = kDirDl;
+  for (int n = 0; n < prbs; ++n) {
+    QuantizedPrb q = quantize_channel(h, rng.uniform(0, 2));
+    // the estimator reports conj(H_dl^H) = H_dl^T, so undo the conjugate the load applies
+    for (cint& v : q.h) v = std::conj(v);
+    c.in.prbs.push_back(QrPrb{false, q.exponent, q.h});
+  }
+  double hmax = 0;
+  for (cdouble v : group_average(c.in)) hmax = std::max({hmax, std::abs(v.real()), std::abs(v.imag())});
+  double level = hmax * alpha_ratio;
+  int exponent = int(std::ceil(std::log2(level))) - 15;
+  c.in.sigma_exp = exponent & 0x3f;
+  c.in.sigma_mant = uint16_t(std::min(65535.0, std::round(std::ldexp(level, -exponent))));
+  for (int l = 0; l < layers; ++l) c.codes[l] = rng.uniform(0, 6);
+  return c;
+}
+
+double peak_power(const std::vector<cdouble>& w, int layers, int ports) {
+  double peak = 0;
+  for (int p = 0; p < ports; ++p) {
+    double power = 0;
+    for (int l = 0; l < layers; ++l) power += std::norm(w[size_t(l) * ports + p]);
+    peak = std::max(peak, power);
+  }
+  return peak;
+}
+
+// bit-accurate precoder against the float64 RZF, with and without power scaling
+void test_prec_fixed() {
+  Rng rng(43);
+  double worst = -1e9;
+  double worst_over = 0;
+  int scaled = 0;
+  int unscaled = 0;
+  int jobs = 0;
+  for (const Config& cfg : {cfg_ref(), cfg_impl()})
+    for (int trial = 0; trial < 60; ++trial) {
+      int layers = 1 + rng.uniform(0, cfg.layers - 1);
+      double ratio = std::ldexp(1.0, rng.uniform(-8, 1));
+      PrecCase c = prec_case(cfg, layers, 1 << rng.uniform(0, 2), ratio, rng, trial % 2 ? -2 : 1, 3);
+      PrecFloat open = prec_job_float(c.in, c.codes, 65535);
+      double peak = peak_power(open.w, layers, cfg.ports);
+      // half the jobs with every port below the limit, half with the strongest above it
+      double target = trial % 2 ? peak * (0.3 + 0.6 * rng.uniform(0, 100) / 100.0)
+                                : peak * (1.05 + rng.uniform(0, 100) / 100.0);
+      c.power_limit = uint16_t(std::clamp(std::round(std::ldexp(target, 16)), 1.0, 65535.0));
+      PrecFloat ref = prec_job_float(c.in, c.codes, c.power_limit);
+      PrecResult fixed = prec_job(qr_job(c.in), cfg.ports, layers, c.codes, c.power_limit);
+      std::vector<cdouble> w = prec_weights(fixed);
+      ILM_CHECK(fixed.layers == layers && int(fixed.w.size()) == layers * cfg.ports);
+      ILM_CHECK(fixed.saturations == 0);
+
+      double error = 0;
+      double energy = 0;
+      for (size_t n = 0; n < w.size(); ++n) {
+        error += std::norm(w[n] - ref.w[n]);
+        energy += std::norm(ref.w[n]);
+      }
+      double db = 10 * std::log10(error / energy);
+      worst = std::max(worst, db);
+      ++jobs;
+
+      // no port above the limit by more than the rounding of the coefficients
+      double limit = power_limit_value(c.power_limit);
+      double fixed_peak = peak_power(w, layers, cfg.ports);
+      if (ref.beta < 1) {
+        ++scaled;
+        worst_over = std::max(worst_over, fixed_peak / limit - 1);
+      } else {
+        ++unscaled;
+        ILM_CHECK(fixed_peak <= limit * (1 + 1e-3));
+      }
+      // every coefficient in 18 bits, the largest part in [2^16, 2^17)
+      int32_t top = 0;
+      for (const cint& v : fixed.w) top = std::max({top, std::abs(v.real()), std::abs(v.imag())});
+      ILM_CHECK(top >= (1 << 16) && top < (1 << 17));
+    }
+  std::printf("  %d jobs: worst |W - W_float|^2 / |W_float|^2 %.1f dB, %d scaled (peak port %.2e above"
+              " the limit at most), %d not\n", jobs, worst, scaled, worst_over, unscaled);
+  ILM_CHECK(worst < -60);
+  ILM_CHECK(worst_over < 1e-4);
+  ILM_CHECK(scaled > 20 && unscaled > 20);
+}
+
+// singular jobs, PL = 0 and natural order of the columns
+void test_prec_corners() {
+  Config cfg = cfg_impl();
+  Rng rng(44);
+  PrecCase c = prec_case(cfg, 3, 1, 0.25, rng);
+
+  // zero estimates and ALPHA 0: singular, zero coefficients, nothing counted
+  QrJobIn zero = c.in;
+  for (QrPrb& prb : zero.prbs) prb.zero = true;
+  zero.sigma_mant = 0;
+  PrecResult none = prec_job(qr_job(zero), cfg.ports, 3, c.codes, 65535);
+  ILM_CHECK(none.precoder_shift == 0 && none.saturations == 0);
+  for (const cint& v : none.w) ILM_CHECK(v == cint(0, 0));
+
+  // zero estimates with ALPHA set: W = 0, no power, shift 0
+  zero.sigma_mant = c.in.sigma_mant;
+  PrecResult quiet = prec_job(qr_job(zero), cfg.ports, 3, c.codes, 65535);
+  for (const cint& v : quiet.w) ILM_CHECK(v == cint(0, 0));
+  ILM_CHECK(quiet.precoder_shift == 0);
+
+  // PL = 0 zeroes a job with any power
+  PrecResult off = prec_job(qr_job(c.in), cfg.ports, 3, c.codes, 0);
+  for (const cint& v : off.w) ILM_CHECK(v == cint(0, 0));
+
+  // amplitude code 15 leaves 1/16 of the column, code 0 all of it
+  int codes[8] = {0, 15, 0};
+  PrecResult full = prec_job(qr_job(c.in), cfg.ports, 3, codes, 65535);
+  PrecFloat ref = prec_job_float(c.in, codes, 65535);
+  std::vector<cdouble> w = prec_weights(full);
+  for (int p = 0; p < cfg.ports; ++p)
+    for (int l = 0; l < 3; ++l)
+      ILM_CHECK(std::abs(w[size_t(l) * cfg.ports + p] - ref.w[size_t(l) * cfg.ports + p]) <
+                1e-4 * std::abs(ref.w[0]) + 1e-3 * std::abs(ref.w[size_t(l) * cfg.ports + p]));
+}
+
 }  // namespace
 
 int main() {
@@ -168,6 +303,8 @@ int main() {
   std::vector<Case> cases = {
       {"qr_downlink_load", test_qr_downlink_load},
       {"rzf_float", test_rzf_float},
+      {"prec_fixed", test_prec_fixed},
+      {"prec_corners", test_prec_corners},
   };
   int failed_cases = 0;
   for (const Case& c : cases) {
