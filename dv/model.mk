@@ -6,10 +6,11 @@ MODEL_LIB_SRCS := $(wildcard dv/model/ilm_*.cpp)
 MODEL_HDRS := $(wildcard dv/model/*.h)
 MODEL_CASES := dv/tests/cases/model_dump.txt
 ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
+ACCURACY_DL_SWEEPS := dv/tests/cases/accuracy_dl.txt
 
-UNIT_TESTS += test-model accuracy
+UNIT_TESTS += test-model accuracy accuracy-dl
 
-.PHONY: test-model accuracy
+.PHONY: test-model accuracy accuracy-dl
 
 $(MODEL_BUILD)/test_model: $(MODEL_LIB_SRCS) dv/model/test_model.cpp dv/model/test_support.cpp $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
@@ -36,3 +37,11 @@ test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD
 
 accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS)
+
+$(MODEL_BUILD)/accuracy_dl: $(MODEL_LIB_SRCS) dv/model/accuracy_dl.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+
+# downlink port EVM at full load against the float64 RZF
+accuracy-dl: $(MODEL_BUILD)/accuracy_dl
+	$(MODEL_BUILD)/accuracy_dl $(ACCURACY_DL_SWEEPS)
