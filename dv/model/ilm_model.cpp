@@ -223,15 +223,13 @@ CommitResult Model::State::commit(const Page& page) {
       }
     }
 
-    if (!ul)
-      reason = kMalDirection;
-    else if (d.layers == 0 || d.layers > lmax)
+    if (d.layers == 0 || d.layers > lmax)
       reason = kMalLayers;
     else if (mod_bad)
       reason = kMalMod;
-    else if (d.mode == 3)
+    else if (ul ? d.mode == 3 : d.mode != 0)
       reason = kMalMode;
-    else if (d.list_size == 0 || d.list_size > 8)
+    else if (ul ? d.list_size == 0 || d.list_size > 8 : d.list_size != 0)
       reason = kMalList;
     else if (d.prb_count == 0 || end > prbs)
       reason = kMalRange;

@@ -293,6 +293,147 @@ void test_prec_corners() {
                 1e-4 * std::abs(ref.w[0]) + 1e-3 * std::abs(ref.w[size_t(l) * cfg.ports + p]));
 }
 
+
+Descriptor dl_desc(int prb_start, int prb_count, int layers, int amp_code) {
+  Descriptor desc;
+  desc.valid = true;
+  desc.prb_start = prb_start;
+  desc.prb_count = prb_count;
+  desc.layers = layers;
+  desc.dir = kDirDl;
+  for (int k = 0; k < 8; ++k) desc.layer_code[k] = amp_code;
+  return desc;
+}
+
+uint32_t symbol_map(std::initializer_list<std::pair<int, int>> kinds) {
+  uint32_t map = 0;
+  for (auto [symbol, kind] : kinds) map |= uint32_t(kind) << (2 * symbol);
+  return map;
+}
+
+std::vector<RxBeat> dl_symbol(int symbol, bool sos, int vectors, Rng& rng) {
+  std::vector<RxBeat> beats;
+  for (int v = 0; v < vectors; ++v) {
+    RxBeat beat{};
+    for (int i = 0; i < 8; ++i) beat.data[i] = cint(rng.uniform(-3000, 3000), rng.uniform(-3000, 3000));
+    beat.tuser = v == 0 ? rx_tuser(symbol, sos) : 0;
+    beat.tlast = v + 1 == vectors;
+    beats.push_back(beat);
+  }
+  return beats;
+}
+
+CeBlock dl_block(const Config& cfg, int prb, int layers, int tag, double rms, Rng& rng) {
+  std::vector<cdouble> h = uncorrelated_channel(cfg.ports, layers, rng);
+  for (cdouble& v : h) v *= rms;
+  QuantizedPrb q = quantize_channel(h, 1);
+  CeBlock block{prb, kDirDl, q.exponent, tag, {}};
+  for (int c = 0; c < layers; ++c)
+    for (int b = 0; b < cfg.ports / 8; ++b) {
+      std::array<cint, 8> beat;
+      for (int i = 0; i < 8; ++i) beat[i] = q.h[size_t(c) * cfg.ports + 8 * b + i];
+      block.beats.push_back(beat);
+    }
+  return block;
+}
+
+// tx samples of one vector from the committed weights, outside the slot model
+std::vector<cint> expected_vector(const Model& model, int tag, int prb, const RxBeat& beat) {
+  const SlotInfo* info = model.slot(tag);
+  int group = prb / info->group_size;
+  const GroupWeights* weights = model.weights(tag, group, kDirDl);
+  int ports = weights ? weights->ports : 0;
+  std::vector<cint> out(size_t(ports), cint(0, 0));
+  if (!weights) return out;
+  int layers = int(weights->precoder.size()) / ports;
+  precode(weights->precoder, weights->precoder_shift, layers, ports, beat.data.data(),
+          info->cfg.dl_scale, out.data());
+  return out;
+}
+
+// one downlink slot through the model: framing, zero PRBs, a skipped and a short symbol
+void test_dl_slot() {
+  Config cfg = cfg_impl();
+  int vectors = cfg.prbs * kScPerPrb;
+  Rng rng(45);
+  Model model(cfg, Arith::BitAccurate);
+  Page page;
+  page.cfg.symbol_map = symbol_map({{0, kSymDl}, {1, kSymDl}, {2, kSymDl}, {3, kSymDl}});
+  page.cfg.group_code = 1;
+  page.cfg.alpha_mant = 1 << 12;
+  page.cfg.alpha_exp = -20 & 0x3f;
+  page.cfg.dl_scale = 20000;
+  page.cfg.power_limit = 30000;
+  page.desc[2] = dl_desc(4, 8, 2, 3);
+  page.desc[5] = dl_desc(4, 8, 1, 0);
+  page.desc[9] = dl_desc(16, 8, 4, 0);
+  page.desc[9].list_size = 1;
+  CommitResult commit = model.commit(page);
+  ILM_CHECK(commit.status == kCommitOk && commit.drop_mask == (1u << 9) && commit.first_reason == kMalList);
+  const SlotInfo* info = model.slot(commit.tag);
+  ILM_CHECK(info && info->jobs.size() == 4 && info->allocs.size() == 1 && info->allocs[0].layers == 3);
+  ILM_CHECK(info->allocs[0].layer_ue[0] == 2 && info->allocs[0].layer_ue[2] == 5);
+
+  for (int prb = 4; prb < 12; ++prb) model.ce_block(dl_block(cfg, prb, 3, commit.tag, 0.02, rng));
+  ILM_CHECK(model.status().active && !model.ce_expected());
+  for (int g = 2; g < 6; ++g) {
+    const GroupWeights* w = model.weights(commit.tag, g, kDirDl);
+    ILM_CHECK(w && w->valid && w->precoder.size() == size_t(3 * cfg.ports));
+  }
+  size_t mark = model.framing().size();
+
+  // a stray beat, then symbol 0, symbol 2 skipping 1, and a short symbol 3
+  RxBeat stray{};
+  stray.tuser = rx_tuser(0, false);
+  model.dl_beat(stray);
+  ILM_CHECK(model.framing().size() == mark + 1 && model.framing().back().cause == kFrmDlNoSos);
+  std::vector<RxBeat> first = dl_symbol(0, true, vectors, rng);
+  std::vector<RxBeat> third = dl_symbol(2, false, vectors, rng);
+  std::vector<RxBeat> fourth = dl_symbol(3, false, 40, rng);
+  for (const RxBeat& beat : first) model.dl_beat(beat);
+  for (const RxBeat& beat : third) model.dl_beat(beat);
+  ILM_CHECK(model.framing().back().cause == kFrmDlIndex);
+  for (const RxBeat& beat : fourth) model.dl_beat(beat);
+  ILM_CHECK(model.framing().back().cause == kFrmDlLength);
+  ILM_CHECK(model.errors().empty());
+
+  // four packets of 12N beats: symbols 0 and 2 precoded, 1 zero-filled, 3 cut to 40 vectors
+  std::deque<TxBeat>& tx = model.tx();
+  ILM_CHECK(tx.size() == size_t(4 * vectors));
+  for (int n = 0; n < 4 * vectors && !tx.empty(); ++n) {
+    int symbol = n / vectors;
+    int sc = n % vectors;
+    int prb = sc / kScPerPrb;
+    TxBeat beat = tx.front();
+    tx.pop_front();
+    ILM_CHECK(beat.tuser == (symbol | (n == 0 ? 0x10 : 0)));
+    ILM_CHECK(beat.tlast == (sc == vectors - 1));
+    const RxBeat* source = symbol == 0 ? &first[sc] : symbol == 2 ? &third[sc] : symbol == 3 && sc < 40 ? &fourth[sc] : nullptr;
+    std::vector<cint> want(cfg.ports, cint(0, 0));
+    if (source && prb >= 4 && prb < 12) want = expected_vector(model, commit.tag, prb, *source);
+    for (int i = 0; i < 8; ++i) ILM_CHECK(beat.data[i] == want[i]);
+  }
+
+  // a newer slot with a mixed map: swaps only after both parts, and rx waits for the downlink part
+  Page next;
+  next.cfg.symbol_map = symbol_map({{1, kSymDl}, {5, kSymUl}});
+  next.desc[0] = ul_desc(0, 4, 1, kModQpsk);
+  CommitResult second = model.commit(next);
+  ILM_CHECK(second.status == kCommitOk);
+  for (int prb = 0; prb < 4; ++prb) {
+    CeBlock block = dl_block(cfg, prb, 1, second.tag, 2000, rng);
+    block.dir = kDirUl;
+    model.ce_block(block);
+  }
+  ILM_CHECK(model.status().active_tag == second.tag);
+  std::vector<RxBeat> own = dl_symbol(1, true, vectors, rng);
+  for (const RxBeat& beat : own) model.dl_beat(beat);
+  ILM_CHECK(model.tx().size() == size_t(vectors));
+  for (const TxBeat& beat : model.tx()) ILM_CHECK(beat.data[0] == cint(0, 0));
+  model.tx().clear();
+  ILM_CHECK(model.errors().empty());
+}
+
 }  // namespace
 
 int main() {
@@ -305,6 +446,7 @@ int main() {
       {"rzf_float", test_rzf_float},
       {"prec_fixed", test_prec_fixed},
       {"prec_corners", test_prec_corners},
+      {"dl_slot", test_dl_slot},
   };
   int failed_cases = 0;
   for (const Case& c : cases) {

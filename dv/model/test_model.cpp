@@ -184,6 +184,7 @@ void test_commit_rules() {
   page.desc[1] = ul_desc(0, 4, 1, kModQpsk);
   page.desc[2] = ul_desc(0, 4, 1, kModQpsk);
   page.desc[2].dir = kDirDl;
+  page.desc[2].mode = 1;
   page.desc[3] = ul_desc(4, 2, 0, kModQpsk);
   page.desc[4] = ul_desc(4, 2, 1, 5);
   page.desc[5] = ul_desc(4, 2, 1, kModQpsk);
@@ -204,14 +205,14 @@ void test_commit_rules() {
   page.desc[15].layers = 5;
   r = model.commit(page);
   ILM_CHECK(r.status == kCommitOk && r.tag == 0);
-  int expect[16] = {0, 0, kMalDirection, kMalLayers, kMalMod, kMalMode, kMalList, kMalRange,
+  int expect[16] = {0, 0, kMalMode, kMalLayers, kMalMod, kMalMode, kMalList, kMalRange,
                     kMalAlign, kMalOverlap, kMalCosched, kMalLayerSum, 0, kMalAlign, kMalMod,
                     kMalLayers};
   uint16_t mask = 0;
   for (int n = 0; n < 16; ++n)
     if (expect[n]) mask |= uint16_t(1u << n);
   ILM_CHECK(r.drop_mask == mask);
-  ILM_CHECK(r.first_index == 2 && r.first_reason == kMalDirection);
+  ILM_CHECK(r.first_index == 2 && r.first_reason == kMalMode);
 
   // each rule alone, so the reason of every index is seen
   for (int n = 2; n < 16; ++n) {
