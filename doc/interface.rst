@@ -3,7 +3,7 @@ Illimani-MIMO interface specification
 
 Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
 
-This release carries the uplink in LMMSE mode. The downlink port ``s_axis_dl`` holds ``tready`` low, ``m_axis_tx`` never asserts ``tvalid``, downlink descriptors are dropped at commit with reason DIRECTION, and downlink symbols in the symbol map are treated as empty. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
+This release carries the uplink in LMMSE mode. The downlink port ``s_axis_dl`` holds ``tready`` low and ``m_axis_tx`` never asserts ``tvalid``. Downlink descriptors are accepted at commit and get their jobs, but downlink symbols in the symbol map are treated as empty. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
 
 Ports
 -----
@@ -201,7 +201,9 @@ Descriptor ``n`` (0 to 15) describes UE ``n``. Its words are at ``0x100 + 8n`` (
      - ``valid``
      - The descriptor takes part in the slot.
 
-``DESC_HI[4k+3:4k]`` is the code of the UE's layer ``k``. For uplink it is the modulation: 1 QPSK, 2 16QAM, 3 64QAM, 4 256QAM. For downlink it is the layer amplitude code ``a``, amplitude ``(16-a)/16``. Codes of layers at or above ``layers`` are ignored.
+``DESC_HI[4k+3:4k]`` is the code of the UE's layer ``k``. For uplink it is the modulation: 1 QPSK, 2 16QAM, 3 64QAM, 4 256QAM. For downlink it is the layer amplitude code ``a``, amplitude ``(16-a)/16``, and every code from 0 to 15 is legal. Codes of layers at or above ``layers`` are ignored.
+
+A downlink descriptor has no detection mode, and its ``mode`` and ``list_size`` must both be 0. An uplink descriptor always has a list size of at least 1, so an uplink descriptor written with ``dir`` set by mistake is dropped rather than precoded. A UE has one descriptor per slot, so it is either uplink or downlink in that slot.
 
 At commit the valid descriptors are checked in index order. A descriptor is dropped with MALFORMED for the first of these reasons that applies:
 
@@ -211,9 +213,6 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
    * - Code
      - Reason
      - Rule
-   * - 10
-     - DIRECTION
-     - Downlink descriptor, while the downlink path is not built.
    * - 1
      - LAYERS
      - ``layers`` is 0 or above ``Lmax``.
@@ -222,10 +221,10 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
      - Uplink, and a layer below ``layers`` has a code other than 1 to 4.
    * - 3
      - MODE
-     - Uplink, and ``mode`` is 3.
+     - Uplink and ``mode`` is 3, or downlink and ``mode`` is not 0.
    * - 4
      - LIST
-     - Uplink, and ``list_size`` is 0 or above 8.
+     - Uplink and ``list_size`` is 0 or above 8, or downlink and ``list_size`` is not 0.
    * - 5
      - RANGE
      - ``prb_count`` is 0 or ``prb_start + prb_count`` exceeds ``N``.
@@ -237,17 +236,19 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
      - The range overlaps, without being identical to, the range of an earlier surviving descriptor of the same direction.
    * - 8
      - COSCHED
-     - The range is identical to that of an earlier surviving descriptor of the same direction, and mode or list size differ from it.
+     - The range is identical to that of an earlier surviving descriptor of the same direction, and mode or list size differ from it. This never applies to downlink.
    * - 9
      - LAYER_SUM
      - As for COSCHED, and the layers of the descriptors sharing the range would total more than ``Lmax``.
 
-``MAL_INFO`` records the index and reason of the lowest-numbered descriptor dropped by the commit and a mask of every dropped descriptor. The surviving descriptors with identical ranges form one allocation group and are detected jointly. Its layers are ordered by UE index, then by each UE's own layer index. This is the column order of the channel matrix and of the estimate blocks.
+Codes 10 to 13 are reserved and never recorded. Ranges of different directions never conflict, so an uplink and a downlink descriptor may cover the same PRBs.
+
+``MAL_INFO`` records the index and reason of the lowest-numbered descriptor dropped by the commit and a mask of every dropped descriptor. The surviving descriptors of one direction with identical ranges form one allocation group and are detected or precoded jointly. Its layers are ordered by UE index, then by each UE's own layer index. This is the column order of the channel matrix and of the estimate blocks.
 
 Groups and jobs
 ~~~~~~~~~~~~~~~
 
-``GROUP_SIZE`` sets the PRB group size ``G`` (1, 2 or 4). Group ``g`` covers PRBs ``gG`` to ``gG+G-1``, and the last group of the carrier is short where ``N`` is not a multiple of ``G``. One set of weights is computed per allocated group, from the average of the estimates of its PRBs. Each allocated group is one job. A slot's jobs are its downlink groups in ascending order, then its uplink groups in ascending order.
+``GROUP_SIZE`` sets the PRB group size ``G`` (1, 2 or 4). Group ``g`` covers PRBs ``gG`` to ``gG+G-1``, and the last group of the carrier is short where ``N`` is not a multiple of ``G``. One set of weights is computed per allocated group, from the average of the estimates of its PRBs. Each allocated group of each direction is one job, so a slot has at most ``2 * ceil(N/G)`` jobs. A slot's jobs are its downlink groups in ascending order, then its uplink groups in ascending order. Downlink UEs yield no LLRs and never appear on ``m_axis_llr``.
 
 Channel estimates
 ~~~~~~~~~~~~~~~~~
@@ -270,10 +271,12 @@ Bank swap
 
 The banks swap, the PENDING page becomes ACTIVE, the old ACTIVE page is freed and the oldest QUEUED page becomes PENDING, in the first cycle in which all of these hold:
 
-* a page is PENDING and all of its jobs have retired;
-* no page is ACTIVE, or the active slot is finished: every uplink symbol of its map has been taken or zero-filled, its last vector has reached the LLR output FIFO and every UE's last LLR beat has been written to that FIFO.
+* a page is PENDING and all of its jobs, downlink and uplink, have retired;
+* no page is ACTIVE, or the active slot is finished in both directions: every downlink symbol of its map has been taken or zero-filled and its last vector has reached the TX output FIFO, and every uplink symbol of its map has been taken or zero-filled, its last vector has reached the LLR output FIFO and every UE's last LLR beat has been written to that FIFO. A direction with no symbol in the map is finished from the start.
 
-The swap does not wait for the output FIFO to empty. A commit that completes in the cycle of a swap sees the page states after the swap.
+The swap does not wait for either output FIFO to empty. A commit that completes in the cycle of a swap sees the page states after the swap.
+
+A slot whose map holds both directions (downlink symbols first) becomes ACTIVE only when all of its jobs have retired, so its downlink symbols wait for its uplink weights. The datapath takes its downlink symbols first, lets the shared multiply array drain, and then takes its uplink symbols. A special slot is therefore normally committed as two slots, its downlink part first, so that the downlink part is precoded before the uplink estimates arrive.
 
 Uplink symbols
 ~~~~~~~~~~~~~~

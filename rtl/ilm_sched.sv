@@ -56,7 +56,9 @@ module ilm_sched
   logic [NumDesc-1:0] cm_mal_mask;
   logic cm_busy;
   logic [NumPages-1:0][4:0] alloc_count;
+  logic [NumPages-1:0][4:0] dl_alloc_count;
   logic [NumPages-1:0][SeqW:0] job_count;
+  logic [NumPages-1:0][SeqW:0] dl_job_count;
   ilm_alloc_t table_pending_alloc;
   ilm_alloc_t table_active_alloc;
   ilm_ue_totals_t active_totals;
@@ -92,7 +94,9 @@ module ilm_sched
       .mal_mask        (cm_mal_mask),
       .busy            (cm_busy),
       .alloc_count     (alloc_count),
+      .dl_alloc_count  (dl_alloc_count),
       .job_count       (job_count),
+      .dl_job_count    (dl_job_count),
       .pending_page    (pending_page),
       .pending_index   (pending_alloc_index),
       .pending_alloc   (table_pending_alloc),
@@ -312,23 +316,14 @@ module ilm_sched
 
   // slot views
 
-  function automatic logic [NumSymbols-1:0][1:0] uplink_map(logic [NumSymbols-1:0][1:0] symbol_map);
-    logic [NumSymbols-1:0][1:0] result;
-    for (int s = 0; s < NumSymbols; s++) begin
-      result[s] = symbol_map[s] == ILM_SYM_UL ? ILM_SYM_UL : ILM_SYM_NONE;
-    end
-    return result;
-  endfunction
-
   function automatic logic [2:0] group_size_of(logic [1:0] group_code);
     return 3'(1 << group_code);
   endfunction
 
-  // downlink descriptors are dropped at commit in this build, so a slot has no downlink groups
-  // or jobs and its uplink groups start at index 0.
   function automatic ilm_slot_t slot_view(
       logic valid, logic [PageW-1:0] page, logic [TagW-1:0] tag, logic [4:0] groups,
-      logic [SeqW:0] jobs, logic [1:0] group_code, logic [NumSymbols-1:0][1:0] symbol_map);
+      logic [4:0] dl_groups, logic [SeqW:0] jobs, logic [SeqW:0] dl_jobs, logic [1:0] group_code,
+      logic [NumSymbols-1:0][1:0] symbol_map);
     ilm_slot_t slot;
     slot = '0;
     if (valid) begin
@@ -336,11 +331,11 @@ module ilm_sched
       slot.tag = tag;
       slot.page = page;
       slot.alloc_count = groups;
-      slot.ul_alloc_first = '0;
+      slot.ul_alloc_first = dl_groups;
       slot.job_count = jobs;
-      slot.dl_job_count = '0;
+      slot.dl_job_count = dl_jobs;
       slot.group_size = group_size_of(group_code);
-      slot.symbol_map = uplink_map(symbol_map);
+      slot.symbol_map = symbol_map;
     end
     return slot;
   endfunction
@@ -352,7 +347,9 @@ module ilm_sched
       pending_page,
       page_tag[pending_page],
       alloc_count[pending_page],
+      dl_alloc_count[pending_page],
       job_count[pending_page],
+      dl_job_count[pending_page],
       pending_cfg.group_code,
       pending_cfg.symbol_map
   );
@@ -361,7 +358,9 @@ module ilm_sched
       active_page,
       page_tag[active_page],
       alloc_count[active_page],
+      dl_alloc_count[active_page],
       job_count[active_page],
+      dl_job_count[active_page],
       active_cfg.group_code,
       active_cfg.symbol_map
   );
@@ -422,7 +421,7 @@ module ilm_sched
       (!active_valid || active_done));
   ilm_sched_retire_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire |-> pending_valid && !swap && {1'b0, retire_seq} == retired &&
+      retire |-> pending_valid && !swap && retire_seq == retired[SeqW-1:0] &&
       retired < job_count[pending_page]);
   ilm_sched_commit_answered :
   assert property (@(posedge clk) disable iff (!rst_n) commit_cycles < 7'd64);

@@ -27,7 +27,9 @@ module ilm_sched_commit
     output logic                      busy,
 
     output logic [NumPages-1:0][4:0] alloc_count,
+    output logic [NumPages-1:0][4:0] dl_alloc_count,
     output logic [NumPages-1:0][SeqW:0] job_count,
+    output logic [NumPages-1:0][SeqW:0] dl_job_count,
 
     input  logic           [PageW-1:0] pending_page,
     input  logic           [      4:0] pending_index,
@@ -79,6 +81,8 @@ module ilm_sched_commit
 
   logic [NumDesc-1:0] build_valid;
   logic [4:0] build_count;
+  logic [4:0] build_dl_count;
+  logic [NumDesc-1:0] build_dir;
   logic [NumDesc-1:0][PrbW-1:0] build_start;
   logic [NumDesc-1:0][EndW-1:0] build_end;
   logic [NumDesc-1:0][1:0] build_mode;
@@ -89,6 +93,7 @@ module ilm_sched_commit
   logic [NumDesc-1:0][NumDesc-1:0] precedes;
   logic [NumDesc-1:0][RankW-1:0] rank;
   logic [SeqW:0] job_total;
+  logic [SeqW:0] dl_job_total;
 
   // slot configuration of the committed page
 
@@ -166,28 +171,32 @@ module ilm_sched_commit
 
   always_comb begin
     logic mod_bad;
+    logic uplink;
+    uplink   = s1_w0.dir == ILM_DIR_UL;
     mod_bad  = 1'b0;
     s1_bits  = '0;
     s1_codes = '0;
     for (int k = 0; k < MaxLayers; k++) begin
       if (k < Cfg.layers && 4'(k) < s1_w0.layers) begin
         s1_codes[k] = s1_desc.layer_code[k];
-        s1_bits = s1_bits + BitSumW'(mod_bits(s1_desc.layer_code[k]));
-        if (s1_desc.layer_code[k] < ILM_MOD_QPSK || s1_desc.layer_code[k] > ILM_MOD_QAM256) begin
-          mod_bad = 1'b1;
+        if (uplink) begin
+          s1_bits = s1_bits + BitSumW'(mod_bits(s1_desc.layer_code[k]));
+          if (s1_desc.layer_code[k] < ILM_MOD_QPSK || s1_desc.layer_code[k] > ILM_MOD_QAM256) begin
+            mod_bad = 1'b1;
+          end
         end
       end
     end
 
-    if (s1_w0.dir == ILM_DIR_DL) begin
-      s1_reason = ILM_MAL_DIRECTION;
-    end else if (s1_w0.layers == '0 || s1_w0.layers > LayerMax) begin
+    // every downlink amplitude code is legal, and a downlink descriptor carries no mode or list
+    if (s1_w0.layers == '0 || s1_w0.layers > LayerMax) begin
       s1_reason = ILM_MAL_LAYERS;
     end else if (mod_bad) begin
       s1_reason = ILM_MAL_MOD;
-    end else if (s1_w0.mode == ModeReserved) begin
+    end else if (uplink ? s1_w0.mode == ModeReserved : s1_w0.mode != '0) begin
       s1_reason = ILM_MAL_MODE;
-    end else if (s1_w0.list_size == '0 || s1_w0.list_size > ListMax) begin
+    end else if (uplink ? s1_w0.list_size == '0 || s1_w0.list_size > ListMax
+                        : s1_w0.list_size != '0) begin
       s1_reason = ILM_MAL_LIST;
     end else if (s1_w0.prb_count == '0 || s1_end > PrbCount) begin
       s1_reason = ILM_MAL_RANGE;
@@ -260,8 +269,9 @@ module ilm_sched_commit
     match_found = 1'b0;
     match = '0;
     for (int g = 0; g < NumDesc; g++) begin
-      same_range[g] = build_valid[g] && build_start[g] == s2_start && build_end[g] == s2_end;
-      overlap[g] = build_valid[g] && EndW'(s2_start) < build_end[g] &&
+      same_range[g] = build_valid[g] && build_dir[g] == s2_dir && build_start[g] == s2_start &&
+          build_end[g] == s2_end;
+      overlap[g] = build_valid[g] && build_dir[g] == s2_dir && EndW'(s2_start) < build_end[g] &&
           EndW'(build_start[g]) < s2_end;
       if (same_range[g]) begin
         match_found = 1'b1;
@@ -305,9 +315,7 @@ module ilm_sched_commit
     end
   end
 
-  // rank and job order
-  // downlink descriptors are dropped at commit in this build, so every group is uplink and
-  // prb_start alone is the sort key.
+  // rank and job order, downlink groups first
 
   logic [IndexW-1:0] order_group;
 
@@ -335,7 +343,9 @@ module ilm_sched_commit
       prb_elements <= '0;
       build_valid <= '0;
       build_count <= '0;
+      build_dl_count <= '0;
       job_total <= '0;
+      dl_job_total <= '0;
       status <= ILM_COMMIT_OK;
       malformed <= 1'b0;
       mal_index <= '0;
@@ -359,7 +369,9 @@ module ilm_sched_commit
           issue_index <= '0;
           build_valid <= '0;
           build_count <= '0;
+          build_dl_count <= '0;
           job_total <= '0;
+          dl_job_total <= '0;
           group_shift <= commit_group_code;
           prb_elements <= map_elements;
           if (overflow) begin
@@ -425,6 +437,10 @@ module ilm_sched_commit
       if (s2_new_group) begin
         build_valid[target] <= 1'b1;
         build_count <= build_count + 1'b1;
+        if (s2_dir == ILM_DIR_DL) begin
+          build_dl_count <= build_dl_count + 1'b1;
+          dl_job_total   <= dl_job_total + (SeqW + 1)'(s2_group_count);
+        end
       end
     end
   end
@@ -437,6 +453,7 @@ module ilm_sched_commit
 
   always_ff @(posedge clk) begin
     if (s2_new_group) begin
+      build_dir[target] <= s2_dir;
       build_start[target] <= s2_start;
       build_end[target] <= s2_end;
       build_mode[target] <= s2_mode;
@@ -450,7 +467,8 @@ module ilm_sched_commit
     if (state == CM_RANK) begin
       for (int g = 0; g < NumDesc; g++) begin
         for (int h = 0; h < NumDesc; h++) begin
-          precedes[g][h] <= build_valid[g] && build_valid[h] && build_start[h] < build_start[g];
+          precedes[g][h] <= build_valid[g] && build_valid[h] &&
+              {build_dir[h] == ILM_DIR_UL, build_start[h]} < {build_dir[g] == ILM_DIR_UL, build_start[g]};
         end
       end
     end
@@ -461,20 +479,24 @@ module ilm_sched_commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_count <= '0;
-      job_count   <= '0;
-      ue_active   <= '0;
+      dl_alloc_count <= '0;
+      job_count <= '0;
+      dl_job_count <= '0;
+      ue_active <= '0;
     end else begin
       for (int p = 0; p < NumPages; p++) begin
         if (page == PageW'(p)) begin
           if (state == CM_CHECK && issue_index == '0) begin
             ue_active[p] <= '0;
           end
-          if (s2_take && s2_final == ILM_MAL_NONE) begin
+          if (s2_take && s2_final == ILM_MAL_NONE && s2_dir == ILM_DIR_UL) begin
             ue_active[p][s2_index] <= 1'b1;
           end
           if (state == CM_DONE && status == ILM_COMMIT_OK) begin
             alloc_count[p] <= build_count;
-            job_count[p]   <= job_total;
+            dl_alloc_count[p] <= build_dl_count;
+            job_count[p] <= job_total;
+            dl_job_count[p] <= dl_job_total;
           end
         end
       end
@@ -561,7 +583,12 @@ module ilm_sched_commit
   ) == int'(build_count));
   ilm_sched_commit_jobs_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done && status == ILM_COMMIT_OK |-> job_total <= (SeqW + 1)'(Cfg.prbs));
+      done && status == ILM_COMMIT_OK |-> dl_job_total <= (SeqW + 1)'(Cfg.prbs)
+      && job_total - dl_job_total <= (SeqW + 1)'(Cfg.prbs));
+  ilm_sched_commit_downlink_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == CM_SEQUENCE && order_index < build_count |->
+      (build_dir[order_group] == ILM_DIR_DL) == (order_index < build_dl_count));
 `endif
 
 endmodule
