@@ -133,6 +133,13 @@ struct RxBeat {
   bool tlast;
 };
 
+// one m_axis_tx beat, ports 8b to 8b+7 of beat b of a vector
+struct TxBeat {
+  std::array<cint, 8> data;
+  uint8_t tuser;
+  bool tlast;
+};
+
 struct LlrBeat {
   std::array<int8_t, 16> llr;
   uint16_t keep;
@@ -200,6 +207,9 @@ struct GroupWeights {
   std::shared_ptr<const OrderResult> order;     // bit-accurate mode
   std::shared_ptr<const OrderFloat> order_f;  // float64 mode
   bool saturated = false;
+  int precoder_shift = 0;
+  std::vector<cint> precoder;  // layers x ports, layer-major
+  std::vector<cdouble> precoder_f;
 };
 
 struct FramingEvent {
@@ -233,6 +243,12 @@ class Model {
   bool rx_idle_timeout();
   void reset();
 
+  // downlink port, in ilm_downlink.cpp
+  void dl_beat(const RxBeat& beat);
+  bool dl_idle_timeout();
+  std::deque<TxBeat>& tx();
+  uint64_t tx_clip() const;
+
   std::deque<LlrBeat>& llr(int ue);
 
   const std::vector<FramingEvent>& framing() const;
@@ -265,12 +281,15 @@ struct QrPrb {
   std::vector<cint> h;  // column-major, L columns of P entries
 };
 
+// sigma_mant and sigma_exp carry the level the lane inserts below H, as the job header
+// does: SIGMA for an uplink job, ALPHA for a downlink job. A downlink job loads conj(H).
 struct QrJobIn {
   Config cfg;
   int layers;
   std::vector<QrPrb> prbs;
   uint16_t sigma_mant;
   int sigma_exp;
+  int dir = kDirUl;
 };
 
 struct QrResult {
@@ -394,3 +413,5 @@ void detect_float_list(const OrderFloat& w, const int layer_code[8], const cdoub
                        uint16_t llr_scale, const DetectTrace& list, DetectTrace* trace);
 
 }  // namespace ilm
+
+#include "ilm_downlink.h"
