@@ -296,6 +296,86 @@ def df_fixed(case, vector):
     return decisions, [v for n in range(layers) for v in llrs[n]]
 
 
+def list_reference(case, vector):
+    # the whole list detector of the specification: listing, cancellation, slicing, costs and LLRs
+    layers, perm, codes = case["layers"], case["perm"], case["codes"]
+    fixed = case["fixed"]
+    q = min(min(max(case["list"], 1), 8), 4 ** codes[perm[0]]) if case["mode"] == 2 else 1
+    if fixed:
+        z = [(int(round(v.real)), int(round(v.imag))) for v in vector["z"]]
+        unit = 512
+    else:
+        z = [(v.real, v.imag) for v in vector["z"]]
+        unit = 1
+    code0 = codes[perm[0]]
+    top0 = (1 << code0) - 1
+    near = []
+    for re in range(-top0, top0 + 1, 2):
+        for im in range(-top0, top0 + 1, 2):
+            u = z[perm[0]]
+            near.append(((u[0] - unit * re) ** 2 + (u[1] - unit * im) ** 2, re, im))
+    near.sort()
+    candidates = []
+    for k in range(q):
+        points, us, cost = [], [], 0
+        for s in range(layers):
+            code = codes[perm[s]]
+            zs = z[perm[s]]
+            if s == 0:
+                point, u = (near[k][1], near[k][2]), zs
+            else:
+                if fixed:
+                    acc = [0, 0]
+                    for t in range(s):
+                        fr, fi = case["fb"][s][t]
+                        acc[0] += fr * points[t][0] - fi * points[t][1]
+                        acc[1] += fr * points[t][1] + fi * points[t][0]
+                    h = 7 - case["sb"]
+                    u = tuple(min(32767, max(-32768, zs[i] - (rnd(acc[i], h) if h >= 0 else acc[i] << -h)))
+                              for i in range(2))
+                    point = tuple(min((1 << code) - 1, max(-(1 << code) + 1, 2 * ((v + 1023) >> 10) - 1)) for v in u)
+                else:
+                    value = complex(*zs) - sum(case["feedback"][s, t] * complex(*points[t]) for t in range(s))
+                    u = (value.real, value.imag)
+                    point = (slice_part(u[0], code), slice_part(u[1], code))
+            distance = (u[0] - unit * point[0]) ** 2 + (u[1] - unit * point[1]) ** 2
+            if fixed:
+                cost = min(cost + rnd(case["wm"][s] * distance, case["ws"][s] + 8), (1 << 26) - 1)
+            else:
+                cost += case["weight"][perm[s]] * distance
+            points.append(point)
+            us.append(u)
+        candidates.append((cost, points, us))
+    best = min(range(q), key=lambda k: (candidates[k][0], k))
+    llrs = {}
+    for s in range(layers):
+        code = codes[perm[s]]
+        values = []
+        for i in range(2 * code):
+            least = [None, None]
+            for cost, points, _ in candidates:
+                bit = point_bits(code, complex(*points[s]))[i]
+                if least[bit] is None or cost < least[bit]:
+                    least[bit] = cost
+            if least[0] is not None and least[1] is not None:
+                values.append(rnd((least[1] - least[0]) * 256, 18) if fixed else least[1] - least[0])
+            else:
+                point = complex(*candidates[best][1][s])
+                u = candidates[best][2][s]
+                if fixed:
+                    wm, ws = case["wm"][s], case["ws"][s]
+                    values.append(fallback(code, point, u, lambda d: rnd(d * wm * 256, 26 + ws), 512)[i])
+                else:
+                    values.append(fallback(code, point, u, case["weight"][perm[s]], 1)[i])
+        llrs[perm[s]] = values
+    decisions = [0j] * layers
+    for s in range(layers):
+        decisions[perm[s]] = complex(*candidates[best][1][s])
+    scale = 1024.0 if fixed else 1.0
+    costs = [c[0] / scale for c in candidates]
+    return decisions, costs, [v for n in range(layers) for v in llrs[n]]
+
+
 def all_points(code):
     levels = pam_levels(code)
     return np.array([complex(a, b) for a in levels for b in levels])
@@ -335,6 +415,16 @@ def check_vectors(case, problems, totals):
                 problems.append(f"vector {v}: DF decisions {vector['dec']}, NumPy DF {decisions}")
             elif np.max(np.abs(np.array(llrs) - vector["llr"])) > tolerance:
                 problems.append(f"vector {v}: DF LLRs {vector['llr']} differ from NumPy DF {llrs}")
+        totals[f"list_{kind}"] += 1
+        decisions, costs, llrs = list_reference(case, vector)
+        model_costs = [c for c, _ in vector["cand"]]
+        tolerance = 0 if case["fixed"] else REL * max(1, np.max(np.abs(llrs)))
+        if not np.array_equal(np.array(decisions), vector["dec"]):
+            problems.append(f"vector {v}: list decisions {vector['dec']}, NumPy list detector {decisions}")
+        elif not np.allclose(costs, model_costs, rtol=0 if case["fixed"] else REL, atol=0):
+            problems.append(f"vector {v}: list costs {model_costs}, NumPy list detector {costs}")
+        elif np.max(np.abs(np.array(llrs) - vector["llr"])) > tolerance:
+            problems.append(f"vector {v}: list LLRs {vector['llr']} differ from NumPy list detector {llrs}")
         if exhaustive or ml_path:
             ml, _ = ml_search(case, y, codes)
             scale = np.sqrt([MOD_ENERGY[c] for c in codes])
@@ -372,10 +462,11 @@ def main():
     totals = {}
     for kind in ("float", "fixed"):
         totals[f"df_{kind}"] = 0
+        totals[f"list_{kind}"] = 0
         for name in ("ml2", "ml4"):
             for suffix in ("", "_miss", "_spread", "_cost"):
                 totals[f"{name}_{kind}{suffix}"] = 0
-    failures = {"weights": 0, "df": 0, "ml2": 0, "ml4": 0}
+    failures = {"weights": 0, "df": 0, "list": 0, "ml2": 0, "ml4": 0}
     for case in cases:
         problems = []
         check_weights(case, problems)
@@ -389,11 +480,13 @@ def main():
             print(f"case {case['id']}: {len(problems) - 3} more problems")
         failures["weights"] += weight_problems > 0
         failures["df"] += any("DF" in text for text in problems)
+        failures["list"] += any("list detector" in text for text in problems)
         failures["ml2"] += case["layers"] == 2 and len(problems) > weight_problems
         failures["ml4"] += case["layers"] == 4 and any("exhaustive" in text for text in problems)
 
     for kind, label in (("float", "float64"), ("fixed", "bit-accurate")):
         print(f"{label}: list size 1, {totals['df_' + kind]} vectors against NumPy decision feedback")
+        print(f"{label}: {totals['list_' + kind]} vectors against a NumPy list detector")
         for name, text in (("ml2", "two layers, full list"), ("ml4", "four layers 16QAM, list of 8")):
             key = f"{name}_{kind}"
             print(f"{label}: {text}, {totals[key]} vectors, {totals[key + '_miss']} miss exhaustive ML with the ML "
@@ -403,7 +496,7 @@ def main():
 
     # the candidate costs are the ML metric up to a constant common to the list
     failures["ml_metric"] = totals["ml4_float_cost"] + totals["ml2_float_cost"]
-    for key in ("df_float", "df_fixed", "ml2_float", "ml2_fixed", "ml4_float", "ml4_fixed"):
+    for key in ("df_float", "df_fixed", "list_float", "list_fixed", "ml2_float", "ml2_fixed", "ml4_float", "ml4_fixed"):
         if totals[key] == 0:
             print(f"no vectors for the {key} check")
             failures[key] = 1
