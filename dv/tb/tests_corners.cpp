@@ -320,8 +320,12 @@ ILM_TEST(detect_weight_order) {
     }
     return spec;
   };
-  run(h, mixed(0));
-  run(h, mixed(1));
+  auto run = [&](const SlotSpec& spec) {
+    wait_write_page(h, 800000);
+    start_slot(h, spec);
+  };
+  run(mixed(0));
+  run(mixed(1));
   h.finish(800000);
 
   // reset while the next slot's estimates are half accepted
@@ -335,7 +339,7 @@ ILM_TEST(detect_weight_order) {
   h.release_reset();
   h.run(2);
   enable_interrupts(h);
-  run(h, mixed(0));
+  run(mixed(0));
   h.finish(800000);
   h.expect_irq(0, "after the slot that follows the reset");
 }
