@@ -828,6 +828,11 @@ void Model::dl_beat(const RxBeat& beat) { state_->dl_beat(beat); }
 std::deque<TxBeat>& Model::tx() { return state_->dl.tx(); }
 uint64_t Model::tx_clip() const { return state_->dl.tx_clip(); }
 
+bool Model::dl_open() const {
+  const State& s = *state_;
+  return !s.dl.holding() && (s.active < 0 || !s.dl.finished());
+}
+
 bool Model::dl_idle_timeout() {
   bool closed = state_->dl.idle_timeout();
   state_->settle();

@@ -240,6 +240,7 @@ class Model {
   // downlink port, in ilm_downlink.cpp
   void dl_beat(const RxBeat& beat);
   bool dl_idle_timeout();
+  bool dl_open() const;  // s_axis_dl can take a beat now, as far as the model knows
   std::deque<TxBeat>& tx();
   uint64_t tx_clip() const;
 

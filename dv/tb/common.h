@@ -11,7 +11,7 @@ namespace tb {
 
 inline void enable_interrupts(Harness& h) { h.write(ILM_REG_IRQ_ENABLE, ILM_IRQ_ALL); }
 
-// a downlink source that the block must never take from in this release
+// a start of slot on s_axis_dl that the block holds while no slot has downlink symbols
 inline void offer_downlink(Harness& h, int beats) {
   for (int b = 0; b < beats; ++b) {
     Beat beat;

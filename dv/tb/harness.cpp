@@ -60,6 +60,7 @@ Harness::Harness(uint64_t seed, std::string target)
   config_ = ilm::cfg_impl();
 #endif
   model_ = std::make_unique<ilm::Model>(config_, ilm::Arith::BitAccurate);
+  tx.random_stalls(0.5, 0, 0, 0);
 
   // rst_n starts high and falls, so the simulator sees the asynchronous reset edge
   top_->clk = 0;
@@ -102,12 +103,15 @@ void Harness::forget_state() {
   irq_enable_ = 0;
   idle_timeout_ = ILM_IDLE_TIMEOUT_RESET;
   idle_count_ = 0;
+  dl_idle_count_ = 0;
   for (auto& base : counter_base_) base = 0;
   ce_first_ = true;
   irq_check_ = false;
   llr_check_.reset();
+  tx_check_.reset();
   bit_checks_.clear();
   for (auto& queue : seen_) queue.clear();
+  tx_seen_.clear();
 }
 
 void Harness::assert_reset() {
@@ -177,11 +181,12 @@ void Harness::tick() {
   rx.prepare(cycle_);
   dl.prepare(cycle_);
   const bool llr_ready = llr.prepare(cycle_, rng_);
+  const bool tx_ready = tx.prepare(cycle_, rng_);
   drive_source(ce, 0);
   drive_source(rx, 1);
   drive_source(dl, 2);
   top_->m_axis_llr_tready = llr_ready;
-  top_->m_axis_tx_tready = uniform(0, 1);
+  top_->m_axis_tx_tready = tx_ready;
 
   if (apb_state_ == ApbState::Idle && apb_request_) {
     apb_state_ = ApbState::Setup;
@@ -221,8 +226,6 @@ void Harness::tick() {
     fail(std::string(reset_asserted_ ? "in reset:" : "in the two cycles after reset:") + names +
          " high");
   }
-  if (dl_ready) fail("s_axis_dl_tready high, the downlink port must hold it low");
-  if (top_->m_axis_tx_tvalid) fail("m_axis_tx_tvalid high, the downlink path is not built");
   if (irq_enable_ == 0 && irq_ && cycle_ > irq_enable_written_ + 2)
     fail("irq high while IRQ_ENABLE is zero");
 
@@ -250,11 +253,30 @@ void Harness::tick() {
   }
   if (cycle_ >= kSettleCycles && !(fault = llr_check_.sample(llr_valid, llr_ready, llr_payload)).empty()) fail(fault);
 
+  const bool tx_valid = top_->m_axis_tx_tvalid;
+  std::vector<uint32_t> tx_payload;
+  ilm::TxBeat tx_beat{};
+  if (tx_valid) {
+    for (int i = 0; i < 8; ++i) {
+      tx_payload.push_back(top_->m_axis_tx_tdata[i]);
+      tx_beat.data[i] = unpack_sample(top_->m_axis_tx_tdata[i]);
+    }
+    tx_beat.tuser = uint8_t(top_->m_axis_tx_tuser);
+    tx_beat.tlast = top_->m_axis_tx_tlast;
+    tx_payload.push_back(tx_beat.tuser);
+    tx_payload.push_back(tx_beat.tlast);
+  }
+  if (cycle_ >= kSettleCycles && !(fault = tx_check_.sample(tx_valid, tx_ready, tx_payload)).empty()) fail(fault);
+
   const bool settled = cycle_ >= kSettleCycles;
   const bool rx_valid = rx.valid();
+  const bool dl_valid = dl.valid();
   const bool ce_fire = settled && ce.valid() && ce_ready;
   const bool rx_fire = settled && rx.valid() && rx_ready;
   const bool llr_fire = settled && llr_valid && llr_ready;
+  const bool dl_fire = settled && dl.valid() && dl_ready;
+  const bool tx_fire = settled && tx_valid && tx_ready;
+  const Beat dl_beat = dl_fire ? dl.beat() : Beat{};
   const Beat ce_beat = ce_fire ? ce.beat() : Beat{};
   const Beat rx_beat = rx_fire ? rx.beat() : Beat{};
   if (ce_fire && ce_first_) {
@@ -308,6 +330,10 @@ void Harness::tick() {
     rx_accepted(rx_beat);
     rx.complete(rng_);
   }
+  if (dl_fire) {
+    dl_accepted(dl_beat);
+    dl.complete(rng_);
+  }
   if (apb_state_ == ApbState::Setup) {
     apb_state_ = ApbState::Access;
   } else if (apb_done) {
@@ -315,6 +341,7 @@ void Harness::tick() {
     apb_complete(apb_error, apb_rdata);
   }
   if (llr_fire) llr_accepted(llr_beat);
+  if (tx_fire) tx_accepted(tx_beat);
 
   // idle timeout of the data port, as the block counts it
   if (!reset_asserted_ && idle_timeout_ != 0 && rx_ready && !rx_valid) {
@@ -325,17 +352,29 @@ void Harness::tick() {
   } else {
     idle_count_ = 0;
   }
+  if (!reset_asserted_ && idle_timeout_ != 0 && dl_ready && !dl_valid) {
+    if (++dl_idle_count_ == idle_timeout_) {
+      model_->dl_idle_timeout();
+      dl_idle_count_ = 0;
+    }
+  } else {
+    dl_idle_count_ = 0;
+  }
 
   for (int ue = 0; ue < 16; ++ue) match(ue);
+  match_tx();
 
   // watchdog
-  const bool waiting = (!ce.idle() && !ce.paused) || (!rx.idle() && !rx.paused) || apb_busy() ||
+  const bool waiting = (!ce.idle() && !ce.paused) || (!rx.idle() && !rx.paused) ||
+                       (!dl.idle() && !dl.paused && model_->dl_open()) || apb_busy() ||
                        outstanding_beats() > 0;
-  if (ce_fire || rx_fire || llr_fire || apb_done || !waiting || reset_asserted_) last_progress_ = cycle_;
+  if (ce_fire || rx_fire || dl_fire || llr_fire || tx_fire || apb_done || !waiting || reset_asserted_)
+    last_progress_ = cycle_;
   if (cycle_ - last_progress_ > watchdog_limit_) {
     std::ostringstream text;
     text << "watchdog: no progress for " << watchdog_limit_ << " cycles (ce queued " << ce.queued()
-         << ", rx queued " << rx.queued() << ", LLR beats outstanding " << outstanding_beats() << ")";
+         << ", rx queued " << rx.queued() << ", dl queued " << dl.queued() << ", output beats outstanding "
+         << outstanding_beats() << ")";
     fail(text.str());
   }
 }
@@ -419,12 +458,16 @@ void Harness::apb_complete(bool error, uint32_t data) {
     case ILM_REG_IDLE_TIMEOUT:
       idle_timeout_ = apb_wdata_ & ILM_IDLE_TIMEOUT_MASK;
       idle_count_ = 0;
+      dl_idle_count_ = 0;
       break;
     case ILM_REG_SFA_SAT:
       counter_base_[0] = model_->sfa_sat();
       break;
     case ILM_REG_LLR_CLIP:
       counter_base_[1] = model_->llr_clip();
+      break;
+    case ILM_REG_TX_CLIP:
+      counter_base_[2] = model_->tx_clip();
       break;
     case ILM_REG_WEIGHT_SAT:
       counter_base_[3] = model_->weight_sat();
@@ -512,6 +555,49 @@ void Harness::rx_accepted(const Beat& beat) {
   model_->rx_beat(item);
 }
 
+void Harness::dl_accepted(const Beat& beat) {
+  dl_accepts_.push_back(cycle_);
+  ilm::RxBeat item;
+  for (int i = 0; i < 8; ++i) item.data[i] = unpack_sample(beat.data[i]);
+  item.tuser = uint8_t(beat.user);
+  item.tlast = beat.last;
+  model_->dl_beat(item);
+}
+
+void Harness::tx_accepted(const ilm::TxBeat& beat) {
+  ++tx_beats_;
+  if (tx_seen_.empty() && model_->tx().empty())
+    log("m_axis_tx beat (tuser " + std::to_string(beat.tuser) + ") ahead of the model's expectation");
+  tx_seen_.push_back(beat);
+  if (tx_seen_.size() > 100000) fail("100000 m_axis_tx beats with no expected beat");
+}
+
+// compared in order, like the LLR beats
+void Harness::match_tx() {
+  auto& queue = model_->tx();
+  while (!queue.empty() && !tx_seen_.empty()) {
+    const ilm::TxBeat beat = tx_seen_.front();
+    tx_seen_.pop_front();
+    const ilm::TxBeat expected = queue.front();
+    queue.pop_front();
+    const uint64_t index = tx_matched_++;
+    std::ostringstream text;
+    text << "m_axis_tx beat " << index;
+    if (beat.tuser != expected.tuser || beat.tlast != expected.tlast) {
+      text << ": tuser " << hex(beat.tuser) << " tlast " << beat.tlast << ", expected tuser "
+           << hex(expected.tuser) << " tlast " << expected.tlast;
+      fail(text.str());
+    }
+    for (int i = 0; i < 8; ++i)
+      if (beat.data[i] != expected.data[i]) {
+        text << " (tuser " << hex(beat.tuser) << "): sample " << i << " is (" << beat.data[i].real() << ", "
+             << beat.data[i].imag() << "), expected (" << expected.data[i].real() << ", "
+             << expected.data[i].imag() << ")";
+        fail(text.str());
+      }
+  }
+}
+
 void Harness::llr_accepted(const ilm::LlrBeat& beat) {
   ++llr_beats_;
   if (seen_[beat.dest].empty() && model_->llr(beat.dest).empty())
@@ -582,17 +668,18 @@ void Harness::expect_bits(int tag, int ue, std::vector<uint8_t> bits, double max
 size_t Harness::outstanding_beats() {
   size_t total = 0;
   for (int ue = 0; ue < 16; ++ue) total += model_->llr(ue).size();
-  return total;
+  return total + model_->tx().size();
 }
 
 void Harness::drain(uint64_t limit) {
-  wait_until([&] { return ce.idle() && rx.idle() && outstanding_beats() == 0 && !apb_busy(); }, limit,
-             "every queued beat accepted and every expected LLR beat");
+  wait_until([&] { return ce.idle() && rx.idle() && (dl.idle() || !model_->dl_open()) && outstanding_beats() == 0 &&
+                          !apb_busy(); },
+             limit, "every queued beat accepted and every expected output beat");
   run(256);
 }
 
 void Harness::check_counters() {
-  const uint64_t model_value[4] = {model_->sfa_sat(), model_->llr_clip(), 0, model_->weight_sat()};
+  const uint64_t model_value[4] = {model_->sfa_sat(), model_->llr_clip(), model_->tx_clip(), model_->weight_sat()};
   const char* names[4] = {"SFA_SAT", "LLR_CLIP", "TX_CLIP", "WEIGHT_SAT"};
   for (int i = 0; i < 4; ++i) {
     uint64_t expected = model_value[i] - counter_base_[i];
@@ -609,6 +696,9 @@ void Harness::finish(uint64_t limit) {
       fail("UE " + std::to_string(ue) + ": " + std::to_string(seen_[ue].size()) +
            " m_axis_llr beats arrived that the model does not expect (first tuser " +
            std::to_string(seen_[ue].front().tag) + ")");
+  if (!tx_seen_.empty())
+    fail(std::to_string(tx_seen_.size()) + " m_axis_tx beats arrived that the model does not expect (first tuser " +
+         std::to_string(tx_seen_.front().tuser) + ")");
   if (!bit_checks_.empty()) {
     auto& item = *bit_checks_.begin();
     fail("UE " + std::to_string(item.first.second) + " of slot " + std::to_string(item.first.first) +
@@ -629,6 +719,7 @@ void Harness::finish(uint64_t limit) {
   bit_done_.clear();
   check_counters();
   log(std::to_string(llr_beats_) + " m_axis_llr beats compared with the model");
+  if (tx_beats_) log(std::to_string(tx_beats_) + " m_axis_tx beats compared with the model");
 }
 
 }  // namespace tb

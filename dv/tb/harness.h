@@ -67,12 +67,15 @@ class Harness {
   Source rx{"s_axis_rx"};
   Source dl{"s_axis_dl"};
   Sink llr;
+  Sink tx;
   const std::vector<uint64_t>& ce_accepts() const { return ce_accepts_; }
+  const std::vector<uint64_t>& dl_accepts() const { return dl_accepts_; }
   const std::vector<uint64_t>& rx_accepts() const { return rx_accepts_; }
   uint64_t rx_stall_cycles() const { return rx_stall_cycles_; }
   void clear_accepts() {
     ce_accepts_.clear();
     rx_accepts_.clear();
+    dl_accepts_.clear();
     rx_stall_cycles_ = 0;
   }
 
@@ -80,6 +83,7 @@ class Harness {
   void expect_bits(int tag, int ue, std::vector<uint8_t> bits, double max_ber);
   size_t outstanding_beats();
   uint64_t llr_beats() const { return llr_beats_; }
+  uint64_t tx_beats() const { return tx_beats_; }
   void drain(uint64_t limit);
   void check_counters();
   void finish(uint64_t limit = 400000);
@@ -105,7 +109,10 @@ class Harness {
   void ce_accepted(const Beat& beat);
   void rx_accepted(const Beat& beat);
   void llr_accepted(const ilm::LlrBeat& beat);
+  void dl_accepted(const Beat& beat);
+  void tx_accepted(const ilm::TxBeat& beat);
   void match(int ue);
+  void match_tx();
   void page_write(uint32_t address, uint32_t data);
   void forget_state();
 
@@ -141,6 +148,7 @@ class Harness {
   uint64_t irq_enable_written_ = 0;
   uint32_t idle_timeout_ = 368640;
   uint64_t idle_count_ = 0;
+  uint64_t dl_idle_count_ = 0;
   ilm::CommitResult last_commit_{};
   uint64_t counter_base_[4] = {};
 
@@ -157,18 +165,23 @@ class Harness {
 
   std::vector<uint64_t> ce_accepts_;
   std::vector<uint64_t> rx_accepts_;
+  std::vector<uint64_t> dl_accepts_;
   uint64_t rx_stall_cycles_ = 0;
 
   StreamCheck ce_check_{"s_axis_ce"};
   StreamCheck rx_check_{"s_axis_rx"};
   StreamCheck dl_check_{"s_axis_dl"};
   StreamCheck llr_check_{"m_axis_llr"};
+  StreamCheck tx_check_{"m_axis_tx"};
 
   std::map<std::pair<int, int>, BitCheck> bit_checks_;
   std::vector<BitCheck> bit_done_;
   std::map<int, uint64_t> llr_count_;
   std::deque<ilm::LlrBeat> seen_[16];
   uint64_t llr_beats_ = 0;
+  std::deque<ilm::TxBeat> tx_seen_;
+  uint64_t tx_beats_ = 0;
+  uint64_t tx_matched_ = 0;
 
   uint64_t watchdog_limit_ = 100000;
   uint64_t last_progress_ = 0;

@@ -243,7 +243,7 @@ ILM_TEST(data_framing) {
 
 ILM_TEST(reset_traffic) {
   enable_interrupts(h);
-  offer_downlink(h, 64);
+  offer_downlink(h, 1);
   h.llr.random_stalls(0.7, 0.002, 50, 300);
   h.rx.set_gaps(0.1, 3);
   const int n = h.config().prbs;

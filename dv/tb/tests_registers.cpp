@@ -2,6 +2,7 @@
 #include <vector>
 
 #include "common.h"
+#include "downlink.h"
 
 using namespace tb;
 
@@ -414,8 +415,8 @@ ILM_TEST(malformed_descriptors) {
 
   // the base UE at index 7 survives every case, on the upper half
   std::vector<MalformedCase> cases = {
-      {"downlink", 0, {{3, downlink(0, q, 2)}}, 1u << 3, 3, ILM_MAL_DIRECTION},
-      {"downlink before layers", 0, {{5, downlink(0, q, 0)}}, 1u << 5, 5, ILM_MAL_DIRECTION},
+      {"downlink with list size 1", 0, {{3, downlink(0, q, 2)}}, 1u << 3, 3, ILM_MAL_LIST},
+      {"downlink layers before list", 0, {{5, downlink(0, q, 0)}}, 1u << 5, 5, ILM_MAL_LAYERS},
       {"zero layers", 0, {{0, uplink_ue(0, q, 0, 1)}}, 1u << 0, 0, ILM_MAL_LAYERS},
       {"too many layers", 0, {{1, uplink_ue(0, q, lmax + 1, 1)}}, 1u << 1, 1, ILM_MAL_LAYERS},
       {"fifteen layers", 0, {{2, uplink_ue(0, q, 15, 1)}}, 1u << 2, 2, ILM_MAL_LAYERS},
@@ -481,7 +482,7 @@ ILM_TEST(malformed_descriptors) {
   add_ue(all, 14, uplink_ue(0, 4, lmax, 1));
   add_ue(all, 15, uplink_ue(8, 4, 2, ILM_MOD_QAM64));
   all.expect_drop_mask = 0x7ffe;
-  all.expect_first_reason = ILM_MAL_DIRECTION;
+  all.expect_first_reason = ILM_MAL_LAYERS;
   wait_write_page(h, 400000);
   start_slot(h, all);
   h.finish();
@@ -543,11 +544,11 @@ ILM_TEST(malformed_page) {
     wait_write_page(h, 400000);
   }
 
-  // downlink symbols ahead of uplink ones are legal and carry nothing here
+  // downlink symbols ahead of uplink ones are legal, and with no downlink UE they leave as zeros
   uint8_t mixed[ILM_NUM_SYMBOLS] = {ILM_SYM_DL, ILM_SYM_DL, ILM_SYM_DL, 0, ILM_SYM_UL, ILM_SYM_UL};
   SlotSpec special = spec;
   special.symbol_map = ilm_symbol_map(mixed);
-  start_slot(h, special);
+  start_pair(h, special, DlSpec{});
   h.finish();
   h.expect_irq(0, "after the repaired pages");
 }

@@ -94,7 +94,7 @@ ILM_TEST(lmmse_single_ue) {
 
 ILM_TEST(lmmse_multi_ue) {
   enable_interrupts(h);
-  offer_downlink(h, 64);
+  offer_downlink(h, 1);
   h.llr.random_stalls(0.7, 0.002, 50, 400);
   h.ce.set_gaps(0.3, 8);
   h.rx.set_gaps(0.2, 4);
