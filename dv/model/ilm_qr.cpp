@@ -70,13 +70,14 @@ QrResult qr_job(const QrJobIn& job) {
   // load and average, 5 fraction bits below the largest block exponent
   std::vector<WideC> acc(size_t(ports) * layers);
   int e_acc = -32;
+  wide k_n = job.prbs.size() == 3 ? 699051 : wide(1) << 19;
   for (const QrPrb& prb : job.prbs) {
     if (prb.zero) continue;
     int e = sext(prb.exponent, 6);
     for (size_t n = 0; n < acc.size(); ++n) {
       cint u = n < prb.h.size() ? prb.h[n] : cint(0, 0);
       if (job.dir == kDirDl) u = std::conj(u);
-      wide u_parts[2] = {32 * wide(u.real()), 32 * wide(u.imag())};
+      wide u_parts[2] = {rnd(k_n * u.real(), 14), rnd(k_n * u.imag(), 14)};
       wide* acc_parts[2] = {&acc[n].re, &acc[n].im};
       for (int i = 0; i < 2; ++i) {
         if (e >= e_acc)

@@ -434,6 +434,37 @@ void test_dl_slot() {
   ILM_CHECK(model.errors().empty());
 }
 
+
+// a 3-PRB group is the mean of its blocks, each scaled by K_3 = 699051 before the division by 4
+void test_qr_three_prbs() {
+  Config cfg = cfg_impl();
+  Rng rng(46);
+  for (int trial = 0; trial < 20; ++trial) {
+    QrJobIn in;
+    in.cfg = cfg;
+    in.layers = 2;
+    in.sigma_mant = 1 << 14;
+    in.sigma_exp = 0;
+    for (int n = 0; n < 3; ++n) {
+      std::vector<cint> h(size_t(cfg.ports) * 2);
+      for (cint& v : h) v = cint(rng.uniform(-20000, 20000), rng.uniform(-20000, 20000));
+      in.prbs.push_back(QrPrb{trial % 4 == n, rng.uniform(-2, 2) & 0x3f, h});
+    }
+    QrResult three = qr_job(in);
+
+    // R of the float64 QR on the plain mean, which a 3/4 scale would miss by far
+    QrFloat ref = qr_job_float(in);
+    double scale = std::ldexp(1.0, -three.exponent);
+    double worst = 0;
+    for (int k = 0; k < 2; ++k)
+      for (int m = k; m < 2; ++m)
+        if (ref.perm[k] == three.perm[k] && ref.perm[m] == three.perm[m])
+          worst = std::max(worst, std::abs(ref.r[k][m] * scale -
+                                           std::ldexp(1.0, -19) * cdouble(three.r[k][m].real(), three.r[k][m].imag())));
+    ILM_CHECK(worst < 1e-5);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -443,6 +474,7 @@ int main() {
   };
   std::vector<Case> cases = {
       {"qr_downlink_load", test_qr_downlink_load},
+      {"qr_three_prbs", test_qr_three_prbs},
       {"rzf_float", test_rzf_float},
       {"prec_fixed", test_prec_fixed},
       {"prec_corners", test_prec_corners},
