@@ -7,6 +7,7 @@ MODEL_HDRS := $(wildcard dv/model/*.h)
 MODEL_CASES := dv/tests/cases/model_dump.txt
 ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
 ACCURACY_DL_SWEEPS := dv/tests/cases/accuracy_dl.txt
+PREC_CASES := dv/tests/cases/prec_dump.txt
 
 UNIT_TESTS += test-model accuracy accuracy-dl
 
@@ -29,14 +30,20 @@ $(MODEL_BUILD)/accuracy: $(MODEL_LIB_SRCS) dv/model/accuracy.cpp $(MODEL_HDRS)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
 # model self-tests, then the NumPy, SciPy and py3gpp checks on dumped cases
-test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD)/model_dump
+test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD)/model_dump $(MODEL_BUILD)/prec_dump
 	$(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/test_downlink
 	$(MODEL_BUILD)/model_dump $(MODEL_CASES) $(MODEL_BUILD)/cases.txt
 	$(PYTHON) dv/py/check_model.py $(MODEL_BUILD)/cases.txt
+	$(MODEL_BUILD)/prec_dump $(PREC_CASES) $(MODEL_BUILD)/prec_cases.txt
+	$(PYTHON) dv/py/check_prec.py $(MODEL_BUILD)/prec_cases.txt
 
 accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS)
+
+$(MODEL_BUILD)/prec_dump: $(MODEL_LIB_SRCS) dv/model/prec_dump.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
 $(MODEL_BUILD)/accuracy_dl: $(MODEL_LIB_SRCS) dv/model/accuracy_dl.cpp $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
