@@ -84,8 +84,9 @@ ILM_TEST(dl_slot) {
   DlSpec dl;
   add_dl(dl, 3, dl_codes(0, n / 4, {0, 4}));
   add_dl(dl, 8, dl_codes(0, n / 4, {2}));
-  add_dl(dl, 1, dl_codes(n / 2, n / 4, {0, 15, 8, 1, 0, 0, 0, 0}));
-  dl.descriptors[2].second.layers = std::min(lmax, 4);
+  ilm::Descriptor wide = dl_codes(n / 2, n / 4, {0, 15, 8, 1, 0, 0, 0, 0});
+  wide.layers = std::min(lmax, 4);
+  add_dl(dl, 1, wide);
   start_pair(h, ul, dl);
   wait_downlink(h, 400000);
   h.finish();
@@ -445,7 +446,7 @@ ILM_TEST(dl_framing) {
   SlotPair b = slot_with(dl_range(2, 3));
   packets = layer_packets(h, b.dl);
   packets[0].beats.back().last = false;
-  for (int extra = 0; extra < 5; ++extra) packets[0].beats.push_back(packets[0].beats[extra]);
+  for (int extra = 1; extra <= 5; ++extra) packets[0].beats.push_back(packets[0].beats[extra]);
   packets[0].beats.back().last = true;
   Packet wrong = packets[1];
   wrong.beats.front().user = 9;
