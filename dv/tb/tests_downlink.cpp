@@ -249,28 +249,34 @@ ILM_TEST(dl_power_limit) {
     dl.angle_spread_deg = 30;
     add_dl(dl, 1, downlink_ue(0, g, h.config().layers));
 
-    // redraw with a weaker channel until the strongest port sits well inside the 16-bit limit
+    // redraw until the strongest port sits well inside the 16-bit limit and clear of the next one
     DlSlot planned;
     ilm::PrecFloat open;
     double peak = 1e9;
-    for (int draw = 0; draw < 8 && peak > 0.5; ++draw) {
-      if (draw) dl.port_power *= 0.3 / peak;
+    double second = 0;
+    for (int draw = 0; draw < 16 && (peak > 0.5 || peak < 1.05 * second); ++draw) {
+      if (draw && peak > 0.5) dl.port_power *= 0.3 / peak;
       planned = plan_downlink(h, dl, map.symbol_map, map.group_code);
       planned.spec.power_limit = 65535;
       open = planned_precoder(h, planned, 0);
-      peak = *std::max_element(open.port_power.begin(), open.port_power.end());
+      std::vector<double> sorted = open.port_power;
+      std::sort(sorted.rbegin(), sorted.rend());
+      peak = sorted[0];
+      second = sorted.size() > 1 ? sorted[1] : 0;
     }
-    const double target = pass == 0 ? 0.6 * peak : 1.4 * peak;
-    if (target >= 65535.0 / 65536.0)
-      h.fail("test error: the strongest port at " + std::to_string(peak) + " leaves no room above it");
+    if (peak > 0.5 || peak < 1.05 * second) h.fail("test error: no channel with one clearly strongest port");
+
+    // exactly one port over the limit, or every port below it
+    const double target = pass == 0 ? std::sqrt(peak * second) : 1.4 * peak;
     dl.power_limit = uint16_t(std::round(std::ldexp(target, 16)));
     planned.spec.power_limit = dl.power_limit;
     const ilm::PrecFloat ref = planned_precoder(h, planned, 0);
     if ((pass == 0) != (ref.beta < 1)) h.fail("test error: float64 beta " + std::to_string(ref.beta));
     int over = 0;
     for (double power : open.port_power) over += power > ilm::power_limit_value(dl.power_limit);
+    if (over != (pass == 0 ? 1 : 0)) h.fail("test error: " + std::to_string(over) + " ports over the limit");
     h.log(std::string(pass == 0 ? "scaled" : "unscaled") + " group: beta " + std::to_string(ref.beta) + ", " +
-          std::to_string(over) + " ports over the limit before scaling");
+          std::to_string(over) + " port over the limit before scaling");
 
     // the same channel through the block, with the limit chosen above
     wait_write_page(h, 400000);
