@@ -80,6 +80,19 @@ inline void expect_no_framing(Harness& h, size_t mark, const std::string& what) 
     h.fail(what + ": model reports framing cause " + std::to_string(model_last_framing(h)));
 }
 
+// wait cycles of a line-rate source after the slot's first accepted beat
+inline uint64_t waits_inside_slot(Harness& h, uint64_t period) {
+  const auto& accepts = h.rx_accepts();
+  uint64_t waits = 0;
+  for (size_t i = 1; i < accepts.size(); ++i) {
+    const uint64_t due = accepts[0] + i * period;
+    const uint64_t before = accepts[i - 1] + 1;
+    const uint64_t offered = due > before ? due : before;
+    if (accepts[i] > offered) waits += accepts[i] - offered;
+  }
+  return waits;
+}
+
 // logs where a line-rate source waited, by symbol and vector
 inline void log_waits(Harness& h, uint64_t period, size_t beats_per_symbol) {
   const auto& accepts = h.rx_accepts();

@@ -264,7 +264,8 @@ ILM_TEST(detect_late_mode_change) {
   SlotSpec first_spec = spec_with(uplink_map(2, 2), ILM_GROUP_SIZE_1);
   add_ue(first_spec, 0, uplink_ue(0, n, 2, ILM_MOD_QAM16, ILM_MODE_CHASE, 6));
   add_ue(first_spec, 1, uplink_ue(0, n, 1, ILM_MOD_QPSK, ILM_MODE_CHASE, 6));
-  first_spec.snr_db = 36;
+  first_spec.snr_db = 22;
+  first_spec.max_ber = 0.1;
   Slot first = plan_slot(h, first_spec);
   commit_slot(h, first);
   h.write(ILM_REG_DEADLINE, 30);
@@ -279,7 +280,8 @@ ILM_TEST(detect_late_mode_change) {
   add_ue(second_spec, 7, uplink_mixed(0, n / 2, {ILM_MOD_QAM64, ILM_MOD_QAM256}));
   add_ue(second_spec, 8, uplink_ue(n / 2, n - n / 2, 1, ILM_MOD_QAM16));
   for (auto& [index, desc] : second_spec.descriptors) desc.mode = ILM_MODE_DF;
-  second_spec.snr_db = 38;
+  second_spec.snr_db = 24;
+  second_spec.max_ber = 0.1;
   Slot second = plan_slot(h, second_spec);
   commit_slot(h, second);
   h.write(ILM_REG_DEADLINE, ILM_DEADLINE_RESET);
@@ -295,12 +297,11 @@ ILM_TEST(detect_late_mode_change) {
   h.expect_register(ILM_REG_LATE_TAG, uint32_t(first.tag), "LATE_TAG");
 }
 
-// jobs of every mode alternate between the lanes under estimate gaps and output stalls, then a reset
-// lands while a slot's estimates are loading
+// jobs of every mode alternate between the lanes under estimate backpressure, estimate gaps and output
+// stalls, then a reset lands while a slot's estimates are loading
 ILM_TEST(detect_weight_order) {
   enable_interrupts(h);
   h.llr.random_stalls(0.6, 0.003, 50, 600);
-  h.ce.set_gaps(0.4, 12);
   const ilm::Config& cfg = h.config();
   auto mixed = [&](int shift) {
     SlotSpec spec = spec_with(uplink_map(1 + shift, 2), ILM_GROUP_SIZE_1);
@@ -324,7 +325,9 @@ ILM_TEST(detect_weight_order) {
     wait_write_page(h, 800000);
     start_slot(h, spec);
   };
+  // estimates offered back to back, so the block holds them back, then with gaps
   run(mixed(0));
+  h.ce.set_gaps(0.4, 12);
   run(mixed(1));
   h.finish(800000);
 

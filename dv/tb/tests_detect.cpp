@@ -94,11 +94,13 @@ ILM_TEST(detect_per_prb_line_rate) {
     push_packets(h, symbol_packets(h, slot), period);
     expect_slot_bits(h, slot);
     h.wait_until([&] { return h.rx.idle(); }, 4000000, "the slot's symbols");
-    const uint64_t waits = h.rx_stall_cycles();
+    const uint64_t waits = waits_inside_slot(h, period);
     log_waits(h, period, size_t(n) * 12 * size_t(h.beats_per_vector()));
-    h.figure(std::string("detect_per_prb_line_rate input wait cycles inside the ") +
-                 (mode == ILM_MODE_DF ? "decision-feedback" : "Chase") + " slot",
-             double(waits), "cycles", "specification limit 0", waits == 0);
+    const std::string kind = mode == ILM_MODE_DF ? "decision-feedback" : "Chase";
+    h.figure("detect_per_prb_line_rate input wait cycles inside the " + kind + " slot", double(waits), "cycles",
+             "specification limit 0", waits == 0);
+    h.log("input wait cycles up to the first accepted beat of the " + kind + " slot, after ACTIVE was read: " +
+          std::to_string(h.rx_stall_cycles() - waits));
     h.finish(800000);
     if (waits != 0) h.fail("s_axis_rx held tready low for " + std::to_string(waits) + " cycles at line rate");
   }

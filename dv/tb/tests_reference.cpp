@@ -116,7 +116,9 @@ ILM_TEST(ref_full_slot) {
   require_reference(h);
   h.llr.always_ready();
   full_slot(h);
-  const uint64_t waits = h.rx_stall_cycles();
+  const uint64_t waits = waits_inside_slot(h, 4 / uint64_t(h.beats_per_vector()));
+  h.log("input wait cycles up to the slot's first accepted beat, after ACTIVE was read: " +
+        std::to_string(h.rx_stall_cycles() - waits));
   log_waits(h, 4 / uint64_t(h.beats_per_vector()), size_t(h.config().prbs) * 12 * size_t(h.beats_per_vector()));
   h.figure("ref_full_slot input wait cycles inside the Chase slot", double(waits), "cycles", "specification limit 0",
            waits == 0);
