@@ -95,7 +95,7 @@ void dump_detect(std::FILE* out, int& id, const DetectSpec& spec) {
       }
       std::fprintf(out, "raw %d", ob.feedback_shift);
       for (int s = 0; s < layers; ++s)
-        std::fprintf(out, " %u %d", unsigned(ob.w_m[perm[s]]), ob.w_s[perm[s]]);
+        std::fprintf(out, " %u %d %u %d", unsigned(ob.w_m[perm[s]]), ob.w_s[perm[s]], unsigned(ob.v_m[s]), ob.v_sh[s]);
       for (int s = 0; s < layers; ++s)
         for (int t = 0; t < layers; ++t) std::fprintf(out, " %d %d", ob.feedback[s][t].real(), ob.feedback[s][t].imag());
       std::fprintf(out, "\n");
@@ -104,6 +104,8 @@ void dump_detect(std::FILE* out, int& id, const DetectSpec& spec) {
       for (int s = 0; s < layers; ++s) std::fprintf(out, " %.17g", of.selection[s]);
       std::fprintf(out, "\nd2");
       for (int s = 0; s < layers; ++s) std::fprintf(out, " %.17g", of.d2[s]);
+      std::fprintf(out, "\nenergy");
+      for (int s = 0; s < layers; ++s) std::fprintf(out, " %.17g", of.energy[s]);
       std::fprintf(out, "\n");
     }
     print_complex(out, "filter", filter.data(), filter.size());

@@ -7,7 +7,8 @@ namespace ilm {
 
 namespace {
 
-constexpr wide kCostLimit = (wide(1) << 26) - 1;
+constexpr wide kCostHigh = (wide(1) << 26) - 1;
+constexpr wide kCostLow = -(wide(1) << 26);
 
 int part_bits(int code) { return code >= 1 && code <= 4 ? code : 1; }
 
@@ -91,9 +92,12 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
       }
       c.u[s] = u;
       int n = w.perm[s] & 7;
-      wide metric = rnd(wide(w.w_m[n]) * distance(u, c.point[s]), w.w_s[n] + 8);
-      if (c.cost + metric > kCostLimit) c.saturated = true;
-      c.cost = std::min(c.cost + metric, kCostLimit);
+      wide energy = wide(u.real()) * u.real() + wide(u.imag()) * u.imag();
+      wide metric = rnd(wide(w.w_m[n]) * distance(u, c.point[s]), w.w_s[n] + 8) -
+                    rnd(wide(w.v_m[s]) * energy, w.v_sh[s] + 8);
+      wide sum = c.cost + metric;
+      if (sum > kCostHigh || sum < kCostLow) c.saturated = true;
+      c.cost = std::clamp(sum, kCostLow, kCostHigh);
     }
     if (c.saturated && detect_sats) ++*detect_sats;
   }

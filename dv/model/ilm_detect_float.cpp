@@ -65,7 +65,7 @@ void score(const OrderFloat& w, const Stages& st, uint16_t llr_scale, bool slice
         trace->point[c][s] = cint(int(slice_part(value.real(), st.stage_code[s])),
                                   int(slice_part(value.imag(), st.stage_code[s])));
       cdouble point(trace->point[c][s].real(), trace->point[c][s].imag());
-      cost += st.weight[s] * std::norm(value - point);
+      cost += st.weight[s] * std::norm(value - point) - w.energy[s] * std::norm(value);
     }
     trace->cost[c] = cost;
   }

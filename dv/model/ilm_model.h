@@ -336,6 +336,8 @@ struct OrderResult {
   int perm[8];  // natural layer of detection stage s
   int feedback_shift;
   cint feedback[8][8];  // [s][t], t < s
+  uint16_t v_m[8];      // energy weight of stage s, field s of feedback word s
+  int v_sh[8];
   bool saturated;
   int saturations;  // counted into WEIGHT_SAT
 };
@@ -366,6 +368,7 @@ struct OrderFloat {
   std::vector<cdouble> filter;  // grid units per unit of y, natural layer order
   cdouble feedback[8][8] = {};  // [s][t] in grid units of stage s per grid unit of stage t
   double weight[8] = {};        // LLR weight, natural layer order
+  double energy[8] = {};        // energy weight (1 - MSE) / c_M of stage s
   double sinr[8] = {};          // unbiased SINR, natural layer order
   double d2[8] = {};            // squared post-sort diagonal of stage s, 0 in LMMSE mode
   double selection[8] = {};     // least SNR of each list-layer choice, sorted column order

@@ -646,6 +646,13 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
     wide g1 = rnd(wide(b.mant) * b.mant, 24);
     gain[s] = rnd(g1 * mc.big_k, 24);
     gain_exp[s] = b.exponent;
+
+    // energy weight (1 - MSE) / c_M
+    wide e = d * mc.big_v;
+    int shift_v = 63;
+    while (shift_v > 0 && shr(e, 32 + mc.small_v - shift_v) >= limit) --shift_v;
+    out.v_m[s] = uint16_t(shr(e, 32 + mc.small_v - shift_v));
+    out.v_sh[s] = shift_v;
   }
 
   // filter rows of the live stages

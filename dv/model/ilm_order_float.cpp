@@ -166,6 +166,7 @@ OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int
     live[s] = energy > 0 && keep >= kUnbiasFloor;
     if (!live[s]) continue;
     gain[s] = 1.0 / keep;
+    out.energy[s] = keep / energy;
     out.sinr[natural] = (d2 - sigma2) / sigma2;
     out.weight[natural] = out.sinr[natural] / energy;
 

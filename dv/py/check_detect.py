@@ -64,9 +64,11 @@ def parse(path):
                 layers = case["layers"]
                 raw = [int(v) for v in values]
                 case["sb"] = raw[0]
-                case["wm"] = raw[1:1 + 2 * layers:2]
-                case["ws"] = raw[2:2 + 2 * layers:2]
-                fb = raw[1 + 2 * layers:]
+                case["wm"] = raw[1:1 + 4 * layers:4]
+                case["ws"] = raw[2:2 + 4 * layers:4]
+                case["vm"] = raw[3:3 + 4 * layers:4]
+                case["vsh"] = raw[4:4 + 4 * layers:4]
+                fb = raw[1 + 4 * layers:]
                 case["fb"] = [[(fb[2 * (s * layers + t)], fb[2 * (s * layers + t) + 1]) for t in range(layers)]
                               for s in range(layers)]
             elif key in ("perm", "qr_perm", "codes"):
@@ -225,6 +227,14 @@ def check_weights(case, problems):
             worst_b = max(worst_b, abs(case["feedback"][s, t] - value) / max(1.0, abs(value)))
         if np.any(case["feedback"][s, s:] != 0):
             problems.append(f"feedback of stage {s} nonzero at or above the diagonal")
+        if not case["fixed"]:
+            expected_energy = keep / energy if live else 0.0
+            if abs(case["energy"][s] - expected_energy) > REL * max(1e-3, expected_energy):
+                problems.append(f"stage {s} energy weight {case['energy'][s]:.6g}, expected {expected_energy:.6g}")
+        elif live:
+            value = case["vm"][s] * 2.0 ** -case["vsh"][s]
+            if abs(value - keep / energy) > 2.0 ** -15 * (keep / energy):
+                problems.append(f"stage {s} energy weight {value:.6g}, expected {keep / energy:.6g}")
         sinr = (d2[s] - sigma ** 2) / sigma ** 2 if live else 0.0
         error = abs(case["weight"][perm[s]] - sinr / energy)
         if error > rel * max(1, sinr / energy) and not (case["fixed"] and sinr > 1e4):
@@ -339,10 +349,13 @@ def list_reference(case, vector):
                     u = (value.real, value.imag)
                     point = (slice_part(u[0], code), slice_part(u[1], code))
             distance = (u[0] - unit * point[0]) ** 2 + (u[1] - unit * point[1]) ** 2
+            energy = u[0] ** 2 + u[1] ** 2
             if fixed:
-                cost = min(cost + rnd(case["wm"][s] * distance, case["ws"][s] + 8), (1 << 26) - 1)
+                metric = rnd(case["wm"][s] * distance, case["ws"][s] + 8) - rnd(case["vm"][s] * energy,
+                                                                                case["vsh"][s] + 8)
+                cost = max(-(1 << 26), min((1 << 26) - 1, cost + metric))
             else:
-                cost += case["weight"][perm[s]] * distance
+                cost += case["weight"][perm[s]] * distance - case["energy"][s] * energy
             points.append(point)
             us.append(u)
         candidates.append((cost, points, us))
