@@ -38,9 +38,17 @@ where ``x_t`` is the grid point (odd integers) of stage ``t``. Feedback word ``s
 
 ``b_st = fb_st * 2^(s_B - 16)``
 
-and ``s_B`` the ``feedback_shift`` of the group record. A stage cancels the decisions of the earlier stages, ``u_s = z_perm[s] - sum over t < s of b_st * x̂_t``, and slices ``u_s`` on its own constellation. The stage metric is ``w_s |u_s - x̂_s|^2`` in LLR units (natural log), where ``w_s`` is the LLR weight of the stage's natural layer in record word 0. The unbiasing factor and each layer's grid scale are folded into ``f`` and ``fb``, so the datapath multiplies by no other constant.
+and ``s_B`` the ``feedback_shift`` of the group record. A stage cancels the decisions of the earlier stages, ``u_s = z_perm[s] - sum over t < s of b_st * x̂_t``, and slices ``u_s`` on its own constellation. The unbiasing factor and each layer's grid scale are folded into ``f`` and ``fb``.
 
-In LMMSE mode the LLR weight is ``SINR / c_M`` of the unbiased LMMSE filter. In decision-feedback and Chase modes it is ``(d_kk^2 - σ^2) / (σ^2 c_M)`` of the layer's stage, the unbiased SINR of decision feedback divided by ``c_M``. Dropping the extended model's ``σ^2 |x|^2`` term in this way makes the sum of the stage metrics the ML metric ``||y - Hx||^2 / σ^2`` up to a constant common to every candidate.
+The stage metric, in LLR units (natural log), is
+
+``m_s = w_s |u_s - x̂_s|^2 - v_s |u_s|^2``
+
+where ``w_s`` is the LLR weight of the stage's natural layer in record word 0 and ``v_s = (1 - σ^2 / d_ss^2) / c_M`` is the stage's energy weight. Feedback word ``s`` holds ``v_s`` in its own field ``s``, which carries no feedback term: bits ``[36s+15:36s]`` are the mantissa ``v_m`` and bits ``[36s+21:36s+16]`` the shift ``v_sh``, with ``v_s = v_m * 2^-v_sh``, and the other bits of the field are zero. A dead stage has ``v_s = 0``.
+
+In LMMSE mode the LLR weight is ``SINR / c_M`` of the unbiased LMMSE filter. In decision-feedback and Chase modes it is ``(d_kk^2 - σ^2) / (σ^2 c_M)`` of the layer's stage, the unbiased SINR of decision feedback divided by ``c_M``.
+
+With these weights the sum of the stage metrics is the ML metric ``||y - Hx||^2 / σ^2`` up to a constant common to every candidate. In unit-energy terms, stage ``s`` of the extended model contributes ``d_ss^2 |v - b|^2 - σ^2 |b|^2``, where ``v = (1 - σ^2 / d_ss^2) u`` is the biased value, and this equals ``(d_ss^2 - σ^2) |u - b|^2 - σ^2 (1 - σ^2 / d_ss^2) |u|^2``. Divided by ``σ^2`` and taken to grid units it is ``m_s``. The second term depends on the earlier decisions through ``u_s``, so it must stay in a candidate's cost. Slicing and the fallback of a bit without a counter-hypothesis compare points of one stage at the same ``u_s``, so neither depends on it.
 
 Downlink terms
 ~~~~~~~~~~~~~~
