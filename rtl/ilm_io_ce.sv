@@ -73,6 +73,7 @@ module ilm_io_ce
   logic                first_sent;
   logic                pending_block;
   logic                ready_q;
+  logic [ QrLaneW-1:0] job_lane;
 
   assign pending_alloc_index = alloc_index;
   assign s_axis_ce_tready = ready_q;
@@ -139,8 +140,8 @@ module ilm_io_ce
     job.list_size = pending_alloc.list_size;
     job.layer_ue = pending_alloc.layer_ue;
     job.layer_code = pending_alloc.layer_code;
-    job.sigma_mant = pending_cfg.sigma_mant;
-    job.sigma_exp = pending_cfg.sigma_exp;
+    job.sigma_mant = pending_alloc.dir ? pending_cfg.alpha_mant : pending_cfg.sigma_mant;
+    job.sigma_exp = pending_alloc.dir ? pending_cfg.alpha_exp : pending_cfg.sigma_exp;
   end
 
   // beats toward the qr lane
@@ -190,6 +191,7 @@ module ilm_io_ce
     fill_mode_n = fill_mode;
     out_push = 1'b0;
     out_beat = '0;
+    out_beat.lane = job_lane;
     out_beat.job = job;
     out_beat.prb = 2'(prb & group_mask);
     out_beat.column = column;
@@ -350,6 +352,7 @@ module ilm_io_ce
       first_sent <= 1'b0;
       pending_block <= 1'b0;
       ready_q <= 1'b0;
+      job_lane <= '0;
       events <= '0;
     end else begin
       state <= state_n;
@@ -380,6 +383,11 @@ module ilm_io_ce
 
       if (ce_first_beat) begin
         first_sent <= 1'b1;
+      end
+
+      // jobs alternate between the lanes in sequence order
+      if (out_push && out_beat.last) begin
+        job_lane <= job_lane + 1'b1;
       end
       if (take) begin
         pending_block <= 1'b0;

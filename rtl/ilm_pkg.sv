@@ -280,6 +280,8 @@ package ilm_pkg;
 
   // estimate path: ilm_io to a QR lane
 
+  localparam int unsigned QrLaneW = 1;
+
   typedef struct packed {
     logic [SeqW-1:0]               seq;
     logic [TagW-1:0]               tag;
@@ -296,6 +298,7 @@ package ilm_pkg;
   } ilm_job_t;
 
   typedef struct packed {
+    logic [QrLaneW-1:0]                    lane;
     logic                                  header;
     ilm_job_t                              job;
     logic [1:0]                            prb;

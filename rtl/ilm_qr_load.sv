@@ -15,7 +15,10 @@ module ilm_qr_load
 
     input  logic ce_valid,
     output logic ce_ready,
+    // the lane field has already steered the beat here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  BeatT ce_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic buffer_free,
     output logic start,
@@ -46,6 +49,10 @@ module ilm_qr_load
   localparam int unsigned ScaleW = 10;
   localparam int unsigned SumW = 2 * QrW + 3;
   localparam logic signed [CeExpW:0] EmptyExp = -(CeExpW + 1)'(32);
+  localparam int unsigned ProductW = SampleW + 17;
+  localparam int unsigned ProductShift = 10;
+  localparam int unsigned AccLimit = 3 * 32 * 43691;
+  localparam logic signed [ProductW-1:0] Third = ProductW'(43691);
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -57,6 +64,7 @@ module ilm_qr_load
 
   typedef logic signed [QrW-1:0] part_t;
   typedef logic signed [NewW-1:0] new_t;
+  typedef logic signed [ProductW-1:0] product_t;
 
   function automatic part_t round_acc(part_t value, logic [ShiftW-1:0] shift);
     logic [ShiftW-1:0] limited;
@@ -70,6 +78,10 @@ module ilm_qr_load
     limited = (shift > ShiftW'(NewW)) ? ShiftW'(NewW) : shift;
     if (limited == '0) return value;
     return (value >>> limited) + new_t'(value[limited-1'b1]);
+  endfunction
+
+  function automatic product_t round_product(product_t value);
+    return (value >>> ProductShift) + product_t'(value[ProductShift-1]);
   endfunction
 
   function automatic logic [BitW-1:0] bit_length(logic [QrW-1:0] value);
@@ -91,7 +103,7 @@ module ilm_qr_load
   logic [1:0] average_shift;
   logic signed [CeExpW:0] acc_exp;
   logic [2:0] prbs_seen;
-  logic [1:0] setup_count;
+  logic [2:0] setup_count;
 
   // per-PRB alignment, fixed at the PRB's first beat
   logic prb_first;
@@ -194,7 +206,7 @@ module ilm_qr_load
         end
         LOAD_SETUP: begin
           setup_count <= setup_count + 1'b1;
-          if (setup_count == 2'd3) state <= LOAD_PASS;
+          if (setup_count == 3'd4) state <= LOAD_PASS;
         end
         LOAD_PASS: begin
           if (pass_issue_done) state <= LOAD_FLUSH;
@@ -204,6 +216,52 @@ module ilm_qr_load
         end
         default: state <= LOAD_IDLE;
       endcase
+    end
+  end
+
+  // stage 0 multiplies each part by K_n, which is 4/3 of 2^15 for a group of 3 PRBs
+
+  logic three;
+  logic s0_valid;
+  logic s0_write;
+  logic s0_first;
+  logic s0_up;
+  logic s0_prb_start;
+  logic [ShiftW-1:0] s0_shift;
+  logic [ColumnW-1:0] s0_column;
+  logic [RowW-1:0] s0_row;
+  logic [PortsPerBeat-1:0][1:0][ProductW-1:0] s0_product;
+
+  assign three = (job.prb_count == 3'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s0_valid <= 1'b0;
+    end else begin
+      s0_valid <= accept && (state == LOAD_DATA);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s0_write <= now_write;
+    s0_first <= now_first;
+    s0_up <= now_up;
+    s0_shift <= now_shift;
+    s0_prb_start <= first_of_prb;
+    s0_column <= ColumnW'(ce_beat.column);
+    s0_row <= RowW'(ce_beat.beat * PortsPerBeat);
+    for (int port = 0; port < PortsPerBeat; port++) begin
+      logic signed [SampleW:0] re;
+      logic signed [SampleW:0] im;
+      re = (SampleW + 1)'($signed(ce_beat.data[port][SampleW-1:0]));
+      im = (SampleW + 1)'($signed(ce_beat.data[port][2*SampleW-1:SampleW]));
+      if (ce_beat.job.dir) im = -im;
+      if (ce_beat.zero) begin
+        re = '0;
+        im = '0;
+      end
+      s0_product[port][0] <= three ? ProductW'(re) * Third : ProductW'(re) <<< 15;
+      s0_product[port][1] <= three ? ProductW'(im) * Third : ProductW'(im) <<< 15;
     end
   end
 
@@ -223,34 +281,24 @@ module ilm_qr_load
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= accept && (state == LOAD_DATA);
+      s1_valid <= s0_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_write <= now_write;
-    s1_first <= now_first;
-    s1_up <= now_up;
-    s1_shift <= now_shift;
-    s1_prb_start <= first_of_prb;
-    s1_column <= ColumnW'(ce_beat.column);
-    s1_row <= RowW'(ce_beat.beat * PortsPerBeat);
+    s1_write <= s0_write;
+    s1_first <= s0_first;
+    s1_up <= s0_up;
+    s1_shift <= s0_shift;
+    s1_prb_start <= s0_prb_start;
+    s1_column <= s0_column;
+    s1_row <= s0_row;
     for (int port = 0; port < PortsPerBeat; port++) begin
-      logic signed [SampleW:0] re;
-      logic signed [SampleW:0] im;
-      new_t scaled_re;
-      new_t scaled_im;
-      re = (SampleW + 1)'($signed(ce_beat.data[port][SampleW-1:0]));
-      im = (SampleW + 1)'($signed(ce_beat.data[port][2*SampleW-1:SampleW]));
-      if (ce_beat.job.dir) im = -im;
-      if (ce_beat.zero) begin
-        re = '0;
-        im = '0;
+      for (int part = 0; part < 2; part++) begin
+        new_t scaled;
+        scaled = new_t'(round_product(s0_product[port][part]));
+        s1_new[port][part] <= s0_up ? scaled : round_new(scaled, s0_shift);
       end
-      scaled_re = new_t'(re) <<< AccFraction;
-      scaled_im = new_t'(im) <<< AccFraction;
-      s1_new[port][0] <= now_up ? scaled_re : round_new(scaled_re, now_shift);
-      s1_new[port][1] <= now_up ? scaled_im : round_new(scaled_im, now_shift);
     end
   end
 
@@ -299,15 +347,15 @@ module ilm_qr_load
   always_ff @(posedge clk) begin
     if (state == LOAD_SETUP) begin
       unique case (setup_count)
-        2'd1: begin
+        3'd2: begin
           h_bits <= bit_length(magnitude_or);
           sigma_bits <= bit_length(QrW'(job.sigma_mant));
         end
-        2'd2: begin
+        3'd3: begin
           h_top <= ScaleW'(acc_exp) - ScaleW'(AccFraction) - ScaleW'(average_shift) + ScaleW'(h_bits);
           sigma_top <= sigma_exp + ScaleW'(sigma_bits);
         end
-        2'd3: begin
+        3'd4: begin
           logic signed [ScaleW-1:0] top;
           logic signed [ScaleW-1:0] sigma_shift;
           if (h_bits != '0 && (sigma_bits == '0 || h_top >= sigma_top)) top = h_top;
@@ -502,7 +550,7 @@ module ilm_qr_load
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == LOAD_DATA && first_of_prb
       |-> ce_beat.prb == prbs_seen[1:0]);
   ilm_qr_load_acc_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s1_write |-> sum_magnitude <= QrW'(1 << 22));
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s1_write |-> sum_magnitude <= QrW'(AccLimit));
   ilm_qr_load_prb_count :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == LOAD_DATA && ce_beat.last
       |-> prbs_seen + (first_of_prb ? 3'd1 : 3'd0) == ((job.prb_count == '0) ? 3'd1 : job.prb_count));

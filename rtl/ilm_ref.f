@@ -32,6 +32,7 @@ rtl/ilm_qr_load.sv
 rtl/ilm_qr_matrix.sv
 rtl/ilm_qr_out.sv
 rtl/ilm_qr.sv
+rtl/ilm_qr_route.sv
 rtl/ilm_regs.sv
 rtl/ilm_sched_commit.sv
 rtl/ilm_sched.sv

@@ -180,39 +180,77 @@ module ilm_top
   ilm_ws_write_t  ws_write;
 
   logic [Cfg.qr_lanes-1:0] rsqrt_req_valid;
-  // lane 1 is not instantiated yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Cfg.qr_lanes-1:0] rsqrt_req_ready;
   ilm_rsqrt_req_t [Cfg.qr_lanes-1:0] rsqrt_req;
   logic [Cfg.qr_lanes-1:0] rsqrt_rsp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   ilm_rsqrt_rsp_t rsqrt_rsp;
 
   logic [IncW-1:0] qr_sat_inc;
   logic [IncW-1:0] order_sat_inc;
 
-  ilm_qr #(
-      .Cfg(Cfg)
-  ) u_qr_lane0 (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .ce_valid       (ce_valid),
-      .ce_ready       (ce_ready),
-      .ce_beat        (ce_beat),
-      .rsqrt_req_valid(rsqrt_req_valid[0]),
-      .rsqrt_req_ready(rsqrt_req_ready[0]),
-      .rsqrt_req      (rsqrt_req[0]),
-      .rsqrt_rsp_valid(rsqrt_rsp_valid[0]),
-      .rsqrt_rsp      (rsqrt_rsp),
-      .result_valid   (qr_valid),
-      .result_ready   (qr_ready),
-      .result         (qr_word),
-      .sat_inc        (qr_sat_inc)
-  );
+  logic [Cfg.qr_lanes-1:0] lane_ce_valid;
+  logic [Cfg.qr_lanes-1:0] lane_ce_ready;
+  logic [Cfg.qr_lanes-1:0] lane_valid;
+  logic [Cfg.qr_lanes-1:0] lane_ready;
+  ilm_qr_word_t [Cfg.qr_lanes-1:0] lane_word;
+  logic [Cfg.qr_lanes-1:0][IncW-1:0] lane_sat_inc;
 
-  // the second lane joins here
-  assign rsqrt_req_valid[1] = 1'b0;
-  assign rsqrt_req[1] = '0;
+  // each job's estimates go to the lane named in its beats
+  for (genvar lane = 0; lane < Cfg.qr_lanes; lane++) begin : g_qr_lane
+    assign lane_ce_valid[lane] = ce_valid && (ce_beat.lane == QrLaneW'(lane));
+
+    ilm_qr #(
+        .Cfg(Cfg)
+    ) u_qr (
+        .clk            (clk),
+        .rst_n          (rst_n_sync),
+        .ce_valid       (lane_ce_valid[lane]),
+        .ce_ready       (lane_ce_ready[lane]),
+        .ce_beat        (ce_beat),
+        .rsqrt_req_valid(rsqrt_req_valid[lane]),
+        .rsqrt_req_ready(rsqrt_req_ready[lane]),
+        .rsqrt_req      (rsqrt_req[lane]),
+        .rsqrt_rsp_valid(rsqrt_rsp_valid[lane]),
+        .rsqrt_rsp      (rsqrt_rsp),
+        .result_valid   (lane_valid[lane]),
+        .result_ready   (lane_ready[lane]),
+        .result         (lane_word[lane]),
+        .sat_inc        (lane_sat_inc[lane])
+    );
+  end
+
+  assign ce_ready = lane_ce_ready[ce_beat.lane];
+
+  always_comb begin
+    qr_sat_inc = '0;
+    for (int lane = 0; lane < Cfg.qr_lanes; lane++) qr_sat_inc += lane_sat_inc[lane];
+  end
+
+  // downlink results go to the precoder, which joins at prec_qr_ready; until then they are
+  // taken and dropped so that uplink jobs behind them still flow
+  logic prec_qr_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  logic prec_qr_valid;
+  ilm_qr_word_t prec_qr_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign prec_qr_ready = 1'b1;
+
+  ilm_qr_route #(
+      .Cfg(Cfg)
+  ) u_qr_route (
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .lane_valid(lane_valid),
+      .lane_ready(lane_ready),
+      .lane_word (lane_word),
+      .ul_valid  (qr_valid),
+      .ul_ready  (qr_ready),
+      .ul_word   (qr_word),
+      .dl_valid  (prec_qr_valid),
+      .dl_ready  (prec_qr_ready),
+      .dl_word   (prec_qr_word)
+  );
 
   ilm_rsqrt #(
       .Requesters(Cfg.qr_lanes)
