@@ -1,7 +1,7 @@
 QR_BUILD := $(BUILD)/qr
-QR_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_rsqrt_table.sv rtl/ilm_rsqrt.sv \
+QR_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_skid.sv rtl/ilm_rsqrt_table.sv rtl/ilm_rsqrt.sv \
 	rtl/ilm_qr_cmul.sv rtl/ilm_qr_norm2.sv rtl/ilm_qr_matrix.sv rtl/ilm_qr_load.sv \
-	rtl/ilm_qr_scale.sv rtl/ilm_qr_core.sv rtl/ilm_qr_out.sv rtl/ilm_qr.sv dv/unit/qr/ilm_qr_tb.sv
+	rtl/ilm_qr_scale.sv rtl/ilm_qr_core.sv rtl/ilm_qr_out.sv rtl/ilm_qr.sv rtl/ilm_qr_route.sv dv/unit/qr/ilm_qr_tb.sv
 QR_CPP := $(abspath dv/unit/qr/tb_qr.cpp $(wildcard dv/model/ilm_*.cpp))
 QR_DEPS := $(QR_RTL) $(QR_CPP) $(wildcard dv/model/*.h)
 QR_SEEDS_REF := 1 2

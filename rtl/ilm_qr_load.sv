@@ -49,10 +49,10 @@ module ilm_qr_load
   localparam int unsigned ScaleW = 10;
   localparam int unsigned SumW = 2 * QrW + 3;
   localparam logic signed [CeExpW:0] EmptyExp = -(CeExpW + 1)'(32);
-  localparam int unsigned ProductW = SampleW + 17;
-  localparam int unsigned ProductShift = 10;
-  localparam int unsigned AccLimit = 3 * 32 * 43691;
-  localparam logic signed [ProductW-1:0] Third = ProductW'(43691);
+  localparam int unsigned ProductW = SampleW + 21;
+  localparam int unsigned ProductShift = 14;
+  localparam int unsigned AccLimit = 3 * 2 * 699051;
+  localparam logic signed [ProductW-1:0] Third = ProductW'(699051);
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -219,7 +219,7 @@ module ilm_qr_load
     end
   end
 
-  // stage 0 multiplies each part by K_n, which is 4/3 of 2^15 for a group of 3 PRBs
+  // stage 0 multiplies each part by K_n, which is 4/3 of 2^19 for a group of 3 PRBs
 
   logic three;
   logic s0_valid;
@@ -260,8 +260,8 @@ module ilm_qr_load
         re = '0;
         im = '0;
       end
-      s0_product[port][0] <= three ? ProductW'(re) * Third : ProductW'(re) <<< 15;
-      s0_product[port][1] <= three ? ProductW'(im) * Third : ProductW'(im) <<< 15;
+      s0_product[port][0] <= three ? ProductW'(re) * Third : ProductW'(re) <<< 19;
+      s0_product[port][1] <= three ? ProductW'(im) * Third : ProductW'(im) <<< 19;
     end
   end
 

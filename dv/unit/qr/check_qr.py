@@ -25,6 +25,7 @@ def parse(path):
             "sigma_exp": int(words[6]),
             "in_range": words[7] == "1",
             "label": words[8],
+            "dir": int(words[9]),
             "prbs": [],
         }
         index += 1
@@ -67,12 +68,11 @@ def check(job):
     failures = []
     ports, layers = job["ports"], job["layers"]
     count = len(job["prbs"])
-    divisor = 1 if count == 1 else (2 if count == 2 else 4)
     h = np.zeros((ports, layers), dtype=complex)
     for zero, exponent, values in job["prbs"]:
         if not zero:
-            h += values * 2.0**exponent
-    h /= divisor
+            h += (values.conj() if job["dir"] else values) * 2.0**exponent
+    h /= count
     sigma = job["sigma_mant"] * 2.0 ** job["sigma_exp"]
     a = np.vstack([h, sigma * np.eye(layers)]) * 2.0 ** -job["exponent"]
 

@@ -15,6 +15,7 @@ module ilm_qr_tb
 
     input  logic                              ce_valid,
     output logic                              ce_ready,
+    input  logic                              ce_lane,
     input  logic                              ce_header,
     input  logic [                  SeqW-1:0] ce_seq,
     input  logic [                  TagW-1:0] ce_tag,
@@ -42,12 +43,17 @@ module ilm_qr_tb
     output logic [     ExpW-1:0] rsp_exponent,
     output logic [RsqrtTagW-1:0] rsp_tag,
 
-    output logic                        result_valid,
-    input  logic                        result_ready,
+    output logic [                 1:0] lane_header,
+    output logic                        ul_valid,
+    input  logic                        ul_ready,
+    output logic                        dl_valid,
+    input  logic                        dl_ready,
+    input  logic                        result_dl,
     output logic [                 1:0] result_kind,
     output logic [                 5:0] result_row,
     output logic [ MaxLayers*2*QrW-1:0] result_data,
     output logic                        result_last,
+    output logic                        result_dir,
     output logic [            SeqW-1:0] result_seq,
     output logic [            TagW-1:0] result_tag,
     output logic [          GroupW-1:0] result_group,
@@ -65,16 +71,27 @@ module ilm_qr_tb
     output logic [IncW-1:0] sat_inc
 );
 
+  localparam int unsigned Lanes = Cfg.qr_lanes;
+
   ilm_ce_beat_t beat;
   ilm_qr_word_t word;
-  logic [1:0] rsqrt_req_valid;
-  logic [1:0] rsqrt_req_ready;
-  ilm_rsqrt_req_t [1:0] rsqrt_req;
-  logic [1:0] rsqrt_rsp_valid;
+  ilm_qr_word_t ul_word;
+  ilm_qr_word_t dl_word;
+  logic [Lanes:0] rsqrt_req_valid;
+  logic [Lanes:0] rsqrt_req_ready;
+  ilm_rsqrt_req_t [Lanes:0] rsqrt_req;
+  logic [Lanes:0] rsqrt_rsp_valid;
   ilm_rsqrt_rsp_t rsqrt_rsp;
+  logic [Lanes-1:0] lane_ce_valid;
+  logic [Lanes-1:0] lane_ce_ready;
+  logic [Lanes-1:0] lane_valid;
+  logic [Lanes-1:0] lane_ready;
+  ilm_qr_word_t [Lanes-1:0] lane_word;
+  logic [Lanes-1:0][IncW-1:0] lane_sat_inc;
 
   always_comb begin
     beat = '0;
+    beat.lane = ce_lane;
     beat.header = ce_header;
     beat.job.seq = ce_seq;
     beat.job.tag = ce_tag;
@@ -93,32 +110,62 @@ module ilm_qr_tb
     beat.last = ce_last;
   end
 
-  ilm_qr #(
+  // lanes and route wired as in ilm_top
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    assign lane_ce_valid[lane] = ce_valid && (ce_lane == 1'(lane));
+    assign lane_header[lane] = lane_valid[lane] && lane_ready[lane]
+        && lane_word[lane].kind == ILM_QRW_HEADER;
+
+    ilm_qr #(
+        .Cfg(Cfg)
+    ) u_qr (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ce_valid       (lane_ce_valid[lane]),
+        .ce_ready       (lane_ce_ready[lane]),
+        .ce_beat        (beat),
+        .rsqrt_req_valid(rsqrt_req_valid[lane]),
+        .rsqrt_req_ready(rsqrt_req_ready[lane]),
+        .rsqrt_req      (rsqrt_req[lane]),
+        .rsqrt_rsp_valid(rsqrt_rsp_valid[lane]),
+        .rsqrt_rsp      (rsqrt_rsp),
+        .result_valid   (lane_valid[lane]),
+        .result_ready   (lane_ready[lane]),
+        .result         (lane_word[lane]),
+        .sat_inc        (lane_sat_inc[lane])
+    );
+  end
+
+  assign ce_ready = lane_ce_ready[ce_lane];
+  assign sat_inc  = lane_sat_inc[0] + lane_sat_inc[1];
+
+  ilm_qr_route #(
       .Cfg(Cfg)
-  ) u_qr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ce_valid       (ce_valid),
-      .ce_ready       (ce_ready),
-      .ce_beat        (beat),
-      .rsqrt_req_valid(rsqrt_req_valid[0]),
-      .rsqrt_req_ready(rsqrt_req_ready[0]),
-      .rsqrt_req      (rsqrt_req[0]),
-      .rsqrt_rsp_valid(rsqrt_rsp_valid[0]),
-      .rsqrt_rsp      (rsqrt_rsp),
-      .result_valid   (result_valid),
-      .result_ready   (result_ready),
-      .result         (word),
-      .sat_inc        (sat_inc)
+  ) u_route (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .lane_valid(lane_valid),
+      .lane_ready(lane_ready),
+      .lane_word (lane_word),
+      .ul_valid  (ul_valid),
+      .ul_ready  (ul_ready),
+      .ul_word   (ul_word),
+      .dl_valid  (dl_valid),
+      .dl_ready  (dl_ready),
+      .dl_word   (dl_word)
   );
 
-  assign rsqrt_req_valid[1] = probe_valid;
-  assign probe_ready = rsqrt_req_ready[1];
-  assign rsqrt_req[1].value = probe_value;
-  assign rsqrt_req[1].tag = probe_tag;
+  // the bench reads one port's word per evaluation
+  assign word = result_dl ? dl_word : ul_word;
+
+  // requester Lanes is the probe port
+  assign rsqrt_req_valid[Lanes] = probe_valid;
+  assign probe_ready = rsqrt_req_ready[Lanes];
+  assign rsqrt_req[Lanes].value = probe_value;
+  assign rsqrt_req[Lanes].tag = probe_tag;
 
   ilm_rsqrt #(
-      .Requesters(2)
+      .Requesters(Lanes + 1)
   ) u_rsqrt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -129,8 +176,8 @@ module ilm_qr_tb
       .rsp      (rsqrt_rsp)
   );
 
-  assign probe_rsp_valid = rsqrt_rsp_valid[1];
-  assign lane_rsp_valid = rsqrt_rsp_valid[0];
+  assign probe_rsp_valid = rsqrt_rsp_valid[Lanes];
+  assign lane_rsp_valid = |rsqrt_rsp_valid[Lanes-1:0];
   assign rsp_mant = rsqrt_rsp.mant;
   assign rsp_exponent = rsqrt_rsp.exponent;
   assign rsp_tag = rsqrt_rsp.tag;
@@ -139,6 +186,7 @@ module ilm_qr_tb
   assign result_row = word.row;
   assign result_data = word.data;
   assign result_last = word.last;
+  assign result_dir = word.header.job.dir;
   assign result_seq = word.header.job.seq;
   assign result_tag = word.header.job.tag;
   assign result_group = word.header.job.group;

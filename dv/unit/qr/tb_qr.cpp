@@ -33,10 +33,15 @@ const char* const kConfigName = "ref";
 
 constexpr int kRsqrtLatency = 10;
 constexpr int kJobCycleLimit = 400;
+constexpr int kJobIntervalBudget = 200;
 constexpr int kTimingJobs = 24;
 
 struct TbJob {
   ilm::QrJobIn in;
+  int dir = 0;
+  // a short group's model input, formed by the bench's own averaging rule
+  bool has_equivalent = false;
+  ilm::QrJobIn equivalent;
   int seq = 0;
   int tag = 0;
   int group = 0;
@@ -47,6 +52,7 @@ struct TbJob {
 struct Stats {
   int errors = 0;
   long jobs_checked = 0;
+  long downlink_checked = 0;
   long probes_checked = 0;
   long saturations_expected = 0;
   long saturations_seen = 0;
@@ -124,6 +130,115 @@ TbJob make_job(int layers, int group_size, const std::vector<cdouble>& h, double
     job.in.prbs.push_back(quantized_prb(hp, rng.uniform(0, 2)));
   }
   set_sigma(job.in, ratio);
+  job.label = label;
+  return job;
+}
+
+// the model input of a job: estimates conjugated on load for a downlink job
+ilm::QrJobIn model_input(const TbJob& job) {
+  ilm::QrJobIn in = job.has_equivalent ? job.equivalent : job.in;
+  if (job.dir)
+    for (ilm::QrPrb& prb : in.prbs)
+      for (cint& value : prb.h) value = std::conj(value);
+  return in;
+}
+
+// A group of 3 PRBs accumulates v = rnd(699051 u, 14) per block. With the three blocks at one
+// exponent e, the sum x equals 32 (a1 + a2 + a3) + b, which a 4-PRB group with three blocks at e
+// and a fourth at e - 5 accumulates exactly, with the same g = 2. The model checks that group.
+void make_equivalent(TbJob& job) {
+  const ilm::QrJobIn& in = job.in;
+  ilm::QrJobIn eq = in;
+  eq.prbs.assign(4, ilm::QrPrb{});
+  for (int p = 0; p < 4; ++p) {
+    eq.prbs[size_t(p)].zero = false;
+    eq.prbs[size_t(p)].exponent = p < 3 ? in.prbs[0].exponent : in.prbs[0].exponent - 5;
+    eq.prbs[size_t(p)].h.assign(in.prbs[0].h.size(), cint(0, 0));
+  }
+  auto rnd14 = [](int64_t value) { return (value + (int64_t(1) << 13)) >> 14; };
+  for (size_t n = 0; n < in.prbs[0].h.size(); ++n) {
+    int64_t x[2] = {0, 0};
+    for (const ilm::QrPrb& prb : in.prbs) {
+      cint u = job.dir ? std::conj(prb.h[n]) : prb.h[n];
+      x[0] += rnd14(int64_t(u.real()) * 699051);
+      x[1] += rnd14(int64_t(u.imag()) * 699051);
+    }
+    int parts[4][2];
+    for (int i = 0; i < 2; ++i) {
+      int64_t a = (x[i] + 16) >> 5;
+      int64_t b = x[i] - 32 * a;
+      int64_t third = a / 3;
+      parts[0][i] = int(third);
+      parts[1][i] = int(third);
+      parts[2][i] = int(a - 2 * third);
+      parts[3][i] = int(b);
+    }
+    // conjugated back, since model_input conjugates a downlink job again
+    for (int p = 0; p < 4; ++p) {
+      cint value(parts[p][0], parts[p][1]);
+      eq.prbs[size_t(p)].h[n] = job.dir ? std::conj(value) : value;
+    }
+  }
+  job.equivalent = eq;
+  job.has_equivalent = true;
+}
+
+// three PRBs at one exponent, parts below 24,000 so that the equivalent group fits 16 bits
+TbJob short_group_job(int layers, const std::vector<cdouble>& h, double ratio, int dir,
+                      ilm::Rng& rng) {
+  TbJob job;
+  job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+  job.in.layers = layers;
+  job.dir = dir;
+  ilm::QrPrb first = quantized_prb(h, 1);
+  double scale = std::ldexp(1.0, -first.exponent);
+  for (int p = 0; p < 3; ++p) {
+    std::vector<cdouble> hp = perturbed(h, 0.05, rng);
+    ilm::QrPrb prb;
+    prb.zero = false;
+    prb.exponent = first.exponent;
+    for (const cdouble& value : hp)
+      prb.h.push_back(cint(int(std::clamp(std::round(value.real() * scale), -24000.0, 24000.0)),
+                           int(std::clamp(std::round(value.imag() * scale), -24000.0, 24000.0))));
+    job.in.prbs.push_back(prb);
+  }
+  set_sigma(job.in, ratio);
+  job.label = dir ? "short-group-dl" : "short-group";
+  make_equivalent(job);
+  return job;
+}
+
+// Working entries equal the estimates when sigma sets the exponent 21 above a block exponent of
+// 0, so the norms are exact sums of squares. Column `low` holds the least norm and is orthogonal
+// to every other column, so its step leaves them unchanged. Columns `odd` < `even` then have norms
+// one unit apart, the lower index the larger.
+TbJob one_apart_job(int low, int odd, int even, const std::string& label) {
+  TbJob job;
+  job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+  job.in.layers = kLayers;
+  ilm::QrPrb prb;
+  prb.zero = false;
+  prb.exponent = 0;
+  prb.h.assign(size_t(kPorts) * kLayers, cint(0, 0));
+  auto at = [&](int column, int port) -> cint& { return prb.h[size_t(column) * kPorts + port]; };
+  int next_port = 5;
+  for (int column = 0; column < kLayers; ++column) {
+    if (column == low) {
+      at(column, 0) = cint(90, 0);
+    } else if (column == even) {
+      at(column, 2) = cint(100, 0);
+    } else if (column == odd) {
+      at(column, 3) = cint(0, 100);
+      at(column, 4) = cint(1, 0);
+    } else {
+      at(column, next_port++) = cint(200 + column, -3);
+    }
+  }
+  job.in.prbs.push_back(prb);
+  // sigma = 40000 * 2^5, so E = 21, the shift to the working format is 5 and s_w is even
+  job.in.sigma_mant = 40000;
+  job.in.sigma_exp = 5;
+  job.in_range = false;
   job.label = label;
   return job;
 }
@@ -237,6 +352,33 @@ std::vector<TbJob> directed_jobs(ilm::Rng& rng) {
     job.in_range = false;
     jobs.push_back(job);
   }
+
+  // downlink jobs: conjugated estimates, sqrt(alpha) in the sigma fields
+  for (int g : groups) {
+    TbJob job = make_job(kLayers, g, gaussian(kLayers, 1.0, rng),
+                         std::ldexp(1.0, rng.uniform(-6, 2)), rng, "downlink");
+    job.dir = 1;
+    jobs.push_back(job);
+  }
+  {
+    int layers = rng.uniform(1, kLayers);
+    TbJob job = make_job(layers, 2, gaussian(layers, 1.0, rng), 0.05, rng, "downlink-zero-prb");
+    job.in.prbs[1].zero = true;
+    job.dir = 1;
+    jobs.push_back(job);
+  }
+
+  // a short last group of 3 PRBs, uplink and downlink
+  for (int dir = 0; dir < 2; ++dir)
+    for (int rep = 0; rep < 2; ++rep) {
+      int layers = rep ? kLayers : rng.uniform(1, kLayers);
+      jobs.push_back(short_group_job(layers, gaussian(layers, 1.0, rng),
+                                     std::ldexp(1.0, rng.uniform(-6, 2)), dir, rng));
+    }
+
+  // initial norms one unit apart, and norms one unit apart after the first step
+  jobs.push_back(one_apart_job(2, 0, 1, "one-apart-load"));
+  jobs.push_back(one_apart_job(0, 1, 2, "one-apart-step"));
   return jobs;
 }
 
@@ -256,13 +398,20 @@ std::vector<TbJob> random_jobs(int count, ilm::Rng& rng) {
     }
     double ratio = std::ldexp(1.0, -8) * std::pow(2.0, 12.0 * (rng.bits(16) / 65536.0));
     jobs.push_back(make_job(layers, g, h, ratio, rng, "random"));
+    jobs.back().dir = rng.bits(2) == 0 ? 1 : 0;
   }
   return jobs;
 }
 
 // bench
 
+struct Timing {
+  std::vector<long> lane[2];  // header cycles at each lane's result port
+  std::vector<long> route;    // header cycles at the route's outputs
+};
+
 struct Beat {
+  int lane = 0;
   bool header = false;
   int prb = 0;
   int column = 0;
@@ -274,9 +423,10 @@ struct Beat {
   const TbJob* job = nullptr;
 };
 
-std::vector<Beat> beats_of(const TbJob& job) {
+std::vector<Beat> beats_of(const TbJob& job, int lane) {
   std::vector<Beat> beats;
   Beat header;
+  header.lane = lane;
   header.header = true;
   header.job = &job;
   beats.push_back(header);
@@ -286,6 +436,7 @@ std::vector<Beat> beats_of(const TbJob& job) {
     for (int c = 0; c < job.in.layers; ++c)
       for (int b = 0; b < per_column; ++b) {
         Beat beat;
+        beat.lane = lane;
         beat.prb = int(p);
         beat.column = c;
         beat.beat = b;
@@ -308,6 +459,7 @@ struct Received {
   int row;
   bool last;
   cint data[8];
+  int dir;
   int seq, tag, group, layers, prb_count, sigma_mant, sigma_exp;
   int exponent;
   int perm[8];
@@ -342,13 +494,16 @@ class Bench {
       top_->clk = 0;
       top_->eval();
       if (top_->ce_ready) fail("ce_ready high during reset");
-      if (top_->result_valid) fail("result_valid high during reset");
+      if (top_->ul_valid || top_->dl_valid) fail("result valid high during reset");
       top_->clk = 1;
       top_->eval();
     }
     top_->rst_n = 1;
-    expected_.clear();
-    words_.clear();
+    for (int port = 0; port < 2; ++port) {
+      expected_[port].clear();
+      words_[port].clear();
+    }
+    next_lane_ = 0;
     probes_.clear();
     stream_.clear();
     stream_pos_ = 0;
@@ -357,23 +512,26 @@ class Bench {
   }
 
   // runs jobs through the lane, then checks every result
+  // jobs alternate between the lanes from reset, as ilm_io assigns them
   void run(const std::vector<TbJob>& jobs, double gap, double stall, bool probe,
-           std::vector<long>* header_cycles = nullptr, long abort_after = -1) {
+           Timing* timing = nullptr, long abort_after = -1) {
     for (const TbJob& job : jobs) {
-      std::vector<Beat> beats = beats_of(job);
+      std::vector<Beat> beats = beats_of(job, next_lane_);
+      next_lane_ ^= 1;
       stream_.insert(stream_.end(), beats.begin(), beats.end());
-      expected_.push_back(&job);
+      expected_[job.dir].push_back(&job);
     }
     long watchdog = long(jobs.size()) * 3000 + 5000;
     long start = cycle_;
-    while (!expected_.empty() || stream_pos_ < stream_.size() || !probes_.empty()) {
+    while (!expected_[0].empty() || !expected_[1].empty() || stream_pos_ < stream_.size() ||
+           !probes_.empty()) {
       if (abort_after >= 0 && cycle_ - start >= abort_after) return;
       if (cycle_ - start > watchdog) {
-        fail("watchdog: " + std::to_string(expected_.size()) + " results missing after " +
-             std::to_string(cycle_ - start) + " cycles");
+        fail("watchdog: " + std::to_string(expected_[0].size() + expected_[1].size()) +
+             " results missing after " + std::to_string(cycle_ - start) + " cycles");
         return;
       }
-      step(gap, stall, probe && cycle_ - start < watchdog / 2, header_cycles);
+      step(gap, stall, probe && cycle_ - start < watchdog / 2, timing);
     }
   }
 
@@ -391,17 +549,19 @@ class Bench {
   void idle_inputs() {
     top_->ce_valid = 0;
     top_->probe_valid = 0;
-    top_->result_ready = 0;
+    top_->ul_ready = 0;
+    top_->dl_ready = 0;
   }
 
   double uniform() { return rng_.bits(24) / double(1 << 24); }
 
   void drive_beat(const Beat& beat) {
     const TbJob& job = *beat.job;
+    top_->ce_lane = beat.lane;
     top_->ce_header = beat.header;
     top_->ce_seq = job.seq & 0x1ff;
     top_->ce_tag = job.tag & 0xff;
-    top_->ce_dir = 0;
+    top_->ce_dir = job.dir;
     top_->ce_group = job.group & 0x1ff;
     top_->ce_prb_count = int(job.in.prbs.size());
     top_->ce_layers = job.in.layers;
@@ -434,12 +594,13 @@ class Bench {
     }
   }
 
-  void step(double gap, double stall, bool probe, std::vector<long>* header_cycles) {
+  void step(double gap, double stall, bool probe, Timing* timing) {
     top_->clk = 0;
     bool offer = stream_pos_ < stream_.size() && uniform() >= gap;
     top_->ce_valid = offer;
     if (offer) drive_beat(stream_[stream_pos_]);
-    top_->result_ready = uniform() >= stall;
+    top_->ul_ready = uniform() >= stall;
+    top_->dl_ready = uniform() >= stall;
     if (!probe_hold_ && probe && rng_.bits(3) == 0) {
       probe_hold_ = true;
       probe_value_ = probe_value();
@@ -451,10 +612,19 @@ class Bench {
     top_->eval();
 
     bool ce_fire = top_->ce_valid && top_->ce_ready;
-    bool result_fire = top_->result_valid && top_->result_ready;
+    bool fire[2] = {top_->ul_valid && top_->ul_ready, top_->dl_valid && top_->dl_ready};
     bool probe_fire = top_->probe_valid && top_->probe_ready;
     if (top_->probe_rsp_valid) check_probe();
-    if (result_fire) take_word(header_cycles);
+    if (timing) {
+      for (int lane = 0; lane < 2; ++lane)
+        if ((top_->lane_header >> lane) & 1) timing->lane[lane].push_back(cycle_);
+    }
+    for (int port = 0; port < 2; ++port) {
+      if (!fire[port]) continue;
+      top_->result_dl = port;
+      top_->eval();
+      take_word(port, timing);
+    }
     sat_seen_ += top_->sat_inc;
 
     top_->clk = 1;
@@ -499,7 +669,7 @@ class Bench {
     ++stats.probes_checked;
   }
 
-  void take_word(std::vector<long>* header_cycles) {
+  void take_word(int port, Timing* timing) {
     Received word{};
     word.kind = top_->result_kind;
     word.row = top_->result_row;
@@ -511,6 +681,7 @@ class Bench {
       word.inv_mant[m] = uint32_t(field(top_->result_inv_mant, 24 * m, 24));
       word.inv_exp[m] = int(signed_field((top_->result_inv_exp >> (8 * m)) & 0xff, 8));
     }
+    word.dir = top_->result_dir;
     word.seq = top_->result_seq;
     word.tag = top_->result_tag;
     word.group = top_->result_group;
@@ -521,34 +692,38 @@ class Bench {
     word.exponent = int(signed_field(top_->result_exponent, 8));
     word.sigma = top_->result_sigma;
     word.saturated = top_->result_saturated;
-    if (word.kind == 0 && header_cycles) header_cycles->push_back(cycle_);
-    words_.push_back(word);
+    if (word.kind == 0 && timing) timing->route.push_back(cycle_);
+    words_[port].push_back(word);
     if (word.last) {
-      check_job();
-      words_.clear();
+      check_job(port);
+      words_[port].clear();
     }
   }
 
-  void check_job() {
-    if (expected_.empty()) {
-      fail("result with no job outstanding");
+  // each port releases its own jobs in sequence order
+  void check_job(int port) {
+    std::vector<Received>& words = words_[port];
+    const char* port_name = port ? "downlink" : "uplink";
+    if (expected_[port].empty()) {
+      fail(std::string("result on the ") + port_name + " port with no job outstanding there");
       return;
     }
-    const TbJob& job = *expected_.front();
-    expected_.pop_front();
+    const TbJob& job = *expected_[port].front();
+    expected_[port].pop_front();
     const int layers = job.in.layers;
-    ilm::QrResult model = ilm::qr_job(job.in);
+    ilm::QrResult model = ilm::qr_job(model_input(job));
     sat_expected_ += model.saturations;
     std::string name = "job " + std::to_string(job.seq) + " (" + job.label + ", L=" +
                        std::to_string(layers) + ", G=" + std::to_string(job.in.prbs.size()) + ")";
     size_t want = size_t(1 + layers + kPorts);
-    if (words_.size() != want) {
-      fail(name + ": " + std::to_string(words_.size()) + " words, expected " +
+    if (words.size() != want) {
+      fail(name + ": " + std::to_string(words.size()) + " words, expected " +
            std::to_string(want));
       return;
     }
     int before = stats.errors;
-    const Received& head = words_[0];
+    const Received& head = words[0];
+    if (head.dir != job.dir) fail(name + ": header direction");
     if (head.kind != 0 || head.row != 0) fail(name + ": first word is not a header");
     if (head.seq != (job.seq & 0x1ff) || head.tag != (job.tag & 0xff) ||
         head.group != (job.group & 0x1ff) || head.layers != layers ||
@@ -573,9 +748,9 @@ class Bench {
              std::to_string(head.inv_exp[m]) + "/" + std::to_string(exp));
       }
     }
-    for (size_t n = 1; n < words_.size(); ++n) {
-      const Received& word = words_[n];
-      if (word.last != (n + 1 == words_.size())) fail(name + ": last flag");
+    for (size_t n = 1; n < words.size(); ++n) {
+      const Received& word = words[n];
+      if (word.last != (n + 1 == words.size())) fail(name + ": last flag");
       bool is_r = n <= size_t(layers);
       int row = is_r ? int(n) - 1 : int(n) - 1 - layers;
       if (word.kind != (is_r ? 1 : 2) || word.row != row) {
@@ -600,15 +775,16 @@ class Bench {
                                      std::to_string(job.in.sigma_mant) + "*2^" +
                                      std::to_string(job.in.sigma_exp));
     ++stats.jobs_checked;
-    dump(job);
+    if (job.dir) ++stats.downlink_checked;
+    dump(job, words);
   }
 
-  void dump(const TbJob& job) {
-    const Received& head = words_[0];
+  void dump(const TbJob& job, const std::vector<Received>& words) {
+    const Received& head = words[0];
     int layers = job.in.layers;
     dump_ << "job " << job.seq << ' ' << kPorts << ' ' << layers << ' ' << job.in.prbs.size()
           << ' ' << job.in.sigma_mant << ' ' << job.in.sigma_exp << ' ' << (job.in_range ? 1 : 0)
-          << ' ' << job.label << '\n';
+          << ' ' << job.label << ' ' << job.dir << '\n';
     for (const ilm::QrPrb& prb : job.in.prbs) {
       dump_ << "prb " << (prb.zero ? 1 : 0) << ' ' << prb.exponent;
       for (const cint& value : prb.h) dump_ << ' ' << value.real() << ' ' << value.imag();
@@ -618,10 +794,10 @@ class Bench {
     for (int m = 0; m < layers; ++m)
       dump_ << ' ' << head.perm[m] << ' ' << head.inv_mant[m] << ' ' << head.inv_exp[m];
     dump_ << '\n';
-    for (size_t n = 1; n < words_.size(); ++n) {
+    for (size_t n = 1; n < words.size(); ++n) {
       dump_ << (n <= size_t(layers) ? "r" : "q");
       for (int m = 0; m < layers; ++m)
-        dump_ << ' ' << words_[n].data[m].real() << ' ' << words_[n].data[m].imag();
+        dump_ << ' ' << words[n].data[m].real() << ' ' << words[n].data[m].imag();
       dump_ << '\n';
     }
   }
@@ -639,8 +815,9 @@ class Bench {
   long cycle_ = 0;
   std::vector<Beat> stream_;
   size_t stream_pos_ = 0;
-  std::deque<const TbJob*> expected_;
-  std::vector<Received> words_;
+  std::deque<const TbJob*> expected_[2];
+  std::vector<Received> words_[2];
+  int next_lane_ = 0;
   std::deque<Probe> probes_;
   bool probe_hold_ = false;
   uint64_t probe_value_ = 0;
@@ -649,13 +826,35 @@ class Bench {
   long sat_expected_ = 0;
 };
 
-void number(std::vector<TbJob>& jobs, int& seq) {
+// each run is one slot: a new tag, sequence numbers from zero
+void number(std::vector<TbJob>& jobs, int& tag) {
+  int seq = 0;
   for (TbJob& job : jobs) {
     job.seq = seq;
-    job.tag = (seq * 7) & 0xff;
+    job.tag = tag & 0xff;
     job.group = seq % 273;
     ++seq;
   }
+  tag += 7;
+}
+
+struct Interval {
+  double mean = 0;
+  long worst = 0;
+  int count = 0;
+};
+
+// intervals between result headers, skipping the pipeline fill
+Interval intervals(const std::vector<long>& cycles, size_t skip) {
+  Interval out;
+  for (size_t n = skip + 1; n < cycles.size(); ++n) {
+    long interval = cycles[n] - cycles[n - 1];
+    out.worst = std::max(out.worst, interval);
+    out.mean += double(interval);
+    ++out.count;
+  }
+  if (out.count > 0) out.mean /= out.count;
+  return out;
 }
 
 }  // namespace
@@ -675,12 +874,12 @@ int main(int argc, char** argv) {
               (unsigned long long)seed);
 
   ilm::Rng rng(seed * 7919 + 17);
-  int seq = 0;
+  int tag = int(seed * 13);
   Bench bench(seed, dump_path);
 
   // directed cases with input gaps and result backpressure
   std::vector<TbJob> directed = directed_jobs(rng);
-  number(directed, seq);
+  number(directed, tag);
   bench.reset(5);
   bench.run(directed, 0.3, 0.3, true);
   bench.finish_counts();
@@ -688,7 +887,7 @@ int main(int argc, char** argv) {
 
   // random jobs, heavier backpressure
   std::vector<TbJob> random = random_jobs(random_count, rng);
-  number(random, seq);
+  number(random, tag);
   bench.reset(3);
   bench.run(random, 0.2, 0.6, true);
   bench.finish_counts();
@@ -696,11 +895,11 @@ int main(int argc, char** argv) {
 
   // reset in mid-traffic, then a fresh stream must come out right
   std::vector<TbJob> doomed = random_jobs(6, rng);
-  number(doomed, seq);
+  number(doomed, tag);
   bench.reset(2);
   bench.run(doomed, 0.1, 0.2, true, nullptr, 700);
   std::vector<TbJob> after = random_jobs(6, rng);
-  number(after, seq);
+  number(after, tag);
   bench.reset(1);
   bench.run(after, 0.1, 0.2, true);
   bench.finish_counts();
@@ -711,32 +910,35 @@ int main(int argc, char** argv) {
   for (int n = 0; n < kTimingJobs; ++n)
     timing.push_back(make_job(kLayers, 1, gaussian(kLayers, 1.0, rng),
                               std::ldexp(1.0, rng.uniform(-8, 0)), rng, "timing"));
-  number(timing, seq);
+  number(timing, tag);
   bench.reset(2);
-  std::vector<long> headers;
-  bench.run(timing, 0.0, 0.0, false, &headers);
+  Timing measured;
+  bench.run(timing, 0.0, 0.0, false, &measured);
   bench.finish_counts();
-  long worst = 0;
-  double mean = 0;
-  int intervals = 0;
-  for (size_t n = 3; n < headers.size(); ++n) {
-    long interval = headers[n] - headers[n - 1];
-    worst = std::max(worst, interval);
-    mean += double(interval);
-    ++intervals;
-  }
-  if (intervals > 0) mean /= intervals;
-  std::printf("cycles per job at L=%d: mean %.1f, worst %ld (%d intervals)\n", kLayers, mean, worst,
-              intervals);
-  if (intervals < kTimingJobs - 4) fail("too few results to measure throughput");
+  for (int lane = 0; lane < 2; ++lane) {
+    Interval lane_interval = intervals(measured.lane[lane], 1);
+    std::printf("lane %d cycles per job at L=%d: mean %.1f, worst %ld (%d intervals)\n", lane,
+                kLayers, lane_interval.mean, lane_interval.worst, lane_interval.count);
+    if (lane_interval.count < kTimingJobs / 2 - 3) fail("too few results to measure a lane");
 #ifndef ILM_QR_TB_IMPL
-  if (worst > kJobCycleLimit)
-    fail("cycles per job " + std::to_string(worst) + " exceed the specification's limit of " +
-         std::to_string(kJobCycleLimit));
+    if (lane_interval.worst > kJobCycleLimit)
+      fail("cycles per job " + std::to_string(lane_interval.worst) +
+           " exceed the specification's limit of " + std::to_string(kJobCycleLimit));
+#endif
+  }
+  Interval sustained = intervals(measured.route, 3);
+  std::printf("two-lane job interval at L=%d: mean %.1f, worst %ld (%d intervals)\n", kLayers,
+              sustained.mean, sustained.worst, sustained.count);
+  if (sustained.count < kTimingJobs - 5) fail("too few results to measure the two lanes");
+#ifndef ILM_QR_TB_IMPL
+  if (sustained.mean > kJobIntervalBudget)
+    fail("two-lane job interval above the budget of " + std::to_string(kJobIntervalBudget));
 #endif
 
-  std::printf("jobs checked against the model: %ld, rsqrt probes checked: %ld, saturations %ld\n",
-              stats.jobs_checked, stats.probes_checked, stats.saturations_seen);
+  std::printf("jobs checked against the model: %ld (%ld downlink), rsqrt probes checked: %ld, "
+              "saturations %ld\n",
+              stats.jobs_checked, stats.downlink_checked, stats.probes_checked,
+              stats.saturations_seen);
   if (stats.jobs_checked == 0) fail("no job checked");
   if (stats.probes_checked == 0) fail("no rsqrt probe checked");
   if (stats.errors) {
