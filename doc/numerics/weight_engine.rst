@@ -6,18 +6,24 @@ A QR lane takes the estimate blocks of one PRB group, averages them into ``H``, 
 Load and averaging
 ~~~~~~~~~~~~~~~~~~
 
-A job starts with its header beat, which carries ``job.layers`` (``L``), ``job.prb_count`` (``n``), ``job.dir`` and the noise level (``job.sigma_mant``, ``job.sigma_exp``). The ``n`` PRB blocks of the group follow, each of ``L * P/8`` beats. A PRB's exponent ``e`` and zero flag ``z`` are those of its first beat (column 0, beat 0). Data on any beat with ``zero`` set is taken as zero.
+A job starts with its header beat, which carries ``job.layers`` (``L``), ``job.prb_count`` (``n``), ``job.dir`` and the noise level (``job.sigma_mant``, ``job.sigma_exp``). For an uplink job ``ilm_io`` fills the noise level from ``SIGMA``. For a downlink job it fills the same fields from ``ALPHA``, so the lane inserts ``sqrt(alpha)`` where an uplink job inserts ``sigma``, and every rule below that names ``sigma`` applies to ``sqrt(alpha)`` unchanged. The ``n`` PRB blocks of the group follow, each of ``L * P/8`` beats. A PRB's exponent ``e`` and zero flag ``z`` are those of its first beat (column 0, beat 0). Data on any beat with ``zero`` set is taken as zero.
 
-Each entry ``(i, j)`` with ``i < P`` and ``j < L`` has an accumulator ``acc_ij``, a 24-bit complex integer, and the group has one accumulator exponent ``e_acc``. Before the first block, ``acc = 0`` and ``e_acc = -32``. The blocks are added in the order they arrive. A block with ``z = 1`` changes nothing. For any other block, with estimate mantissa ``u_ij``, conjugated first when ``job.dir`` is 1 (downlink), every entry becomes::
+Each entry ``(i, j)`` with ``i < P`` and ``j < L`` has an accumulator ``acc_ij``, a 24-bit complex integer, and the group has one accumulator exponent ``e_acc``. Before the first block, ``acc = 0`` and ``e_acc = -32``. The blocks are added in the order they arrive. A block with ``z = 1`` changes nothing. For any other block, with estimate mantissa ``u_ij``, conjugated first when ``job.dir`` is 1 (downlink), each part of the block's contribution is::
 
-    acc_ij = rnd(acc_ij, e - e_acc) + 32 * u_ij          if e >= e_acc
-    acc_ij = acc_ij + rnd(32 * u_ij, e_acc - e)           if e <  e_acc
+    v_ij = rnd(K_n * u_ij, 14)
 
-and then ``e_acc = max(e_acc, e)``. The accumulators keep 5 fraction bits below the largest block exponent, and no part can exceed ``2^22`` in magnitude, so this sum never saturates. The group average is::
+with ``K_n = 2^19`` for ``n`` equal to 1, 2 or 4, so that ``v = 32 u`` exactly, and ``K_3 = 699051``, which is ``4/3 * 2^19`` rounded. Every entry then becomes::
+
+    acc_ij = rnd(acc_ij, e - e_acc) + v_ij          if e >= e_acc
+    acc_ij = acc_ij + rnd(v_ij, e_acc - e)           if e <  e_acc
+
+and then ``e_acc = max(e_acc, e)``. The accumulators keep 5 fraction bits below the largest block exponent, and no part can exceed ``2^22 + 2`` in magnitude, so this sum never saturates. The group average is::
 
     H_ij = acc_ij * 2^(e_acc - 5 - g)
 
-in units of ``y``, where ``g`` is 0, 1 or 2 for ``n`` equal to 1, 2 or 4. A group whose blocks all have ``z = 1`` gives ``H = 0``. Note that a short group of 3 PRBs, which neither configuration can produce, uses ``g = 2`` and so scales ``H`` by 3/4.
+in units of ``y``, where ``g`` is 0, 1 or 2 for ``n`` equal to 1, 2 or 4, and 2 for ``n = 3``. A group whose blocks all have ``z = 1`` gives ``H = 0``, and a block with ``z = 1`` counts in ``n`` as a block of zeros.
+
+A group of 3 PRBs occurs only as the short last group of a carrier whose ``N`` is not a multiple of ``G = 4``. Its factor ``K_3`` scales each block by 4/3, to within a relative ``2^-21``, before the division by 4, so ``H`` is the mean of the three blocks. Groups of 1, 2 and 4 PRBs are exact as before.
 
 Noise level and normalization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,6 +142,8 @@ The second term of the first bound comes from the 19 fraction bits of ``R̂``. I
 Lane structure and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The weight engine has two lanes (``qr_lanes`` of the configuration), which share one reciprocal square root. ``ilm_io`` assigns jobs to the lanes alternately in sequence order, lane 0 first after reset, whether the job's estimates arrive or are filled with zeros. Each estimate beat names its lane, and a lane takes only its own beats, so the estimate port stalls while the lane of the job at its head has no free load buffer. ``ilm_qr_route`` takes whole results from the lanes in the same alternation, and therefore in job sequence order. It passes uplink results to ``ilm_order`` and downlink results to ``ilm_prec``, each through a two-word skid buffer. Results pass word by word, so a port that stalls holds back every later result of either direction.
+
 The lane keeps two matrix buffers of ``P + Lmax`` rows by ``Lmax`` columns of 48-bit entries in flops. The load path, the array and the result port take the buffers in turn, so one job loads while the previous one is computed or drained. After the last beat of a job the load path makes a second pass over its buffer, one column at a time, in which it writes the normalized entries and computes the initial norms.
 
 The array has ``Lmax`` complex MACs at 24 bits. Row ``i`` of a buffer belongs to bank ``i mod Lmax``, and each MAC serves one bank, so an operation covers one row of every bank in one column per cycle. A step issues the dot products of the remaining columns, column by column, and then their updates in the same order. Squarers on the write path of the updates form the fresh norms. Because the next pivot is known only when the last updated column's norm is in, the array fills that gap with the normalization of finished pivots, which has priority over dot products and updates. R entries and projection coefficients come from a separate scaling pipeline.
@@ -147,17 +155,23 @@ The array has ``Lmax`` complex MACs at 24 bits. Row ``i`` of a buffer belongs to
    * - Figure
      - Value
      - Measured by
-   * - Job interval at ``L = 8``, reference configuration, back to back
+   * - Job interval of one lane at ``L = 8``, reference configuration, back to back
      - 360 cycles
      - ``make test-qr``
-   * - Job interval at ``L = 4``, implementation configuration, back to back
+   * - Job interval of two lanes at ``L = 8``, reference configuration, back to back
+     - 180 cycles
+     - ``make test-qr``
+   * - Job interval of one lane at ``L = 4``, implementation configuration, back to back
      - 88 cycles
+     - ``make test-qr``
+   * - Job interval of two lanes at ``L = 4``, implementation configuration, back to back
+     - 44 cycles
      - ``make test-qr``
    * - Reciprocal square root latency
      - 10 cycles
      - ``make test-qr``
 
-The specification's limit for a 40 by 8 job is 400 cycles.
+The specification's limit for a 40 by 8 job is 400 cycles per lane, and the weight engine's budget is one job per 200 cycles sustained.
 
 Range of the noise level
 ~~~~~~~~~~~~~~~~~~~~~~~~

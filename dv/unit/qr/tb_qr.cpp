@@ -209,10 +209,11 @@ TbJob short_group_job(int layers, const std::vector<cdouble>& h, double ratio, i
 }
 
 // Working entries equal the estimates when sigma sets the exponent 21 above a block exponent of
-// 0, so the norms are exact sums of squares. Column `low` holds the least norm and is orthogonal
-// to every other column, so its step leaves them unchanged. Columns `odd` < `even` then have norms
-// one unit apart, the lower index the larger.
-TbJob one_apart_job(int low, int odd, int even, const std::string& label) {
+// 0, so the norms are exact sums of squares. Columns `odd` < `even` have norms one unit apart, the
+// lower index the larger. Column `low` is orthogonal to every other column, so its step leaves
+// them unchanged. With `first` set it holds the least norm and the pair meets after the first
+// step, otherwise the pair holds the two least norms and meets in the load path.
+TbJob one_apart_job(int low, int odd, int even, bool first, const std::string& label) {
   TbJob job;
   job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
   job.in.layers = kLayers;
@@ -224,7 +225,7 @@ TbJob one_apart_job(int low, int odd, int even, const std::string& label) {
   int next_port = 5;
   for (int column = 0; column < kLayers; ++column) {
     if (column == low) {
-      at(column, 0) = cint(90, 0);
+      at(column, 0) = cint(first ? 90 : 150, 0);
     } else if (column == even) {
       at(column, 2) = cint(100, 0);
     } else if (column == odd) {
@@ -377,8 +378,8 @@ std::vector<TbJob> directed_jobs(ilm::Rng& rng) {
     }
 
   // initial norms one unit apart, and norms one unit apart after the first step
-  jobs.push_back(one_apart_job(2, 0, 1, "one-apart-load"));
-  jobs.push_back(one_apart_job(0, 1, 2, "one-apart-step"));
+  jobs.push_back(one_apart_job(2, 0, 1, false, "one-apart-load"));
+  jobs.push_back(one_apart_job(0, 1, 2, true, "one-apart-step"));
   return jobs;
 }
 
