@@ -1,6 +1,7 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := handover order
-FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv
+FORMAL_PROOFS := handover order route
+FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv \
+	rtl/ilm_skid.sv rtl/ilm_qr_route.sv
 FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_formal_bench.sv
 FORMAL_SEEDS := 1 2 3 4
 FORMAL_CYCLES := 200000
@@ -26,7 +27,8 @@ $(addprefix formal-prove-,$(FORMAL_PROOFS)): formal-prove-%: formal/%.sby formal
 
 $(FORMAL_BUILD)/sim/%/Vformal: formal/ilm_formal_%.sv formal/sim_main.cpp $(FORMAL_RTL) $(FORMAL_BENCH)
 	@mkdir -p $(FORMAL_BUILD)/sim/$*
-	$(VERILATOR) $(FORMAL_VERILATOR_FLAGS) --top-module ilm_formal_$* $(FORMAL_RTL) $(FORMAL_BENCH) $< \
+	$(VERILATOR) $(FORMAL_VERILATOR_FLAGS) -CFLAGS -DILM_FORMAL_PROOF_$* --top-module ilm_formal_$* \
+		$(FORMAL_RTL) $(FORMAL_BENCH) $< \
 		$(abspath formal/sim_main.cpp) --Mdir $(FORMAL_BUILD)/sim/$*/obj -o ../Vformal \
 		>$(FORMAL_BUILD)/sim/$*/build.log 2>&1 || { tail -n 40 $(FORMAL_BUILD)/sim/$*/build.log; exit 1; }
 

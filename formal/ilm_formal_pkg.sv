@@ -43,6 +43,52 @@ package ilm_formal_pkg;
   localparam int unsigned StimW = $bits(ilm_formal_stim_t);
   localparam int unsigned StimWords = (StimW + 31) / 32;
 
+  // the route proof: two lane models and a job dispatcher
+
+  localparam ilm_cfg_t FormalRouteCfg = '{
+      ports: 8,
+      layers: 2,
+      prbs: 4,
+      ues: 16,
+      qr_lanes: 2,
+      order_macs: 4,
+      prec_macs: 2
+  };
+
+  localparam int unsigned FormalNumberW = 3;
+  localparam int unsigned FormalIndexW = 2;
+
+  // the field names that ilm_qr_route reads, and a job number and word index for the checks
+  typedef struct packed {
+    logic [SeqW-1:0] seq;
+    logic [TagW-1:0] tag;
+    logic            dir;
+  } ilm_formal_job_t;
+
+  typedef struct packed {ilm_formal_job_t job;} ilm_formal_header_t;
+
+  typedef struct packed {
+    ilm_qr_word_e             kind;
+    ilm_formal_header_t       header;
+    logic [FormalNumberW-1:0] number;
+    logic [FormalIndexW-1:0]  index;
+    logic                     dir;
+    logic                     last;
+  } ilm_formal_word_t;
+
+  typedef struct packed {
+    logic       dispatch_go;
+    logic [3:0] new_slot;
+    logic       dir;
+    logic [1:0] words;
+    logic [1:0] lane_go;
+    logic [1:0] ul_ready;
+    logic [1:0] dl_ready;
+  } ilm_formal_route_stim_t;
+
+  localparam int unsigned RouteStimW = $bits(ilm_formal_route_stim_t);
+  localparam int unsigned RouteStimWords = (RouteStimW + 31) / 32;
+
   typedef struct packed {
     logic [15:0] commits;
     logic [15:0] swaps;

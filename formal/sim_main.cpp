@@ -5,6 +5,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 
 #include "verilated.h"
 #include "Vformal.h"
@@ -18,6 +19,13 @@ constexpr uint32_t kResetOdds = 4096;
 constexpr uint64_t kMinSwaps = 50;
 constexpr uint64_t kMinRetires = 50;
 constexpr uint64_t kMinReads = 50;
+
+// the route proof counts jobs, slots and the jobs of each port in the same four fields
+#ifdef ILM_FORMAL_PROOF_route
+constexpr const char* kNames[4] = {"jobs", "slots", "uplink jobs", "downlink jobs"};
+#else
+constexpr const char* kNames[4] = {"commits", "swaps", "retires", "reads"};
+#endif
 
 struct Activity {
   uint64_t commits = 0;
@@ -33,6 +41,18 @@ struct Activity {
     reads += packed & 0xffff;
   }
 };
+
+// a stimulus of one word is a plain integer, a longer one an array of words
+template <typename Bits>
+void fill_stimulus(Bits& bits, std::mt19937_64& random) {
+  if constexpr (std::is_integral_v<Bits>) {
+    bits = static_cast<uint32_t>(random());
+  } else {
+    for (size_t word = 0; word < sizeof(bits) / sizeof(uint32_t); ++word) {
+      bits[word] = static_cast<uint32_t>(random());
+    }
+  }
+}
 
 }  // namespace
 
@@ -71,9 +91,7 @@ int main(int argc, char** argv) {
     if (reset_left > 0) {
       --reset_left;
     }
-    for (size_t word = 0; word < sizeof(top->stim_bits) / sizeof(uint32_t); ++word) {
-      top->stim_bits[word] = static_cast<uint32_t>(random());
-    }
+    fill_stimulus(top->stim_bits, random);
     top->eval();
     top->clk = 1;
     top->eval();
@@ -90,11 +108,12 @@ int main(int argc, char** argv) {
   }
 
   total.add(top->activity);
-  std::printf("seed %llu: %llu cycles, %llu resets, %llu commits, %llu swaps, %llu retires, %llu reads\n",
+  std::printf("seed %llu: %llu cycles, %llu resets, %llu %s, %llu %s, %llu %s, %llu %s\n",
               static_cast<unsigned long long>(seed), static_cast<unsigned long long>(cycles),
               static_cast<unsigned long long>(resets), static_cast<unsigned long long>(total.commits),
-              static_cast<unsigned long long>(total.swaps), static_cast<unsigned long long>(total.retires),
-              static_cast<unsigned long long>(total.reads));
+              kNames[0], static_cast<unsigned long long>(total.swaps), kNames[1],
+              static_cast<unsigned long long>(total.retires), kNames[2],
+              static_cast<unsigned long long>(total.reads), kNames[3]);
   if (total.swaps < kMinSwaps || total.retires < kMinRetires || total.reads < kMinReads) {
     std::printf("FAIL seed %llu: too little activity to check\n", static_cast<unsigned long long>(seed));
     return 1;
