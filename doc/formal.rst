@@ -1,7 +1,7 @@
 Formal proofs of bank handover and job retirement
 ==================================================
 
-The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``). Both units are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. Each proof is a wrapper module that instantiates the bench and adds its own reference counters and properties.
+The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route proof is described after the retirement properties.
 
 Every property is written twice in its wrapper. Under ``FORMAL`` it is a clocked ``assert property`` of one expression, which Yosys reads. Otherwise it is a concurrent assertion with ``disable iff (!rst_n)``, which runs in a Verilator simulation of the same wrapper along with the units' own assertions.
 
@@ -72,7 +72,24 @@ The rules are those of the interface specification (Bank swap). ``ref_bank`` is 
    * - ``bookkeeping``
      - The reference counters agree with the scheduler's retire count, the environment's job count and the write pipeline.
 
-Both proofs also carry the lemmas of ``ilm_formal_bench`` (``pages``, ``write_page``, ``engine``, ``writes``, ``reads`` and ``tags``). They relate the page states, the commit engine, the write pipeline, the read stream and the slot tags, and they make the properties inductive. They are proved, not assumed.
+The route proof (``ilm_formal_route``) wraps ``ilm_qr_route`` alone, at ``FormalRouteCfg`` (two lanes), with a small result word that carries the fields the route reads (``kind``, the header's ``seq``, ``tag`` and ``dir``, ``last``) and, for the checks, the job's dispatch number (3 bits), the word's index in its job and the job's direction on every word. A dispatcher in the wrapper issues jobs in sequence order, one to four words each, with a free direction, alternately to two lane models from lane 0, as ``ilm_io`` assigns them, and starts a new slot (next tag, sequence from 0) at any time. Each lane model holds up to two jobs, offers its words in order at any time and holds a word until it is taken. Both output ports stall freely.
+
+.. list-table:: Route (``ilm_formal_route``)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``take_order``
+     - Every word the route takes from a lane is the next word of the next job in dispatch order, so jobs leave the lanes whole and in sequence order.
+   * - ``ul_order``, ``dl_order``
+     - Every word delivered on a port is the oldest word that the route took for that port's direction and has not yet delivered.
+   * - ``held``
+     - At most two words are in flight per port, and a port is valid exactly while one is, so no word is lost, duplicated or sent to the other port.
+   * - ``lanes``, ``turn``, ``skids``
+     - Lemmas that relate the lane models, the route's turn and current direction, and its skid buffers to the reference.
+
+The proofs of the scheduler and weight store also carry the lemmas of ``ilm_formal_bench`` (``pages``, ``write_page``, ``engine``, ``writes``, ``reads`` and ``tags``). They relate the page states, the commit engine, the write pipeline, the read stream and the slot tags, and they make the properties inductive. They are proved, not assumed.
 
 Results
 -------
@@ -102,13 +119,21 @@ Each proof is unbounded, by k-induction with k = 4 (``smtbmc yices``). A timeout
      - 10 and the units' own
      - no failure in 4 seeds of 200,000 cycles
      - ``make formal-sim-order``
+   * - ``route.sby``
+     - 7
+     - proved, unbounded
+     - ``make formal-prove-route``
+   * - Route twins in Verilator
+     - 7 and the route's own
+     - no failure in 4 seeds of 200,000 cycles
+     - ``make formal-sim-route``
 
-``make formal`` runs all four. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams, because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+``make formal`` runs all six. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
 
 Limits
 ------
 
-* Job ordering upstream of the weight store is not proved. The write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count, not ``ilm_io``, ``ilm_qr`` or ``ilm_order``.
+* Job ordering upstream of the weight store is proved only for ``ilm_qr_route``. The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count, not ``ilm_order`` or ``ilm_prec``. The route proof assumes, through its lane models, that ``ilm_io`` alternates jobs between the lanes from lane 0 and that each lane returns its own jobs in the order it received them. Neither is proved on ``ilm_io_ce`` or ``ilm_qr``, and the QR unit test checks both in simulation.
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * ``active_done`` is an input. The proofs rely on the drain rule in the environment table and do not check how ``ilm_io`` computes it.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
