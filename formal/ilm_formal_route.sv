@@ -47,7 +47,7 @@ module ilm_formal_route
   // a new slot about once in 16 cycles, so that slots hold several jobs
   assign new_slot = stim.new_slot == '1;
   assign dispatch = stim.dispatch_go && !new_slot && count[next_lane] < 2'(Depth);
-  assign new_job = '{tag: tag, seq: seq, dir: stim.dir, words: stim.words, number: dispatched};
+  assign new_job  = '{tag: tag, seq: seq, dir: stim.dir, words: stim.words, number: dispatched};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

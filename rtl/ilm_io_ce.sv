@@ -58,22 +58,22 @@ module ilm_io_ce
     return {dir == ILM_DIR_UL, prb};
   endfunction
 
-  state_e              state;
-  fill_e               fill_mode;
-  key_t                target;
-  logic   [  TagW-1:0] walk_tag;
-  logic                walk_valid;
-  logic   [       4:0] alloc_index;
-  logic   [  PrbW-1:0] prb;
-  logic   [LayerW-1:0] column;
-  logic   [       1:0] beat;
-  logic   [CeExpW-1:0] exponent;
-  logic                finished;
-  state_e              resume;
-  logic                first_sent;
-  logic                pending_block;
-  logic                ready_q;
-  logic [ QrLaneW-1:0] job_lane;
+  state_e               state;
+  fill_e                fill_mode;
+  key_t                 target;
+  logic   [   TagW-1:0] walk_tag;
+  logic                 walk_valid;
+  logic   [        4:0] alloc_index;
+  logic   [   PrbW-1:0] prb;
+  logic   [ LayerW-1:0] column;
+  logic   [        1:0] beat;
+  logic   [ CeExpW-1:0] exponent;
+  logic                 finished;
+  state_e               resume;
+  logic                 first_sent;
+  logic                 pending_block;
+  logic                 ready_q;
+  logic   [QrLaneW-1:0] job_lane;
 
   assign pending_alloc_index = alloc_index;
   assign s_axis_ce_tready = ready_q;
@@ -389,6 +389,7 @@ module ilm_io_ce
       if (out_push && out_beat.last) begin
         job_lane <= job_lane + 1'b1;
       end
+
       if (take) begin
         pending_block <= 1'b0;
       end

@@ -125,16 +125,24 @@ module ilm_qr_route
   assert property (@(posedge clk) disable iff (!rst_n) !(ul_push && dl_push));
   ilm_qr_route_taken_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|(lane_valid & lane_ready)) == take && $onehot0(lane_ready));
+      (|(lane_valid & lane_ready)) == take && $onehot0(
+      lane_ready
+  ));
   ilm_qr_route_lane_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !take |=> head_valid && $stable(head));
+      head_valid && !take |=> head_valid && $stable(
+      head
+  ));
   ilm_qr_route_ul_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ul_valid && !ul_ready |=> ul_valid && $stable(ul_word));
+      ul_valid && !ul_ready |=> ul_valid && $stable(
+      ul_word
+  ));
   ilm_qr_route_dl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dl_valid && !dl_ready |=> dl_valid && $stable(dl_word));
+      dl_valid && !dl_ready |=> dl_valid && $stable(
+      dl_word
+  ));
   ilm_qr_route_ul_dir :
   assert property (@(posedge clk) disable iff (!rst_n)
       ul_valid && ul_word.kind == ILM_QRW_HEADER |-> ul_word.header.job.dir == ILM_DIR_UL);

@@ -257,17 +257,12 @@ module ilm_qr_scale
   end
 
   logic [WideW-1:0] x_magnitude;
-  logic [ BitW-1:0] x_bits;
 
   always_comb begin
     x_magnitude = '0;
     for (int part = 0; part < 2; part++) begin
       x_magnitude |= b_mu_product[part][WideW-1] ? WideW'(-b_mu_product[part]) :
                                                    WideW'(b_mu_product[part]);
-    end
-    x_bits = '0;
-    for (int position = 0; position < WideW; position++) begin
-      if (x_magnitude[position]) x_bits = BitW'(position + 1);
     end
   end
 
@@ -276,6 +271,41 @@ module ilm_qr_scale
   assign r_step   = b_step;
   assign r_column = b_column;
   assign r_value  = {r_part[1], r_part[0]};
+
+  // the magnitude and its bit length take one stage each to meet the clock
+
+  logic m_valid;
+  logic m_zero;
+  logic m_buffer;
+  logic [ColumnW-1:0] m_column;
+  logic signed [ExpW-1:0] m_exp;
+  logic [WideW-1:0] m_magnitude;
+  wide_t [1:0] m_product;
+  logic [BitW-1:0] x_bits;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_valid <= 1'b0;
+    end else begin
+      m_valid <= b_valid && !b_diag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    m_buffer <= b_buffer;
+    m_column <= b_column;
+    m_zero <= b_zero;
+    m_exp <= b_exp;
+    m_magnitude <= x_magnitude;
+    m_product <= b_mu_product;
+  end
+
+  always_comb begin
+    x_bits = '0;
+    for (int position = 0; position < WideW; position++) begin
+      if (m_magnitude[position]) x_bits = BitW'(position + 1);
+    end
+  end
 
   logic c_stage_valid;
   logic c_stage_zero;
@@ -289,17 +319,17 @@ module ilm_qr_scale
     if (!rst_n) begin
       c_stage_valid <= 1'b0;
     end else begin
-      c_stage_valid <= b_valid && !b_diag;
+      c_stage_valid <= m_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    c_stage_buffer <= b_buffer;
-    c_stage_column <= b_column;
-    c_stage_zero <= b_zero;
-    c_exp <= b_exp;
+    c_stage_buffer <= m_buffer;
+    c_stage_column <= m_column;
+    c_stage_zero <= m_zero;
+    c_exp <= m_exp;
     c_bits <= x_bits;
-    c_product <= b_mu_product;
+    c_product <= m_product;
   end
 
   // stage d: coefficient mantissa and its shift
