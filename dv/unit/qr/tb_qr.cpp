@@ -134,12 +134,9 @@ TbJob make_job(int layers, int group_size, const std::vector<cdouble>& h, double
   return job;
 }
 
-// the model input of a job: estimates conjugated on load for a downlink job
 ilm::QrJobIn model_input(const TbJob& job) {
   ilm::QrJobIn in = job.has_equivalent ? job.equivalent : job.in;
-  if (job.dir)
-    for (ilm::QrPrb& prb : in.prbs)
-      for (cint& value : prb.h) value = std::conj(value);
+  in.dir = job.dir ? ilm::kDirDl : ilm::kDirUl;
   return in;
 }
 
@@ -173,7 +170,7 @@ void make_equivalent(TbJob& job) {
       parts[2][i] = int(a - 2 * third);
       parts[3][i] = int(b);
     }
-    // conjugated back, since model_input conjugates a downlink job again
+    // conjugated back, since the model conjugates a downlink job on load
     for (int p = 0; p < 4; ++p) {
       cint value(parts[p][0], parts[p][1]);
       eq.prbs[size_t(p)].h[n] = job.dir ? std::conj(value) : value;
