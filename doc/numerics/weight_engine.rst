@@ -156,16 +156,16 @@ The array has ``Lmax`` complex MACs at 24 bits. Row ``i`` of a buffer belongs to
      - Value
      - Measured by
    * - Job interval of one lane at ``L = 8``, reference configuration, back to back
-     - 360 cycles
+     - 363 cycles
      - ``make test-qr``
    * - Job interval of two lanes at ``L = 8``, reference configuration, back to back
-     - 180 cycles
+     - 181.5 cycles on average
      - ``make test-qr``
    * - Job interval of one lane at ``L = 4``, implementation configuration, back to back
-     - 88 cycles
+     - 91 cycles
      - ``make test-qr``
    * - Job interval of two lanes at ``L = 4``, implementation configuration, back to back
-     - 44 cycles
+     - 45.5 cycles on average
      - ``make test-qr``
    * - Reciprocal square root latency
      - 10 cycles
