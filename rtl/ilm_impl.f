@@ -38,5 +38,12 @@ rtl/ilm_sched_commit.sv
 rtl/ilm_sched.sv
 rtl/ilm_sfa_lane.sv
 rtl/ilm_sfa.sv
+rtl/ilm_prec_mult.sv
+rtl/ilm_prec_lane.sv
+rtl/ilm_prec_bank.sv
+rtl/ilm_prec_solve.sv
+rtl/ilm_prec_scale.sv
+rtl/ilm_prec.sv
+rtl/ilm_ws_merge.sv
 rtl/ilm_wstore.sv
 rtl/ilm_top.sv

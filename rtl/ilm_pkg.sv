@@ -333,6 +333,18 @@ package ilm_pkg;
     logic                                 last;
   } ilm_qr_word_t;
 
+  // precoder: a solved job, handed from the back-substitution to the scaling section
+
+  typedef struct packed {
+    ilm_job_t                         job;
+    logic signed [ExpW-1:0]           exponent;
+    logic [MaxLayers-1:0][LayerW-1:0] perm;
+    logic [4:0]                       lambda;
+    logic                             singular;
+    logic [31:0]                      omega_or;
+    logic                             bank;
+  } ilm_prec_job_t;
+
   // weight store
 
   typedef struct packed {

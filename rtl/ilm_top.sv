@@ -178,6 +178,12 @@ module ilm_top
   logic           ws_write_valid;
   logic           ws_write_ready;
   ilm_ws_write_t  ws_write;
+  logic           order_ws_valid;
+  logic           order_ws_ready;
+  ilm_ws_write_t  order_ws_write;
+  logic           prec_ws_valid;
+  logic           prec_ws_ready;
+  ilm_ws_write_t  prec_ws_write;
 
   logic [Cfg.qr_lanes-1:0] rsqrt_req_valid;
   // lane 1 is not instantiated yet
@@ -190,6 +196,7 @@ module ilm_top
 
   logic [IncW-1:0] qr_sat_inc;
   logic [IncW-1:0] order_sat_inc;
+  logic [IncW-1:0] prec_sat_inc;
 
   ilm_qr #(
       .Cfg(Cfg)
@@ -234,10 +241,50 @@ module ilm_top
       .qr_valid      (qr_valid),
       .qr_ready      (qr_ready),
       .qr_word       (qr_word),
-      .ws_write_valid(ws_write_valid),
-      .ws_write_ready(ws_write_ready),
-      .ws_write      (ws_write),
+      .ws_write_valid(order_ws_valid),
+      .ws_write_ready(order_ws_ready),
+      .ws_write      (order_ws_write),
       .sat_inc       (order_sat_inc)
+  );
+
+  // downlink QR results are tied off here until the QR route provides them
+  logic         prec_qr_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic         prec_qr_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  ilm_qr_word_t prec_qr_word;
+
+  assign prec_qr_valid = 1'b0;
+  assign prec_qr_word  = '0;
+
+  ilm_prec #(
+      .Cfg(Cfg)
+  ) u_prec (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .qr_valid      (prec_qr_valid),
+      .qr_ready      (prec_qr_ready),
+      .qr_word       (prec_qr_word),
+      .power_limit   (pending_cfg.power_limit),
+      .ws_write_valid(prec_ws_valid),
+      .ws_write_ready(prec_ws_ready),
+      .ws_write      (prec_ws_write),
+      .sat_inc       (prec_sat_inc)
+  );
+
+  // downlink jobs come first in a slot, and whole jobs reach the store in sequence order
+  ilm_ws_merge #(
+      .Inputs(2)
+  ) u_ws_merge (
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .slot_start(swap),
+      .in_valid  ({order_ws_valid, prec_ws_valid}),
+      .in_ready  ({order_ws_ready, prec_ws_ready}),
+      .in_data   ({order_ws_write, prec_ws_write}),
+      .out_valid (ws_write_valid),
+      .out_ready (ws_write_ready),
+      .out_data  (ws_write)
   );
 
   // weight store
@@ -389,7 +436,7 @@ module ilm_top
     count_inc = '0;
     count_inc.sfa_sat = sfa_sat_inc;
     count_inc.llr_clip = llr_clip_inc;
-    count_inc.weight_sat = qr_sat_inc + order_sat_inc;
+    count_inc.weight_sat = qr_sat_inc + order_sat_inc + prec_sat_inc;
   end
 
 endmodule

@@ -233,6 +233,27 @@ module ilm_wstore
   logic [ ReaderW-1:0] rsp_reader;
   logic [WordIdxW-1:0] rsp_word;
 
+  logic                write_open;
+  logic [    SeqW-1:0] write_open_seq;
+  logic                seen_job;
+  logic [    SeqW-1:0] last_job_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open <= 1'b0;
+      write_open_seq <= '0;
+      seen_job <= 1'b0;
+      last_job_seq <= '0;
+    end else if (write_valid && write_ready) begin
+      write_open <= !write.last;
+      write_open_seq <= write.seq;
+      if (write.last) begin
+        seen_job <= 1'b1;
+        last_job_seq <= write.seq;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen_retire <= 1'b0;
@@ -272,6 +293,13 @@ module ilm_wstore
       write_valid && !write.last |=> !write_valid || write.seq == $past(
       write.seq
   ));
+  ilm_wstore_write_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && write_open |-> write.seq == write_open_seq);
+  // a slot's sequence numbers may restart at zero
+  ilm_wstore_write_seq_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid && !write_open && seen_job |-> write.seq == last_job_seq + 1'b1 || write.seq == '0);
   ilm_wstore_write_group_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_valid |-> write.group < GroupW'(Cfg.prbs) && write.word < 7'(Stride));
