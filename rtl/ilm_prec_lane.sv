@@ -23,6 +23,7 @@ module ilm_prec_lane
     input logic                        issue_diag,
     input logic                        issue_first,
     input logic                        issue_last,
+    input logic                        issue_newest,
     input logic        [GroupIdxW-1:0] issue_group,
     input logic        [     ColW-1:0] issue_column,
     input logic signed [       XW-1:0] issue_x_re,
@@ -76,8 +77,6 @@ module ilm_prec_lane
     last_0 <= issue_last;
     group_0 <= issue_group;
     column_0 <= issue_column;
-    x_re_0 <= issue_diag ? a_re[issue_group] : issue_x_re;
-    x_im_0 <= issue_diag ? a_im[issue_group] : issue_x_im;
     y_re_0 <= issue_y_re;
     y_im_0 <= issue_y_im;
     kappa_re_0 <= issue_kappa_re;
@@ -343,14 +342,28 @@ module ilm_prec_lane
 
   assign sat_count = 3'(omega_sat) + 3'(a_sat);
 
+  // operands bypass the a registers and the job buffer while their writes are still under way
+  always_ff @(posedge clk) begin
+    if (issue_diag && shift_valid_5 && shift_group_5 == issue_group) begin
+      x_re_0 <= sat_wide(a_next_re);
+      x_im_0 <= sat_wide(a_next_im);
+    end else if (issue_diag) begin
+      x_re_0 <= a_re[issue_group];
+      x_im_0 <= a_im[issue_group];
+    end else if (issue_newest && omega_valid && omega_group == issue_group) begin
+      x_re_0 <= omega_re;
+      x_im_0 <= omega_im;
+    end else begin
+      x_re_0 <= issue_x_re;
+      x_im_0 <= issue_x_im;
+    end
+  end
+
 `ifndef SYNTHESIS
   // the shift amount is clamped by the issuer to what the wide format holds
   ilm_prec_lane_shift_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid |-> issue_shift >= -ShiftW'(8) && issue_shift <= ShiftW'(63));
-  ilm_prec_lane_diag_after_shift :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      shift_valid_5 |-> !(issue_valid && issue_diag && issue_group == shift_group_5));
 `endif
 
 endmodule

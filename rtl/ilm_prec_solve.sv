@@ -50,9 +50,9 @@ module ilm_prec_solve
   localparam int unsigned PortCntW = $clog2(Ports + 1);
   localparam int unsigned WaitW = 3;
   // an op's results are readable this many cycles after its issue, less one
-  localparam logic [WaitW-1:0] OmegaWait = WaitW'(5);
-  localparam logic [WaitW-1:0] ShiftWait = WaitW'(6);
-  localparam int unsigned Drain = 7;
+  localparam logic [WaitW-1:0] OmegaWait = WaitW'(4);
+  localparam logic [WaitW-1:0] ShiftWait = WaitW'(5);
+  localparam int unsigned Drain = 4;
 
   typedef enum logic [2:0] {
     SOLVE_IDLE,
@@ -89,7 +89,18 @@ module ilm_prec_solve
   logic take;
   logic all_done;
 
-  assign qr_ready = state == SOLVE_IDLE || state == SOLVE_R || state == SOLVE_Q;
+  // nothing is taken in the first cycle after reset
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  assign qr_ready = running && (state == SOLVE_IDLE || state == SOLVE_R || state == SOLVE_Q);
   assign take = qr_valid && qr_ready;
 
   // header quantities
@@ -233,15 +244,14 @@ module ilm_prec_solve
     end
   end
 
+  // the earliest group goes first
   always_comb begin
     issue = 1'b0;
     pick  = '0;
-    for (int offset = Groups; offset >= 1; offset--) begin
-      logic [GroupIdxW-1:0] candidate;
-      candidate = GroupIdxW'((32'(last_pick) + offset) % Groups);
-      if (eligible[candidate]) begin
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (eligible[group]) begin
         issue = 1'b1;
-        pick  = candidate;
+        pick  = GroupIdxW'(group);
       end
     end
   end
@@ -355,6 +365,7 @@ module ilm_prec_solve
         .issue_diag    (pick_diag),
         .issue_first   (!pick_diag && pick_k == last_layer),
         .issue_last    (pick_last),
+        .issue_newest  (!pick_diag && !pick_init && pick_k == pick_j + 1'b1),
         .issue_group   (pick),
         .issue_column  (pick_j),
         .issue_x_re    (x_re),
