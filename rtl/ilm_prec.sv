@@ -161,9 +161,12 @@ module ilm_prec
 
 `ifndef SYNTHESIS
   // the solver never writes the buffer that the scaling section reads
-  ilm_prec_bank_owner :
+  ilm_prec_row_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !solved_ready && (row_write || lane_write) |-> row_bank != scale_bank);
+      !solved_ready && row_write |-> row_bank != scale_bank);
+  ilm_prec_lane_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !solved_ready && lane_write |-> lane_bank != scale_bank);
   ilm_prec_write_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       ws_write_valid && !ws_write_ready |=> ws_write_valid && $stable(

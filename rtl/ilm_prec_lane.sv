@@ -17,13 +17,14 @@ module ilm_prec_lane
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input logic [4:0] kappa_shift,
 
     input logic                        issue_valid,
     input logic                        issue_diag,
     input logic                        issue_first,
     input logic                        issue_last,
     input logic                        issue_newest,
+    input logic                        issue_slot,
+    input logic        [          4:0] issue_kappa_shift,
     input logic        [GroupIdxW-1:0] issue_group,
     input logic        [     ColW-1:0] issue_column,
     input logic signed [       XW-1:0] issue_x_re,
@@ -35,6 +36,7 @@ module ilm_prec_lane
     input logic signed [   ShiftW-1:0] issue_shift,
 
     output logic                        omega_valid,
+    output logic                        omega_slot,
     output logic        [GroupIdxW-1:0] omega_group,
     output logic        [     ColW-1:0] omega_column,
     output logic signed [       XW-1:0] omega_re,
@@ -52,6 +54,8 @@ module ilm_prec_lane
   logic                        last_0;
   logic        [GroupIdxW-1:0] group_0;
   logic        [     ColW-1:0] column_0;
+  logic                        slot_0;
+  logic        [          4:0] kappa_shift_0;
   logic signed [       XW-1:0] x_re_0;
   logic signed [       XW-1:0] x_im_0;
   logic signed [       YW-1:0] y_re_0;
@@ -60,8 +64,8 @@ module ilm_prec_lane
   logic signed [      QrW-1:0] kappa_im_0;
   logic signed [   ShiftW-1:0] shift_0;
 
-  logic signed [       XW-1:0] a_re       [Groups];
-  logic signed [       XW-1:0] a_im       [Groups];
+  logic signed [       XW-1:0] a_re          [Groups];
+  logic signed [       XW-1:0] a_im          [Groups];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,6 +81,8 @@ module ilm_prec_lane
     last_0 <= issue_last;
     group_0 <= issue_group;
     column_0 <= issue_column;
+    slot_0 <= issue_slot;
+    kappa_shift_0 <= issue_kappa_shift;
     y_re_0 <= issue_y_re;
     y_im_0 <= issue_y_im;
     kappa_re_0 <= issue_kappa_re;
@@ -137,6 +143,7 @@ module ilm_prec_lane
   logic        [          2:1] last_d;
   logic        [GroupIdxW-1:0] group_d   [3];
   logic        [     ColW-1:0] column_d  [3];
+  logic        [          2:1] slot_d;
   logic signed [     AccW-1:0] kappa_re_d[3];
   logic signed [     AccW-1:0] kappa_im_d[3];
   logic signed [   ShiftW-1:0] shift_d   [3];
@@ -157,9 +164,11 @@ module ilm_prec_lane
     group_d[1] <= group_0;
     group_d[2] <= group_d[1];
     column_d[1] <= column_0;
+    slot_d[1] <= slot_0;
+    slot_d[2] <= slot_d[1];
     column_d[2] <= column_d[1];
-    kappa_re_d[1] <= AccW'(kappa_re_0) <<< kappa_shift;
-    kappa_im_d[1] <= AccW'(kappa_im_0) <<< kappa_shift;
+    kappa_re_d[1] <= AccW'(kappa_re_0) <<< kappa_shift_0;
+    kappa_im_d[1] <= AccW'(kappa_im_0) <<< kappa_shift_0;
     kappa_re_d[2] <= kappa_re_d[1];
     kappa_im_d[2] <= kappa_im_d[1];
     shift_d[1] <= shift_0;
@@ -174,6 +183,7 @@ module ilm_prec_lane
   logic                        last_3;
   logic        [GroupIdxW-1:0] group_3;
   logic        [     ColW-1:0] column_3;
+  logic                        slot_3;
   logic signed [     AccW-1:0] kappa_re_3;
   logic signed [     AccW-1:0] kappa_im_3;
   logic signed [   ShiftW-1:0] shift_3;
@@ -194,6 +204,7 @@ module ilm_prec_lane
     last_3 <= last_d[2];
     group_3 <= group_d[2];
     column_3 <= column_d[2];
+    slot_3 <= slot_d[2];
     kappa_re_3 <= kappa_re_d[2];
     kappa_im_3 <= kappa_im_d[2];
     shift_3 <= shift_d[2];
@@ -249,6 +260,7 @@ module ilm_prec_lane
   always_ff @(posedge clk) begin
     omega_group <= group_3;
     omega_column <= column_3;
+    omega_slot <= slot_3;
     omega_re <= sat_x(round_re);
     omega_im <= sat_x(round_im);
   end

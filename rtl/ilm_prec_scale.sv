@@ -148,7 +148,10 @@ module ilm_prec_scale
   logic pass_issue;
   logic pass_end;
   logic [CountW-1:0] fifo_count;
-  logic [$clog2(Ports)-1:0] scan_port;
+  localparam int unsigned ScanW = $clog2(Blocks + 3);
+
+  logic [ScanW-1:0] scan_count;
+  logic [1:0] scan_valid;
   logic [2:0] wait_count;
 
   assign pass_end = 32'(pass_layer) == Layers - 1 && 32'(pass_block) == Blocks - 1;
@@ -350,7 +353,7 @@ module ilm_prec_scale
       state <= SC_IDLE;
       pass_layer <= '0;
       pass_block <= '0;
-      scan_port <= '0;
+      scan_count <= '0;
       wait_count <= '0;
       rsqrt_sent <= 1'b0;
     end else begin
@@ -382,12 +385,12 @@ module ilm_prec_scale
         SC_POWER_DRAIN: begin
           if (pipe_valid == '0) begin
             state <= SC_MAX;
-            scan_port <= '0;
+            scan_count <= '0;
           end
         end
         SC_MAX: begin
-          scan_port <= scan_port + 1'b1;
-          if (32'(scan_port) == Ports - 1) begin
+          scan_count <= scan_count + 1'b1;
+          if (32'(scan_count) == Blocks + 1) begin
             state <= SC_TEST;
           end
         end
@@ -444,12 +447,35 @@ module ilm_prec_scale
     end
   end
 
-  // the power of a port is complete once its last column has left the pipeline
+  // the largest port power, eight ports a cycle through a three-stage tree
+  logic [PowerW-1:0] pair_4[4];
+  logic [PowerW-1:0] pair_2[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid <= '0;
+    end else begin
+      scan_valid <= {scan_valid[0], state == SC_MAX && 32'(scan_count) < Blocks};
+    end
+  end
+
   always_ff @(posedge clk) begin
+    for (int pair = 0; pair < 4; pair++) begin
+      logic [PowerW-1:0] low;
+      logic [PowerW-1:0] high;
+      low  = power[PortW'(32'(scan_count)*PortsPerBeat+2*pair)];
+      high = power[PortW'(32'(scan_count)*PortsPerBeat+2*pair+1)];
+      pair_4[pair] <= (high > low) ? high : low;
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      pair_2[pair] <= (pair_4[2*pair+1] > pair_4[2*pair]) ? pair_4[2*pair+1] : pair_4[2*pair];
+    end
     if (state == SC_PREP) begin
       power_max <= '0;
-    end else if (state == SC_MAX && power[scan_port] > power_max) begin
-      power_max <= power[scan_port];
+    end else if (scan_valid[1]) begin
+      logic [PowerW-1:0] best;
+      best = (pair_2[1] > pair_2[0]) ? pair_2[1] : pair_2[0];
+      if (best > power_max) power_max <= best;
     end
   end
 

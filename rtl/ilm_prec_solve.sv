@@ -44,6 +44,7 @@ module ilm_prec_solve
     output logic [IncW-1:0] sat_inc
 );
 
+  localparam int unsigned Slots = 2;
   localparam int unsigned XW = 32;
   localparam int unsigned YW = QrW + 1;
   localparam int unsigned ShiftW = 8;
@@ -53,45 +54,52 @@ module ilm_prec_solve
   localparam logic [WaitW-1:0] OmegaWait = WaitW'(4);
   localparam logic [WaitW-1:0] ShiftWait = WaitW'(5);
   localparam int unsigned Drain = 4;
+  localparam int unsigned DrainW = $clog2(Drain + 1);
 
-  typedef enum logic [2:0] {
-    SOLVE_IDLE,
-    SOLVE_R,
-    SOLVE_Q,
-    SOLVE_RUN,
-    SOLVE_DRAIN,
-    SOLVE_HANDOFF
-  } solve_state_e;
+  // two jobs can be in the solver at once, each in its own slot and job buffer; a group of
+  // rows takes the next job as soon as it has finished its rows of the previous one
+  typedef enum logic [1:0] {
+    SLOT_IDLE,
+    SLOT_ACTIVE,
+    SLOT_DRAIN,
+    SLOT_HANDOFF
+  } slot_state_e;
 
   typedef enum logic [1:0] {
+    OP_IDLE,
     OP_PROD,
-    OP_DIAG,
-    OP_DONE
+    OP_DIAG
   } op_e;
 
-  solve_state_e state;
-  logic bank;
-  // the header is kept whole, and sigma, the reciprocal exponents and the flag are used on arrival
-  // verilator lint_off UNUSEDSIGNAL
-  ilm_qr_header_t hdr;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ColW-1:0] last_layer;
-  logic [4:0] lambda;
-  logic singular;
-  logic [31:0] omega_or;
-  logic [PortCntW-1:0] q_count;
-  logic [$clog2(Drain+1)-1:0] drain_count;
+  // per-slot job registers
 
-  logic signed [QrW-1:0] rho_re[Layers][Layers];
-  logic signed [QrW-1:0] rho_im[Layers][Layers];
-  logic signed [ShiftW-1:0] col_shift[Layers];
+  slot_state_e                             slot_state   [Slots];
+  ilm_job_t                                slot_job     [Slots];
+  logic signed [     ExpW-1:0]             slot_exp     [Slots];
+  logic        [MaxLayers-1:0][LayerW-1:0] slot_perm    [Slots];
+  logic        [     ColW-1:0]             slot_last    [Slots];
+  logic        [          4:0]             slot_lambda  [Slots];
+  logic                                    slot_singular[Slots];
+  logic        [       XW-1:0]             slot_or      [Slots];
+  logic        [ PortCntW-1:0]             slot_rows    [Slots];
+  logic        [   Groups-1:0]             slot_started [Slots];
+  logic        [   Groups-1:0]             slot_done    [Slots];
+  logic        [   DrainW-1:0]             slot_drain   [Slots];
+  logic        [      QrW-1:0]             slot_u       [Slots] [Layers];
+  logic signed [   ShiftW-1:0]             slot_shift   [Slots] [Layers];
+  logic signed [      QrW-1:0]             rho_re       [Slots] [Layers] [Layers];
+  logic signed [      QrW-1:0]             rho_im       [Slots] [Layers] [Layers];
 
-  logic take;
-  logic all_done;
+  logic                                    head_slot;
+  logic                                    cap_slot;
+  logic                                    cap_body;
+  logic                                    running;
+  logic                                    take;
+  logic                                    take_header;
+  logic                                    take_q;
+  logic                                    cap_free;
 
   // nothing is taken in the first cycle after reset
-  logic running;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
@@ -100,8 +108,14 @@ module ilm_prec_solve
     end
   end
 
-  assign qr_ready = running && (state == SOLVE_IDLE || state == SOLVE_R || state == SOLVE_Q);
+  // the scaling section holds the buffer of the job it took last until it is ready again
+  logic handed_slot;
+
+  assign cap_free = slot_state[cap_slot] == SLOT_IDLE && (done_ready || handed_slot != cap_slot);
+  assign qr_ready = running && (cap_body || cap_free);
   assign take = qr_valid && qr_ready;
+  assign take_header = take && !cap_body;
+  assign take_q = take && cap_body && qr_word.kind == ILM_QRW_Q;
 
   // header quantities
 
@@ -122,84 +136,56 @@ module ilm_prec_solve
     return ShiftW'(amount);
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (take && qr_word.kind == ILM_QRW_HEADER) begin
-      hdr <= qr_word.header;
-      last_layer <= ColW'(qr_word.header.job.layers - 1'b1);
-      lambda <= leading_zeros(qr_word.header.sigma);
-      singular <= 1'b0;
-      for (int column = 0; column < Layers; column++) begin
-        col_shift[column] <= column_shift(qr_word.header.inv_r_exp[column]);
-        if (LayerCntW'(column) < qr_word.header.job.layers && $signed(
-                qr_word.header.inv_r_exp[column]
-            ) >= ExpW'(24)) begin
-          singular <= 1'b1;
-        end
-      end
-    end
-    if (take && qr_word.kind == ILM_QRW_R) begin
-      for (int column = 0; column < Layers; column++) begin
-        rho_re[qr_word.row[ColW-1:0]][column] <= qr_word.data[column][QrW-1:0];
-        rho_im[qr_word.row[ColW-1:0]][column] <= qr_word.data[column][2*QrW-1:QrW];
+  logic header_singular;
+
+  always_comb begin
+    header_singular = 1'b0;
+    for (int column = 0; column < Layers; column++) begin
+      if (LayerCntW'(column) < qr_word.header.job.layers && $signed(
+              qr_word.header.inv_r_exp[column]
+          ) >= ExpW'(24)) begin
+        header_singular = 1'b1;
       end
     end
   end
 
-  // capture
+  always_ff @(posedge clk) begin
+    if (take_header) begin
+      slot_job[cap_slot] <= qr_word.header.job;
+      slot_exp[cap_slot] <= qr_word.header.exponent;
+      slot_perm[cap_slot] <= qr_word.header.perm;
+      slot_last[cap_slot] <= ColW'(qr_word.header.job.layers - 1'b1);
+      slot_lambda[cap_slot] <= leading_zeros(qr_word.header.sigma);
+      slot_singular[cap_slot] <= header_singular;
+      for (int column = 0; column < Layers; column++) begin
+        slot_u[cap_slot][column] <= qr_word.header.inv_r_mant[column];
+        slot_shift[cap_slot][column] <= column_shift(qr_word.header.inv_r_exp[column]);
+      end
+    end
+    if (take && cap_body && qr_word.kind == ILM_QRW_R) begin
+      for (int column = 0; column < Layers; column++) begin
+        rho_re[cap_slot][qr_word.row[ColW-1:0]][column] <= qr_word.data[column][QrW-1:0];
+        rho_im[cap_slot][qr_word.row[ColW-1:0]][column] <= qr_word.data[column][2*QrW-1:QrW];
+      end
+    end
+  end
+
+  // capture: a header, the R rows, then the Q rows into the slot's buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= SOLVE_IDLE;
-      bank <= 1'b0;
-      q_count <= '0;
-      drain_count <= '0;
-    end else begin
-      case (state)
-        SOLVE_IDLE: begin
-          q_count <= '0;
-          if (take) begin
-            state <= SOLVE_R;
-          end
-        end
-        SOLVE_R: begin
-          if (take && qr_word.kind == ILM_QRW_Q) begin
-            state   <= SOLVE_Q;
-            q_count <= PortCntW'(1);
-          end
-        end
-        SOLVE_Q: begin
-          if (take) begin
-            q_count <= q_count + 1'b1;
-            if (qr_word.last) begin
-              state <= SOLVE_RUN;
-            end
-          end
-        end
-        SOLVE_RUN: begin
-          if (all_done) begin
-            state <= SOLVE_DRAIN;
-            drain_count <= '0;
-          end
-        end
-        SOLVE_DRAIN: begin
-          drain_count <= drain_count + 1'b1;
-          if (32'(drain_count) == Drain - 1) begin
-            state <= SOLVE_HANDOFF;
-          end
-        end
-        SOLVE_HANDOFF: begin
-          if (done_ready) begin
-            state <= SOLVE_IDLE;
-            bank  <= !bank;
-          end
-        end
-        default: state <= SOLVE_IDLE;
-      endcase
+      cap_slot <= 1'b0;
+      cap_body <= 1'b0;
+    end else if (take_header) begin
+      cap_body <= 1'b1;
+    end else if (take_q && qr_word.last) begin
+      cap_body <= 1'b0;
+      cap_slot <= !cap_slot;
     end
   end
 
-  assign row_write = take && qr_word.kind == ILM_QRW_Q;
-  assign row_bank  = bank;
+  assign row_write = take_q;
+  assign row_bank  = cap_slot;
   assign row_port  = qr_word.row[PortW-1:0];
 
   always_comb begin
@@ -210,58 +196,71 @@ module ilm_prec_solve
     end
   end
 
-  // issue, one op per cycle across all lanes
+  // groups
 
   op_e grp_op[Groups];
+  logic grp_slot[Groups];
   logic [ColW-1:0] grp_j[Groups];
   logic [ColW-1:0] grp_k[Groups];
   logic [WaitW-1:0] grp_omega_wait[Groups];
   logic [WaitW-1:0] grp_shift_wait[Groups];
+  logic [Groups-1:0] start;
+  logic [Groups-1:0] start_slot;
   logic [Groups-1:0] eligible;
   logic [GroupIdxW-1:0] last_pick;
   logic [GroupIdxW-1:0] pick;
   logic issue;
 
+  // an idle group takes the oldest job whose rows for it are in
   always_comb begin
-    all_done = 1'b1;
     for (int group = 0; group < Groups; group++) begin
-      logic captured;
-      captured = 32'(q_count) >= (group + 1) * Lanes || state == SOLVE_RUN;
-      if (grp_op[group] != OP_DONE) begin
-        all_done = 1'b0;
+      start[group] = 1'b0;
+      start_slot[group] = head_slot;
+      for (int age = Slots - 1; age >= 0; age--) begin
+        logic slot;
+        slot = head_slot ^ 1'(age);
+        if (grp_op[group] == OP_IDLE && slot_state[slot] == SLOT_ACTIVE
+            && !slot_started[slot][group] && 32'(slot_rows[slot]) >= (group + 1) * Lanes) begin
+          start[group] = 1'b1;
+          start_slot[group] = slot;
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
       case (grp_op[group])
         OP_PROD: begin
-          eligible[group] = captured
-              && (grp_k[group] != grp_j[group] + 1'b1 || grp_omega_wait[group] == '0);
+          eligible[group] = grp_k[group] != grp_j[group] + 1'b1 || grp_omega_wait[group] == '0;
         end
         OP_DIAG: eligible[group] = grp_shift_wait[group] == '0;
         default: eligible[group] = 1'b0;
       endcase
-      if (!(state == SOLVE_Q || state == SOLVE_RUN)) begin
-        eligible[group] = 1'b0;
-      end
     end
   end
 
-  // the earliest group goes first
   always_comb begin
     issue = 1'b0;
     pick  = '0;
-    for (int group = Groups - 1; group >= 0; group--) begin
-      if (eligible[group]) begin
+    for (int offset = Groups; offset >= 1; offset--) begin
+      logic [GroupIdxW-1:0] candidate;
+      candidate = GroupIdxW'((32'(last_pick) + offset) % Groups);
+      if (eligible[candidate]) begin
         issue = 1'b1;
-        pick  = GroupIdxW'(group);
+        pick  = candidate;
       end
     end
   end
 
+  logic pick_slot;
   logic [ColW-1:0] pick_j;
   logic [ColW-1:0] pick_k;
   logic pick_diag;
   logic pick_init;
   logic pick_last;
 
+  assign pick_slot = grp_slot[pick];
   assign pick_j = grp_j[pick];
   assign pick_k = grp_k[pick];
   assign pick_diag = grp_op[pick] == OP_DIAG;
@@ -272,7 +271,8 @@ module ilm_prec_solve
     if (!rst_n) begin
       last_pick <= GroupIdxW'(Groups - 1);
       for (int group = 0; group < Groups; group++) begin
-        grp_op[group] <= OP_DONE;
+        grp_op[group] <= OP_IDLE;
+        grp_slot[group] <= 1'b0;
         grp_j[group] <= '0;
         grp_k[group] <= '0;
         grp_omega_wait[group] <= '0;
@@ -282,23 +282,22 @@ module ilm_prec_solve
       for (int group = 0; group < Groups; group++) begin
         if (grp_omega_wait[group] != '0) grp_omega_wait[group] <= grp_omega_wait[group] - 1'b1;
         if (grp_shift_wait[group] != '0) grp_shift_wait[group] <= grp_shift_wait[group] - 1'b1;
-      end
-      if (take && qr_word.kind == ILM_QRW_HEADER) begin
-        last_pick <= GroupIdxW'(Groups - 1);
-        for (int group = 0; group < Groups; group++) begin
+        if (start[group]) begin
           grp_op[group] <= OP_PROD;
-          grp_j[group]  <= ColW'(qr_word.header.job.layers - 1'b1);
-          grp_k[group]  <= ColW'(qr_word.header.job.layers - 1'b1);
+          grp_slot[group] <= start_slot[group];
+          grp_j[group] <= slot_last[start_slot[group]];
+          grp_k[group] <= slot_last[start_slot[group]];
         end
-      end else if (issue) begin
+      end
+      if (issue) begin
         last_pick <= pick;
         if (pick_diag) begin
           if (pick_j == '0) begin
-            grp_op[pick] <= OP_DONE;
+            grp_op[pick] <= OP_IDLE;
           end else begin
             grp_op[pick] <= OP_PROD;
             grp_j[pick] <= pick_j - 1'b1;
-            grp_k[pick] <= last_layer;
+            grp_k[pick] <= slot_last[pick_slot];
             grp_omega_wait[pick] <= OmegaWait;
           end
         end else if (pick_last) begin
@@ -311,9 +310,71 @@ module ilm_prec_solve
     end
   end
 
+  // slots
+
+  logic finish;
+
+  assign finish = issue && pick_diag && pick_j == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot   <= 1'b0;
+      handed_slot <= 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_state[slot] <= SLOT_IDLE;
+        slot_rows[slot] <= '0;
+        slot_started[slot] <= '0;
+        slot_done[slot] <= '0;
+        slot_drain[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int group = 0; group < Groups; group++) begin
+          if (start[group] && start_slot[group] == 1'(slot)) begin
+            slot_started[slot][group] <= 1'b1;
+          end
+        end
+        case (slot_state[slot])
+          SLOT_ACTIVE: begin
+            if (32'(slot_rows[slot]) == Ports && slot_done[slot] == '1) begin
+              slot_state[slot] <= SLOT_DRAIN;
+              slot_drain[slot] <= '0;
+            end
+          end
+          SLOT_DRAIN: begin
+            slot_drain[slot] <= slot_drain[slot] + 1'b1;
+            if (32'(slot_drain[slot]) == Drain - 1) begin
+              slot_state[slot] <= SLOT_HANDOFF;
+            end
+          end
+          SLOT_HANDOFF: begin
+            if (done_ready && head_slot == 1'(slot)) begin
+              slot_state[slot] <= SLOT_IDLE;
+              head_slot <= !head_slot;
+              handed_slot <= 1'(slot);
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (take_header) begin
+        slot_state[cap_slot] <= SLOT_ACTIVE;
+        slot_rows[cap_slot] <= '0;
+        slot_started[cap_slot] <= header_singular ? '1 : '0;
+        slot_done[cap_slot] <= header_singular ? '1 : '0;
+      end
+      if (take_q) begin
+        slot_rows[cap_slot] <= slot_rows[cap_slot] + 1'b1;
+      end
+      if (finish) begin
+        slot_done[pick_slot][pick] <= 1'b1;
+      end
+    end
+  end
+
   // operands
 
-  assign read_bank = bank;
+  assign read_bank = pick_slot;
   assign read_x_column = pick_k;
   assign read_kappa_column = pick_j;
 
@@ -324,8 +385,9 @@ module ilm_prec_solve
   end
 
   logic [Lanes-1:0] omega_valid;
-  // every lane returns the same group and column, and lane 0's are used
+  // every lane returns the same slot, group and column, and lane 0's are used
   // verilator lint_off UNUSEDSIGNAL
+  logic [Lanes-1:0] omega_slot;
   logic [Lanes-1:0][GroupIdxW-1:0] omega_group;
   logic [Lanes-1:0][ColW-1:0] omega_column;
   // verilator lint_on UNUSEDSIGNAL
@@ -343,14 +405,14 @@ module ilm_prec_solve
       x_re = pick_init ? '0 : read_x[lane][XW-1:0];
       x_im = pick_init ? '0 : read_x[lane][2*XW-1:XW];
       if (pick_diag) begin
-        y_re = YW'({1'b0, hdr.inv_r_mant[pick_j]});
+        y_re = YW'({1'b0, slot_u[pick_slot][pick_j]});
         y_im = '0;
       end else if (pick_init) begin
         y_re = '0;
         y_im = '0;
       end else begin
-        y_re = YW'(rho_re[pick_j][pick_k]);
-        y_im = YW'(rho_im[pick_j][pick_k]);
+        y_re = YW'(rho_re[pick_slot][pick_j][pick_k]);
+        y_im = YW'(rho_im[pick_slot][pick_j][pick_k]);
       end
     end
 
@@ -358,36 +420,38 @@ module ilm_prec_solve
         .Groups(Groups),
         .ColW  (ColW)
     ) u_lane (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .kappa_shift   (5'(27 - 32'(lambda))),
-        .issue_valid   (issue),
-        .issue_diag    (pick_diag),
-        .issue_first   (!pick_diag && pick_k == last_layer),
-        .issue_last    (pick_last),
-        .issue_newest  (!pick_diag && !pick_init && pick_k == pick_j + 1'b1),
-        .issue_group   (pick),
-        .issue_column  (pick_j),
-        .issue_x_re    (x_re),
-        .issue_x_im    (x_im),
-        .issue_y_re    (y_re),
-        .issue_y_im    (y_im),
-        .issue_kappa_re(QrW'(read_kappa[lane][XW-1:0])),
-        .issue_kappa_im(QrW'(read_kappa[lane][2*XW-1:XW])),
-        .issue_shift   (col_shift[pick_j]),
-        .omega_valid   (omega_valid[lane]),
-        .omega_group   (omega_group[lane]),
-        .omega_column  (omega_column[lane]),
-        .omega_re      (omega_re[lane]),
-        .omega_im      (omega_im[lane]),
-        .sat_count     (lane_sat[lane])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .issue_valid      (issue),
+        .issue_diag       (pick_diag),
+        .issue_first      (!pick_diag && pick_k == slot_last[pick_slot]),
+        .issue_last       (pick_last),
+        .issue_newest     (!pick_diag && !pick_init && pick_k == pick_j + 1'b1),
+        .issue_slot       (pick_slot),
+        .issue_kappa_shift(5'(27 - 32'(slot_lambda[pick_slot]))),
+        .issue_group      (pick),
+        .issue_column     (pick_j),
+        .issue_x_re       (x_re),
+        .issue_x_im       (x_im),
+        .issue_y_re       (y_re),
+        .issue_y_im       (y_im),
+        .issue_kappa_re   (QrW'(read_kappa[lane][XW-1:0])),
+        .issue_kappa_im   (QrW'(read_kappa[lane][2*XW-1:XW])),
+        .issue_shift      (slot_shift[pick_slot][pick_j]),
+        .omega_valid      (omega_valid[lane]),
+        .omega_slot       (omega_slot[lane]),
+        .omega_group      (omega_group[lane]),
+        .omega_column     (omega_column[lane]),
+        .omega_re         (omega_re[lane]),
+        .omega_im         (omega_im[lane]),
+        .sat_count        (lane_sat[lane])
     );
   end
 
   // results back into the job buffer
 
   assign lane_write  = omega_valid[0];
-  assign lane_bank   = bank;
+  assign lane_bank   = omega_slot[0];
   assign lane_column = omega_column[0];
 
   always_comb begin
@@ -402,15 +466,17 @@ module ilm_prec_solve
   endfunction
 
   always_ff @(posedge clk) begin
-    if (take && qr_word.kind == ILM_QRW_HEADER) begin
-      omega_or <= '0;
-    end else if (omega_valid[0]) begin
-      logic [XW-1:0] bits;
-      bits = omega_or;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        bits = bits | magnitude(omega_re[lane]) | magnitude(omega_im[lane]);
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (take_header && cap_slot == 1'(slot)) begin
+        slot_or[slot] <= '0;
+      end else if (omega_valid[0] && omega_slot[0] == 1'(slot)) begin
+        logic [XW-1:0] bits;
+        bits = slot_or[slot];
+        for (int lane = 0; lane < Lanes; lane++) begin
+          bits = bits | magnitude(omega_re[lane]) | magnitude(omega_im[lane]);
+        end
+        slot_or[slot] <= bits;
       end
-      omega_or <= bits;
     end
   end
 
@@ -423,43 +489,66 @@ module ilm_prec_solve
       for (int lane = 0; lane < Lanes; lane++) begin
         total = total + IncW'(lane_sat[lane]);
       end
-      sat_inc <= singular ? '0 : total;
+      sat_inc <= total;
     end
   end
 
-  // handoff
+  // handoff, oldest job first
 
-  assign done_valid = state == SOLVE_HANDOFF;
+  assign done_valid = slot_state[head_slot] == SLOT_HANDOFF;
 
   always_comb begin
-    done_job.job = hdr.job;
-    done_job.exponent = hdr.exponent;
-    done_job.perm = hdr.perm;
-    done_job.lambda = lambda;
-    done_job.singular = singular;
-    done_job.omega_or = omega_or;
-    done_job.bank = bank;
+    done_job.job = slot_job[head_slot];
+    done_job.exponent = slot_exp[head_slot];
+    done_job.perm = slot_perm[head_slot];
+    done_job.lambda = slot_lambda[head_slot];
+    done_job.singular = slot_singular[head_slot];
+    done_job.omega_or = slot_or[head_slot];
+    done_job.bank = head_slot;
   end
 
 `ifndef SYNTHESIS
+  logic            handed_any;
+  logic [SeqW-1:0] handed_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_any <= 1'b0;
+      handed_seq <= '0;
+    end else if (done_valid && done_ready) begin
+      handed_any <= 1'b1;
+      handed_seq <= done_job.job.seq;
+    end
+  end
+
   ilm_prec_solve_header_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && state == SOLVE_IDLE |-> qr_word.kind == ILM_QRW_HEADER);
+      take_header |-> qr_word.kind == ILM_QRW_HEADER);
+  ilm_prec_solve_body :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && cap_body |-> qr_word.kind != ILM_QRW_HEADER);
   ilm_prec_solve_r_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && state == SOLVE_R && qr_word.kind == ILM_QRW_R |-> 32'(qr_word.row) < 32'(hdr.job.layers));
+      take && qr_word.kind == ILM_QRW_R |-> 32'(qr_word.row) < 32'(slot_job[cap_slot].layers)
+      && slot_rows[cap_slot] == '0);
   ilm_prec_solve_q_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && qr_word.kind == ILM_QRW_Q |-> 32'(qr_word.row) == 32'(state == SOLVE_Q ? q_count : '0));
+      take_q |-> 32'(qr_word.row) == 32'(slot_rows[cap_slot]));
   ilm_prec_solve_q_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && qr_word.kind == ILM_QRW_Q |-> qr_word.last == (32'(qr_word.row) == Ports - 1));
+      take_q |-> qr_word.last == (32'(qr_word.row) == Ports - 1));
   ilm_prec_solve_layers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && qr_word.kind == ILM_QRW_HEADER |-> qr_word.header.job.layers >= 1
-      && 32'(qr_word.header.job.layers) <= Layers);
+      take_header |-> qr_word.header.job.layers >= 1 && 32'(qr_word.header.job.layers) <= Layers);
   ilm_prec_solve_lanes_agree :
   assert property (@(posedge clk) disable iff (!rst_n) omega_valid == '0 || omega_valid == '1);
+  // jobs are handed on in the order they came
+  ilm_prec_solve_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_ready && handed_any |-> done_job.job.seq == handed_seq + 1'b1);
+  ilm_prec_solve_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish |-> slot_state[pick_slot] == SLOT_ACTIVE);
   ilm_prec_solve_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       qr_valid && !qr_ready |=> qr_valid && $stable(
