@@ -16,7 +16,7 @@ Units and power limit
 
 ``POWER_LIMIT`` (``PL``, 16-bit unsigned) sets ``P_lim = PL * 2^-16``. A port at its limit therefore sends the mean power of one layer symbol stream. This is the full-load setting: with the layer symbols at the level that suits the 16-bit format, a port at its limit uses the output format with the same headroom. The reset value 65535 is this limit less ``2^-16``. ``PL`` is the value of the slot that the job belongs to.
 
-``ALPHA`` must satisfy the range that the QR lane section gives for ``SIGMA``, with ``sqrt(alpha)`` in place of ``sigma``. For an exact QR every entry of ``Q1 R^-H`` is then below ``1 / (2 ŝ)`` in magnitude (in units of the normalized matrix), which is what the format of ``ω`` below is built on.
+``ALPHA`` must satisfy the range that the QR lane section gives for ``SIGMA``, with ``sqrt(alpha)`` in place of ``sigma``. For an exact QR every entry of ``Q1 R^-H`` is then below ``1 / (2 ŝ)`` in magnitude (in units of the normalized matrix), which is what the format of ``ω`` below is built on. ``ALPHA = 0`` (plain zero forcing) is outside the range. The result is still defined, but ``ω`` then has only 7 fraction bits in the normalized units, which is far too coarse for the downlink accuracy target.
 
 Inputs
 ~~~~~~
@@ -155,3 +155,32 @@ Reciprocal square root
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The unit has its own instance of ``ilm_rsqrt``. It makes one request per scaled job, and a request on the QR lanes' instance would take a slot that a lane's pivot step counts on, so the lane timing would depend on the downlink load.
+
+Structure and timing
+~~~~~~~~~~~~~~~~~~~~
+
+The unit has two sections, the solver and the scaling section, and two job buffers of ``P`` by ``Lmax`` complex entries in flops. A job's Q rows are written into a free buffer as they arrive, the solver replaces them by ``ω`` in place, and the scaling section reads the buffer and writes the store words. The buffer returns to the solver when the scaling section has finished the job.
+
+The solver has ``prec_macs`` lanes, each with one complex multiplier of 32 by 25 bits and one accumulator per row group. The ports are taken in groups of ``prec_macs`` rows, one row per lane, and in each cycle every lane runs the same operation on its row of one group: a product ``ω_pk * conj(ρ_jk)``, or the diagonal product ``a_pj * u_j`` through the same multiplier. A row of ``L`` layers takes ``L (L + 1) / 2`` operations (one of them a zero product that loads ``κ`` for the first step), so a job at 32 ports and 8 layers takes 144 operation cycles on 8 lanes. A group may start as soon as its rows are in, and the groups are served round robin among those whose operands are ready, which hides the latency of the diagonal step (six cycles from the last product of a step to its diagonal operation, five from a diagonal operation to the product that uses its result). The solver keeps the R rows and header values of two jobs, so a group moves on to the next job as soon as it has finished its rows of the current one, and jobs leave the solver in the order they came.
+
+The scaling section handles eight entries per cycle, one store word. It runs the power pass over every column, finds ``Π_max`` eight ports a cycle, forms ``beta`` with its own reciprocal square root and a shared scalar multiplier, and then runs the write pass. The power pass and the write pass share 16 multipliers of 27 by 30 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Job interval at ``L = 8``, reference configuration, back to back, sustained over 27 jobs
+     - 151.7 cycles
+     - ``make test-prec``
+   * - Longest single interval between two jobs in that run
+     - 171 cycles
+     - ``make test-prec``
+   * - Job interval at ``L = 4``, implementation configuration, back to back, sustained
+     - 50.7 cycles
+     - ``make test-prec``
+
+The specification's limit is 200 cycles per job.
+
