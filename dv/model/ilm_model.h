@@ -133,6 +133,13 @@ struct RxBeat {
   bool tlast;
 };
 
+// one m_axis_tx beat, ports 8b to 8b+7 of beat b of a vector
+struct TxBeat {
+  std::array<cint, 8> data;
+  uint8_t tuser;
+  bool tlast;
+};
+
 struct LlrBeat {
   std::array<int8_t, 16> llr;
   uint16_t keep;
@@ -194,6 +201,9 @@ struct GroupWeights {
   double sinr[8] = {};
   double weight[8] = {};
   bool saturated = false;
+  int precoder_shift = 0;
+  std::vector<cint> precoder;  // layers x ports, layer-major
+  std::vector<cdouble> precoder_f;
 };
 
 struct FramingEvent {
@@ -227,6 +237,12 @@ class Model {
   bool rx_idle_timeout();
   void reset();
 
+  // downlink port, in ilm_downlink.cpp
+  void dl_beat(const RxBeat& beat);
+  bool dl_idle_timeout();
+  std::deque<TxBeat>& tx();
+  uint64_t tx_clip() const;
+
   std::deque<LlrBeat>& llr(int ue);
 
   const std::vector<FramingEvent>& framing() const;
@@ -258,12 +274,15 @@ struct QrPrb {
   std::vector<cint> h;  // column-major, L columns of P entries
 };
 
+// sigma_mant and sigma_exp carry the level the lane inserts below H, as the job header
+// does: SIGMA for an uplink job, ALPHA for a downlink job. A downlink job loads conj(H).
 struct QrJobIn {
   Config cfg;
   int layers;
   std::vector<QrPrb> prbs;
   uint16_t sigma_mant;
   int sigma_exp;
+  int dir = kDirUl;
 };
 
 struct QrResult {
@@ -338,3 +357,5 @@ void layer_llrs_float(cdouble z, int mod_code, double weight, uint16_t llr_scale
 int8_t llr_quantize(double llr);
 
 }  // namespace ilm
+
+#include "ilm_downlink.h"
