@@ -66,7 +66,7 @@ Back-substitution
 * ``a_pj = sat_32(shr(A_pj, 18 - f_j))``.
 * ``ω_pj = sat_32(rnd(a_pj * u_j, 24))``.
 
-``ω`` holds the sorted precoder in the normalized units of the QR result, ``(Q̂1 R̂^-H)_pj ≈ ω_pj * 2^(λ-31)``, and ``W`` in sorted column order is ``ω_pj * 2^(λ-31-E)``. The bound ``1/(2ŝ) < 2^(λ-1)`` keeps every part of ``ω`` below ``2^30`` and of ``a`` below ``2^31`` for a noise level in range. Each saturated part of ``a`` and of ``ω`` counts once.
+``ω`` holds the sorted precoder in the normalized units of the QR result, ``(Q̂1 R̂^-H)_pj ≈ ω_pj * 2^(λ-31)``, and ``W`` in sorted column order is ``ω_pj * 2^(λ-31-E)``. The bound ``1/(2ŝ) < 2^(λ-1)`` keeps every part of ``ω`` below ``2^30`` and of ``a`` below ``2^31`` for a noise level in range. Each saturated part of ``a`` counts once. The clamp of ``ω`` never acts, because ``|a| <= 2^31`` and ``u_j < 2^24``.
 
 Natural order and block scale
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -144,7 +144,7 @@ Each downlink job writes every word of its group's precoder region, in increasin
 Saturation count
 ~~~~~~~~~~~~~~~~
 
-A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``a`` and ``ω`` in rows ``p < P`` and columns below ``L``, one for a clamped ``s_W`` and one for each saturated part of ``w``. A singular job counts nothing. Replacing a scaled ``beta`` by 1 is not counted.
+A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``a`` in rows ``p < P`` and columns below ``L``, one for a clamped ``s_W`` and one for each saturated part of ``w``. A singular job counts nothing. Replacing a scaled ``beta`` by 1 is not counted.
 
 Float model
 ~~~~~~~~~~~

@@ -765,6 +765,37 @@ std::vector<Job> exponent_jobs(ilm::Rng& rng) {
   return jobs;
 }
 
+// QR results that no channel gives, built so the rounding and clamp points saturate. With
+// 1/r = 2^f, sigma = 1 and kappa = 8388600 on port 0, nu is 2^20 - 1 and the largest coefficient
+// rounds up to 2^17. With f = 23, a is kappa * 2^32 and clamps, and so does omega.
+std::vector<Job> crafted_jobs(ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int exponent : {0, 23}) {
+    Job job = new_job(1, rng);
+    job.amp[0] = 0;
+    job.qr.exponent = 20;
+    job.qr.sigma = 1u << 23;
+    job.qr.saturated = false;
+    job.qr.saturations = 0;
+    for (int m = 0; m < 8; ++m) {
+      job.qr.perm[m] = 0;
+      job.qr.inv_r_mant[m] = 0;
+      job.qr.inv_r_exp[m] = 0;
+      for (int k = 0; k < 8; ++k) job.qr.r[m][k] = cint(0, 0);
+    }
+    job.qr.inv_r_mant[0] = 1u << 23;
+    job.qr.inv_r_exp[0] = exponent;
+    job.qr.r[0][0] = cint(1 << 19, 0);
+    job.qr.q1.assign(size_t(kPorts), std::array<cint, 8>{});
+    job.qr.q1[0][0] = cint(8388600, -int32_t(rng.bits(20)));
+    for (int p = 1; p < kPorts; ++p)
+      job.qr.q1[size_t(p)][0] = cint(int32_t(rng.bits(22)) - (1 << 21), int32_t(rng.bits(22)) - (1 << 21));
+    build_words(job, false, rng);
+    jobs.push_back(job);
+  }
+  return jobs;
+}
+
 Job random_job(ilm::Rng& rng) {
   int layers = rng.uniform(1, kLayers);
   std::vector<cdouble> h;
@@ -906,6 +937,7 @@ int main(int argc, char** argv) {
   cases.push_back({"full-scale", 0.3, 0.3, Limit::Mixed, full_scale_jobs, nullptr});
   cases.push_back({"unused-fields", 0.3, 0.3, Limit::Mixed, unused_field_jobs, nullptr});
   cases.push_back({"exponent-extremes", 0.3, 0.3, Limit::Full, exponent_jobs, expect_saturation});
+  cases.push_back({"crafted-saturation", 0.3, 0.3, Limit::Full, crafted_jobs, expect_saturation});
   cases.push_back({"back-to-back", 0.0, 0.0, Limit::Mixed,
                    [](ilm::Rng& rng) { return random_jobs(16, rng); }, nullptr});
   cases.push_back({"back-to-back-backpressure", 0.0, 0.8, Limit::Mixed,
