@@ -229,31 +229,17 @@ module ilm_prec_lane
     end
   end
 
-  function automatic logic signed [XW-1:0] sat_x(logic signed [CombW-1:0] value);
-    if (value > CombW'(2 ** (XW - 1) - 1)) return {1'b0, {(XW - 1) {1'b1}}};
-    if (value < -CombW'(2 ** (XW - 1))) return {1'b1, {(XW - 1) {1'b0}}};
-    return XW'(value);
-  endfunction
+  logic signed [XW-1:0] round_re;
+  logic signed [XW-1:0] round_im;
 
-  function automatic logic fits_x(logic signed [CombW-1:0] value);
-    return value <= CombW'(2 ** (XW - 1) - 1) && value >= -CombW'(2 ** (XW - 1));
-  endfunction
-
-  logic signed [CombW-1:0] round_re;
-  logic signed [CombW-1:0] round_im;
-
-  assign round_re = (prod_re_3 + CombW'(1 << 23)) >>> 24;
-  assign round_im = (prod_im_3 + CombW'(1 << 23)) >>> 24;
-
-  logic [1:0] omega_sat;
+  assign round_re = XW'((prod_re_3 + CombW'(1 << 23)) >>> 24);
+  assign round_im = XW'((prod_im_3 + CombW'(1 << 23)) >>> 24);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       omega_valid <= 1'b0;
-      omega_sat   <= '0;
     end else begin
       omega_valid <= valid_3 && diag_3;
-      omega_sat   <= (valid_3 && diag_3) ? 2'(!fits_x(round_re)) + 2'(!fits_x(round_im)) : '0;
     end
   end
 
@@ -261,8 +247,9 @@ module ilm_prec_lane
     omega_group <= group_3;
     omega_column <= column_3;
     omega_slot <= slot_3;
-    omega_re <= sat_x(round_re);
-    omega_im <= sat_x(round_im);
+    // |a| <= 2^31 and u < 2^24, so the rounded product always fits
+    omega_re <= round_re;
+    omega_im <= round_im;
   end
 
   // a = sat_32(shr(A, 18 - f)), in two stages
@@ -352,7 +339,7 @@ module ilm_prec_lane
     end
   end
 
-  assign sat_count = 3'(omega_sat) + 3'(a_sat);
+  assign sat_count = 3'(a_sat);
 
   // operands bypass the a registers and the job buffer while their writes are still under way
   always_ff @(posedge clk) begin

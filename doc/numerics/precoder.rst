@@ -173,13 +173,13 @@ The scaling section handles eight entries per cycle, one store word. It runs the
      - Value
      - Measured by
    * - Job interval at ``L = 8``, reference configuration, back to back, sustained over 27 jobs
-     - 151.7 cycles
+     - 151.2 cycles
      - ``make test-prec``
-   * - Longest single interval between two jobs in that run
-     - 171 cycles
+   * - Longest single interval between two jobs in those runs
+     - 176 cycles
      - ``make test-prec``
    * - Job interval at ``L = 4``, implementation configuration, back to back, sustained
-     - 50.7 cycles
+     - 51.0 cycles
      - ``make test-prec``
 
 The specification's limit is 200 cycles per job.
