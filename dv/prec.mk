@@ -3,6 +3,7 @@ PREC_CASES := dv/tests/cases/prec.txt
 PREC_TB := dv/unit/prec/ilm_prec_tb.sv
 PREC_CPP := $(abspath dv/unit/prec/tb_prec.cpp $(wildcard dv/model/ilm_*.cpp))
 PREC_DEPS := $(PREC_TB) $(PREC_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
+MERGE_TB := dv/unit/prec/ilm_ws_merge_tb.sv
 
 # -O2 for the generated and the bench C++, never -march=native
 PREC_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
@@ -26,5 +27,16 @@ $(PREC_BUILD)/impl/Vilm_prec_tb: $(PREC_DEPS)
 		--Mdir $(PREC_BUILD)/impl/obj -o ../Vilm_prec_tb >$(PREC_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(PREC_BUILD)/impl/build.log; exit 1; }
 
-test-prec: $(PREC_BUILD)/ref/Vilm_prec_tb $(PREC_BUILD)/impl/Vilm_prec_tb
+$(PREC_BUILD)/merge/Vilm_ws_merge_tb: $(MERGE_TB) rtl/ilm_pkg.sv rtl/ilm_ws_merge.sv
+	@mkdir -p $(PREC_BUILD)/merge
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --top-module ilm_ws_merge_tb \
+		-CFLAGS -O2 rtl/ilm_pkg.sv rtl/ilm_ws_merge.sv $(MERGE_TB) \
+		--Mdir $(PREC_BUILD)/merge/obj -o ../Vilm_ws_merge_tb >$(PREC_BUILD)/merge/build.log 2>&1 \
+		|| { tail -n 40 $(PREC_BUILD)/merge/build.log; exit 1; }
+
+# the merge bench fails unless it prints its summary with no failure
+test-prec: $(PREC_BUILD)/ref/Vilm_prec_tb $(PREC_BUILD)/impl/Vilm_prec_tb $(PREC_BUILD)/merge/Vilm_ws_merge_tb
+	$(PREC_BUILD)/merge/Vilm_ws_merge_tb +verilator+seed+1 >$(PREC_BUILD)/merge/run.log 2>&1 || true
+	grep -E "^(PASS|FAIL) |^  error: " $(PREC_BUILD)/merge/run.log || true
+	grep -q "^1 passed, 0 failed$$" $(PREC_BUILD)/merge/run.log
 	dv/unit/prec/run.sh $(PREC_BUILD) $(PREC_CASES)
