@@ -184,3 +184,5 @@ The scaling section handles eight entries per cycle, one store word. It runs the
 
 The specification's limit is 200 cycles per job.
 
+The precoder's words and the order unit's words share the weight store's one write port through ``ilm_ws_merge``. It passes whole jobs, never interleaving the words of two jobs, and strictly in job sequence order: a job starts on whichever input offers the next sequence number, and the count returns to zero at each bank swap. Because a slot's downlink jobs come first in its job list, the precoder's jobs of a slot reach the store before its uplink jobs, and the scheduler counts retirements in the same order.
+
