@@ -480,16 +480,20 @@ module ilm_prec_solve
     end
   end
 
+  logic [IncW-1:0] sat_total;
+
+  always_comb begin
+    sat_total = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      sat_total = sat_total + IncW'(lane_sat[lane]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      logic [IncW-1:0] total;
-      total = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        total = total + IncW'(lane_sat[lane]);
-      end
-      sat_inc <= total;
+      sat_inc <= sat_total;
     end
   end
 
