@@ -3,7 +3,7 @@ Illimani-MIMO interface specification
 
 Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
 
-This release carries the uplink in LMMSE mode. The downlink port ``s_axis_dl`` holds ``tready`` low, ``m_axis_tx`` never asserts ``tvalid``, downlink descriptors are dropped at commit with reason DIRECTION, and downlink symbols in the symbol map are treated as empty. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
+This release carries the uplink in LMMSE mode and the downlink datapath. Downlink descriptors are dropped at commit with reason DIRECTION, so every downlink PRB is unallocated and every downlink symbol leaves as zero samples. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
 
 Ports
 -----
@@ -62,7 +62,7 @@ Every stream follows AXI4-Stream: a beat transfers in a cycle where ``tvalid`` a
 Sample packing
 ~~~~~~~~~~~~~~
 
-A 256-bit beat holds eight complex values. Value ``i`` occupies bits ``[32i+31:32i]``, with the in-phase part in ``[32i+15:32i]`` and the quadrature part in ``[32i+31:32i+16]``, both two's complement. On ``s_axis_rx`` and ``m_axis_tx`` value ``i`` of beat ``b`` of a vector is port ``8b+i``. A vector is ``P/8`` beats (4 in the reference configuration, 1 in the implementation configuration), and a symbol is ``12N`` vectors in ascending subcarrier order.
+A 256-bit beat holds eight complex values. Value ``i`` occupies bits ``[32i+31:32i]``, with the in-phase part in ``[32i+15:32i]`` and the quadrature part in ``[32i+31:32i+16]``, both two's complement. On ``s_axis_rx`` and ``m_axis_tx`` value ``i`` of beat ``b`` of a vector is port ``8b+i``, and a vector is ``P/8`` beats (4 in the reference configuration, 1 in the implementation configuration). On ``s_axis_dl`` a vector is one beat, and value ``i`` is the symbol of layer ``i`` of the downlink allocation group that owns the subcarrier's PRB, in the group's layer order (UE index, then the UE's own layer index). Values at or above the group's layer count are ignored, and so is every value of a subcarrier whose PRB has no downlink allocation. A symbol is ``12N`` vectors in ascending subcarrier order on every data port.
 
 Data stream framing
 ~~~~~~~~~~~~~~~~~~~
@@ -86,6 +86,8 @@ Data stream framing
      - Zero.
 
 A beat with ``sos`` set is always taken as the first beat of a new symbol, so a source must drive ``tuser[4]`` low on every other beat. The first beat after a ``tlast`` beat is also the first beat of a symbol. The block ignores ``tuser`` on other beats.
+
+``m_axis_tx`` is framed in the same way, one downlink symbol per packet, and its ``tuser`` is valid on every beat. ``symbol`` is the index of the symbol in the map, and ``sos`` is set on the first beat of the first downlink symbol of each slot and nowhere else.
 
 Channel-estimate blocks
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -117,6 +119,11 @@ LLR stream
 ``m_axis_llr`` carries sixteen signed 8-bit LLRs per beat. LLR ``j`` occupies ``tdata[8j+7:8j]`` and is valid where ``tkeep[j]`` is set. Every beat is full except a UE's last beat of a slot, which may be partial. A partial beat keeps its LLRs in the low bytes, so ``tkeep`` is a run of ones from bit 0. ``tdest`` is the UE index, ``tuser`` the slot tag, and ``tlast`` is set on each UE's last beat of the slot and nowhere else.
 
 A positive LLR favours bit value 0. The bits of a UE leave in this order: symbols in slot order, subcarriers ascending within a symbol, the UE's layers in its own layer order at each subcarrier, and each QAM symbol's bits ``b(0)`` to ``b(Qm-1)`` in the order of TS 38.211 Section 5.1. Beats of one UE leave in order. Beats of different UEs interleave in an order that is not specified.
+
+TX stream
+~~~~~~~~~
+
+Every downlink symbol of the active slot's map leaves ``m_axis_tx`` as one packet of exactly ``12N * P/8`` beats, in map order, whether it was received, padded or zero-filled. ``tlast`` is set on the last beat of each symbol and nowhere else. Samples of a subcarrier whose PRB has no downlink allocation are zero. The samples of an allocated subcarrier are defined in the numerics specification (Downlink combining). A symbol that ``s_axis_dl`` discards produces no beat.
 
 Reset
 -----
@@ -271,9 +278,11 @@ Bank swap
 The banks swap, the PENDING page becomes ACTIVE, the old ACTIVE page is freed and the oldest QUEUED page becomes PENDING, in the first cycle in which all of these hold:
 
 * a page is PENDING and all of its jobs have retired;
-* no page is ACTIVE, or the active slot is finished: every uplink symbol of its map has been taken or zero-filled, its last vector has reached the LLR output FIFO and every UE's last LLR beat has been written to that FIFO.
+* no page is ACTIVE, or the active slot is finished in both directions.
 
-The swap does not wait for the output FIFO to empty. A commit that completes in the cycle of a swap sees the page states after the swap.
+The downlink part of the active slot is finished when every downlink symbol of its map has been taken or zero-filled and the last beat of its last downlink vector has been written to the TX output FIFO. The uplink part is finished when every uplink symbol of its map has been taken or zero-filled, its last uplink vector has reached the LLR output FIFO and every UE's last LLR beat has been written to that FIFO. A part with no symbol in the map is finished from the swap that made the slot active. Neither part waits for ``ilm_llr`` or for a port that the other direction uses, so a slot with downlink symbols only is finished without a vector passing the LLR path.
+
+The swap does not wait for either output FIFO to empty. A commit that completes in the cycle of a swap sees the page states after the swap.
 
 Uplink symbols
 ~~~~~~~~~~~~~~
@@ -289,10 +298,29 @@ A symbol whose ``tlast`` comes early is padded with erased vectors to its full l
 
 Zero-filled symbols and erased vectors yield LLRs of value 0 for every allocated resource element, so every UE's LLR count and ``tlast`` position stay as committed. Vectors of PRBs that are not allocated in uplink produce no LLRs. When the slot's last uplink symbol has been taken, ``s_axis_rx_tready`` stays low until the next swap.
 
+Downlink symbols
+~~~~~~~~~~~~~~~~
+
+The active slot expects its downlink symbols on ``s_axis_dl`` in symbol-map order, one beat per vector. After reset, and after each swap, ``s_axis_dl`` discards beats with FRAMING (DL_NO_SOS) until a beat with ``sos`` set. The slot has then started, and each symbol is handled by its index:
+
+* The expected index: the symbol is processed, and each vector leaves ``m_axis_tx`` as ``P/8`` beats.
+* A later downlink index of the map: each skipped symbol is zero-filled (FRAMING, DL_INDEX), then the symbol is processed in its own place.
+* An earlier index, or an index that is not a downlink symbol of the map: the symbol is discarded up to its ``tlast`` with FRAMING (DL_INDEX).
+* A symbol with ``sos`` set after the slot has started: the slot's downlink part is closed (FRAMING, DL_EARLY_SOS). Every downlink symbol not yet taken is zero-filled, and the beat is held until the next slot takes it as its first beat.
+
+A symbol whose ``tlast`` comes early is padded with zero vectors to its full length (FRAMING, DL_LENGTH). A symbol with no ``tlast`` at its last beat is truncated: the extra beats up to ``tlast`` are discarded (FRAMING, DL_LENGTH). If ``IDLE_TIMEOUT`` is nonzero and the active slot still expects a downlink symbol, ``s_axis_dl_tready`` is high and no beat arrives for ``IDLE_TIMEOUT`` consecutive cycles, the downlink part is closed as for an early start of slot (FRAMING, DL_TIMEOUT).
+
+Zero-filled symbols and padding vectors leave as zero samples on every port and count nothing in ``TX_CLIP``. When the slot's last downlink symbol has been taken, ``s_axis_dl_tready`` stays low until the next swap. A slot whose map has no downlink symbol holds ``s_axis_dl_tready`` low from its swap to the next, and a beat with ``sos`` set that arrives while no slot is active is held in the same way until a slot with downlink symbols takes it.
+
+Mixed slots
+~~~~~~~~~~~
+
+A slot whose map holds both directions is processed in two parts, downlink first. ``s_axis_rx_tready`` stays low until the downlink part is finished (see Bank swap), so the shared multiply array holds no downlink vector when the first uplink vector enters it. The uplink part then runs by the rules of Uplink symbols, and its NO_SOS discards and idle count start only at that point. Backpressure on ``m_axis_tx`` can therefore delay the uplink part of a mixed slot, but never stalls a vector inside the datapath.
+
 Throughput
 ~~~~~~~~~~
 
-The datapath takes one vector every 4 cycles. It applies backpressure only at ``s_axis_rx``: a vector is taken only when the LLR FIFO has room for every LLR in flight. With ``m_axis_llr_tready`` high and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot.
+The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/8`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/8`` beats in every 4 cycles, one beat per cycle in the reference configuration.
 
 Registers
 ---------
@@ -347,7 +375,7 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - ``IDLE_TIMEOUT``
      - RW
      - 368640
-     - ``[23:0]`` idle cycles before an uplink slot is closed. 0 disables.
+     - ``[23:0]`` idle cycles of a data port before the slot's symbols of its direction are closed. 0 disables.
    * - ``0x020``
      - ``MAL_INFO``
      - RO
@@ -468,7 +496,7 @@ Interrupts
      - FRAMING
      - Any framing event of the estimate or data ports.
 
-``FRAMING_INFO`` codes: 1 UNMATCHED, 2 STALE, 3 MISSING, 4 LENGTH (estimate port); 5 NO_SOS, 6 EARLY_SOS, 7 INDEX, 8 SHORT, 9 LONG, 10 TIMEOUT (data port).
+``FRAMING_INFO`` codes: 1 UNMATCHED, 2 STALE, 3 MISSING, 4 LENGTH (estimate port); 5 NO_SOS, 6 EARLY_SOS, 7 INDEX, 8 SHORT, 9 LONG, 10 TIMEOUT (``s_axis_rx``); 11 DL_NO_SOS, 12 DL_EARLY_SOS, 13 DL_INDEX, 14 DL_LENGTH, 15 DL_TIMEOUT (``s_axis_dl``).
 
 Simultaneous events
 -------------------
@@ -484,8 +512,8 @@ APB serves one access at a time, so a descriptor write and COMMIT never meet in 
      - The bit stays set.
    * - A write to a counter in a cycle with increments
      - The counter holds that cycle's increments.
-   * - Estimate-port and data-port FRAMING in one cycle
-     - ``FRAMING_INFO`` keeps the estimate port's cause.
+   * - FRAMING of several ports in one cycle
+     - ``FRAMING_INFO`` keeps the cause of the estimate port if it has one, else that of ``s_axis_rx``.
    * - A commit completing in the cycle of a bank swap
      - The swap takes effect first. The committed page becomes PENDING if the swap left no page PENDING.
    * - A write to ``DEADLINE`` while a slot is timed

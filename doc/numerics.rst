@@ -72,6 +72,24 @@ For each vector and each layer ``k`` below the group's layer count, ``ilm_sfa`` 
 
 Layers at or above the group's layer count give ``z_k = 0`` whatever their stored coefficients, and so does every layer of an erased vector. Neither counts in ``SFA_SAT``. The shift ``s_F`` and the layer count are the ``filter_shift`` and ``layers`` fields of the group's record.
 
+Downlink combining
+------------------
+
+For each downlink vector of an allocated PRB, ``ilm_sfa`` precodes the layer symbols ``d_l`` of the ``s_axis_dl`` beat (16-bit complex integers, value ``l`` of the beat) with the precoder words of the PRB's group. ``L`` is the group's layer count and ``s_W`` its precoder shift, the ``layers`` and ``precoder_shift`` fields of the downlink record. The coefficient ``w_pl`` of port ``p`` and layer ``l`` is field ``p mod 8`` of precoder word ``l * P/8 + floor(p/8)``, so ``W_pl = w_pl * 2^(s_W-17)``.
+
+For every port ``p`` the combiner forms the exact complex sum
+
+``acc_p = sum over l < L of w_pl * d_l``
+
+with ``Re(w d) = Re(w) Re(d) - Im(w) Im(d)`` and ``Im(w d) = Re(w) Im(d) + Im(w) Re(d)``. Symbols of layers at or above ``L`` are taken as zero, whatever their stored coefficients. With ``S`` the active slot's ``DL_SCALE`` (16-bit unsigned, units of ``2^-15``), the precoded sample is ``tx_p = S * 2^-15 * sum over l of W_pl * d_l = S * acc_p * 2^(s_W-32)``. Each part is computed from the exact product ``S * acc_p`` with one rounding:
+
+* ``tx_p = sat_16(rnd(S * acc_p, 32 - s_W))`` for ``s_W <= 32``;
+* ``tx_p = sat_16(S * acc_p * 2^(s_W-32))`` for ``s_W > 32``.
+
+A right shift of 55 or more gives 0, so the shift can be bounded there without changing a result. Each saturated part counts once in ``TX_CLIP``.
+
+A subcarrier whose PRB has no downlink allocation, a vector of a zero-filled symbol and a padding vector of a short symbol give ``tx_p = 0`` on every port and count nothing in ``TX_CLIP``. ``DL_SCALE`` is the value of the active slot, which changes only at a bank swap.
+
 LLRs in LMMSE mode
 ------------------
 
