@@ -2,6 +2,7 @@ module ilm_coef_cache
   import ilm_pkg::*;
 #(
     parameter int unsigned FilterWords = 0,
+    parameter int unsigned PrecoderWords = 0,
     localparam int unsigned Entries = 2,
     localparam int unsigned WordIndexW = 7
 ) (
@@ -12,6 +13,8 @@ module ilm_coef_cache
     // verilator lint_on SYNCASYNCNET
 
     input  logic             swap,
+    // a cache that never serves the downlink leaves this open
+    input  logic             dl = 1'b0,
     input  ilm_prefetch_t    prefetch,
     output ilm_cache_state_t cache_state,
 
@@ -66,6 +69,8 @@ module ilm_coef_cache
   logic         [    GroupW-1:0]             fill_group_next;
   logic                                      fill_record;
   logic                                      fill_record_next;
+  logic                                      fill_dl;
+  logic                                      fill_dl_next;
   logic                                      fill_discard;
   logic                                      fill_discard_next;
   logic                                      fill_short;
@@ -95,7 +100,8 @@ module ilm_coef_cache
   assign new_group = arrive && (!current_valid || entry_group[current] != arrive_group);
   assign other = !arrive_entry;
 
-  assign region_words = fill_record ? WordIndexW'(WsRecordWords) : WordIndexW'(FilterWords);
+  assign region_words = fill_dl ? WordIndexW'(PrecoderWords)
+      : fill_record ? WordIndexW'(WsRecordWords) : WordIndexW'(FilterWords);
   assign region_done = fill_state == FillWait && ws_rsp_valid && ws_rsp.last;
 
   // entry and fill state
@@ -109,6 +115,7 @@ module ilm_coef_cache
     fill_entry_next = fill_entry;
     fill_group_next = fill_group;
     fill_record_next = fill_record;
+    fill_dl_next = fill_dl;
     fill_discard_next = fill_discard;
     fill_short_next = fill_short;
     fill_count_next = fill_count;
@@ -133,7 +140,7 @@ module ilm_coef_cache
           if (fill_count + 1'b1 != region_words) begin
             fill_short_next = 1'b1;
           end
-          if (!fill_record && !fill_discard) begin
+          if (!fill_record && !fill_dl && !fill_discard) begin
             fill_state_next  = FillRequest;
             fill_record_next = 1'b1;
           end else begin
@@ -209,6 +216,7 @@ module ilm_coef_cache
       fill_entry_next = start_entry;
       fill_group_next = entry_group_next[start_entry];
       fill_record_next = FilterWords == 0;
+      fill_dl_next = dl;
       fill_discard_next = 1'b0;
       fill_short_next = 1'b0;
     end
@@ -224,6 +232,7 @@ module ilm_coef_cache
       fill_entry <= 1'b0;
       fill_group <= '0;
       fill_record <= 1'b0;
+      fill_dl <= 1'b0;
       fill_discard <= 1'b0;
       fill_short <= 1'b0;
       fill_count <= '0;
@@ -236,6 +245,7 @@ module ilm_coef_cache
       fill_entry <= fill_entry_next;
       fill_group <= fill_group_next;
       fill_record <= fill_record_next;
+      fill_dl <= fill_dl_next;
       fill_discard <= fill_discard_next;
       fill_short <= fill_short_next;
       fill_count <= fill_count_next;
@@ -253,28 +263,46 @@ module ilm_coef_cache
 
   assign ws_req_valid = fill_state == FillRequest;
   assign ws_req.group = fill_group;
-  assign ws_req.region = fill_record ? ILM_WS_RECORD : ILM_WS_FILTER;
+  assign ws_req.region = fill_dl ? ILM_WS_PRECODER : fill_record ? ILM_WS_RECORD : ILM_WS_FILTER;
 
   assign write_valid = fill_state == FillWait && ws_rsp_valid && !fill_discard;
   assign write_entry = fill_entry;
-  assign write_record = fill_record;
+  // the downlink record is the last word of the precoder region
+  assign write_record = fill_dl ? ws_rsp.word == WordIndexW'(PrecoderWords - 1) : fill_record;
   assign write_word = ws_rsp.word;
   assign write_data = ws_rsp.data;
 
 `ifndef SYNTHESIS
-  localparam int unsigned EntryWords = FilterWords + WsRecordWords;
+  localparam int unsigned UplinkWords = FilterWords + WsRecordWords;
+  localparam int unsigned EntryWords = UplinkWords > PrecoderWords ? UplinkWords : PrecoderWords;
+
+  logic [Entries-1:0]                 entry_dl;
+  logic [Entries-1:0][EntryWords-1:0] needed;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      needed[e] = entry_dl[e] ? EntryWords'((64'd1 << PrecoderWords) - 1)
+                              : EntryWords'((64'd1 << UplinkWords) - 1);
+    end
+  end
 
   logic [Entries-1:0][EntryWords-1:0] received;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       received <= '0;
+      entry_dl <= '0;
     end else begin
       if (start) begin
         received[start_entry] <= '0;
+        entry_dl[start_entry] <= dl;
       end
       if (write_valid) begin
-        received[write_entry][write_record?FilterWords+32'(write_word) : 32'(write_word)] <= 1'b1;
+        if (fill_dl) begin
+          received[write_entry][32'(write_word)] <= 1'b1;
+        end else begin
+          received[write_entry][write_record?FilterWords+32'(write_word) : 32'(write_word)] <= 1'b1;
+        end
       end
     end
   end
@@ -296,9 +324,16 @@ module ilm_coef_cache
       ws_req
   ));
   ilm_coef_cache_valid_complete_0 :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_state.valid[0] |-> &received[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_state.valid[0] |-> (received[0] & needed[0]) == needed[0]);
   ilm_coef_cache_valid_complete_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) cache_state.valid[1] |-> &received[1]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cache_state.valid[1] |-> (received[1] & needed[1]) == needed[1]);
+  // the direction changes only with a flush, so no fill crosses it
+  ilm_coef_cache_fill_direction :
+  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> fill_dl == dl);
+  ilm_coef_cache_dl_words :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !dl || PrecoderWords != 0);
   ilm_coef_cache_current_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       current_valid |-> entry_state[current] == EntryValid);

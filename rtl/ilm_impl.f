@@ -10,6 +10,8 @@ rtl/ilm_io_ce.sv
 rtl/ilm_io_llr.sv
 rtl/ilm_io_admit.sv
 rtl/ilm_io_rx.sv
+rtl/ilm_io_dl.sv
+rtl/ilm_io_tx.sv
 rtl/ilm_io.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
@@ -37,6 +39,7 @@ rtl/ilm_regs.sv
 rtl/ilm_sched_commit.sv
 rtl/ilm_sched.sv
 rtl/ilm_sfa_lane.sv
+rtl/ilm_sfa_dl.sv
 rtl/ilm_sfa.sv
 rtl/ilm_wstore.sv
 rtl/ilm_top.sv

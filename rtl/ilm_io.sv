@@ -18,14 +18,11 @@ module ilm_io
     input  logic [RxUserW-1:0] s_axis_rx_tuser,
     input  logic               s_axis_rx_tlast,
 
-    // downlink port held closed in this build
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               s_axis_dl_tvalid,
     output logic               s_axis_dl_tready,
     input  logic [  AxisW-1:0] s_axis_dl_tdata,
     input  logic [RxUserW-1:0] s_axis_dl_tuser,
     input  logic               s_axis_dl_tlast,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                  m_axis_llr_tvalid,
     input  logic                  m_axis_llr_tready,
@@ -36,9 +33,7 @@ module ilm_io
     output logic                  m_axis_llr_tlast,
 
     output logic               m_axis_tx_tvalid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic               m_axis_tx_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [  AxisW-1:0] m_axis_tx_tdata,
     output logic [TxUserW-1:0] m_axis_tx_tuser,
     output logic               m_axis_tx_tlast,
@@ -67,22 +62,23 @@ module ilm_io
     output logic             vec_valid,
     output ilm_vec_beat_t    vec_beat,
     output ilm_prefetch_t    prefetch,
+    output ilm_prefetch_t    sfa_prefetch,
+    output logic             sfa_flush,
+    output logic             dl_mode,
     input  ilm_cache_state_t sfa_cache,
     input  ilm_cache_state_t llr_cache,
     input  logic             llr_valid,
     input  ilm_llr_vec_t     llr_vec,
+    input  logic             tx_valid,
+    input  ilm_vec_beat_t    tx_beat,
 
     output ilm_io_events_t events
 );
 
   localparam int unsigned LlrFifoDepth = 128;
   localparam int unsigned CreditW = $clog2(LlrFifoDepth * LlrPerBeat + 1);
-
-  assign s_axis_dl_tready = 1'b0;
-  assign m_axis_tx_tvalid = 1'b0;
-  assign m_axis_tx_tdata  = '0;
-  assign m_axis_tx_tuser  = '0;
-  assign m_axis_tx_tlast  = 1'b0;
+  localparam int unsigned TxFifoDepth = 12 * beats_per_vector(Cfg);
+  localparam int unsigned TxCreditW = $clog2(TxFifoDepth + 1);
 
   // the scheduler shows the new active slot from the cycle after the swap
   logic slot_start;
@@ -95,8 +91,55 @@ module ilm_io
     end
   end
 
+  // direction of the datapath: a slot's downlink symbols, then its uplink symbols
+
+  logic has_dl;
+  logic dl_begin;
+  logic dl_running;
+  logic dl_last_written;
+  logic dl_finish;
+  logic dl_finish_q;
+  logic dl_done;
+  logic ul_start;
+  logic ul_done;
+
+  always_comb begin
+    has_dl = 1'b0;
+    for (int s = 0; s < NumSymbols; s++) begin
+      has_dl = has_dl || active_slot.symbol_map[s] == ILM_SYM_DL;
+    end
+  end
+
+  assign dl_begin  = slot_start && has_dl;
+  assign dl_finish = dl_running && dl_last_written;
+  assign dl_mode   = dl_begin || dl_running;
+  // the uplink side starts a cycle after the array is flushed of downlink coefficients
+  assign ul_start  = (slot_start && !has_dl) || dl_finish_q;
+  assign sfa_flush = swap || dl_finish;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_running  <= 1'b0;
+      dl_finish_q <= 1'b0;
+      dl_done     <= 1'b1;
+    end else begin
+      dl_finish_q <= dl_finish;
+      if (dl_begin) begin
+        dl_running <= 1'b1;
+      end else if (dl_finish) begin
+        dl_running <= 1'b0;
+      end
+      if (swap) begin
+        dl_done <= 1'b0;
+      end else if ((slot_start && !has_dl) || dl_finish) begin
+        dl_done <= 1'b1;
+      end
+    end
+  end
+
   ilm_io_events_t ce_events;
   ilm_io_events_t rx_events;
+  ilm_io_events_t dl_events;
 
   ilm_io_ce #(
       .Cfg(Cfg)
@@ -119,13 +162,24 @@ module ilm_io
       .events             (ce_events)
   );
 
-  logic [CreditW-1:0] credit_free;
-  logic               slot_reserved;
-  logic               admit_valid;
-  logic [        3:0] admit_alloc;
-  logic [        6:0] admit_llrs;
-  logic               slot_taken;
-  logic               slot_has_vectors;
+  logic          [  CreditW-1:0] credit_free;
+  logic                          slot_reserved;
+  logic                          admit_valid;
+  logic          [          3:0] admit_alloc;
+  logic          [          6:0] admit_llrs;
+  logic                          slot_taken;
+  logic                          slot_has_vectors;
+  logic          [          4:0] rx_alloc_index;
+  logic          [          4:0] dl_alloc_index;
+  logic                          rx_vec_valid;
+  ilm_vec_beat_t                 rx_vec_beat;
+  logic                          dl_vec_valid;
+  ilm_vec_beat_t                 dl_vec_beat;
+  ilm_prefetch_t                 dl_prefetch;
+  logic          [TxCreditW-1:0] tx_credit_free;
+  logic                          dl_admit;
+
+  assign active_alloc_index = dl_mode ? dl_alloc_index : rx_alloc_index;
 
   ilm_io_rx #(
       .Cfg    (Cfg),
@@ -139,13 +193,14 @@ module ilm_io
       .s_axis_rx_tuser   (s_axis_rx_tuser),
       .s_axis_rx_tlast   (s_axis_rx_tlast),
       .active_slot       (active_slot),
-      .active_alloc_index(active_alloc_index),
+      .active_alloc_index(rx_alloc_index),
       .active_alloc      (active_alloc),
       .idle_timeout      (idle_timeout),
-      .swap              (swap),
-      .slot_start        (slot_start),
-      .vec_valid         (vec_valid),
-      .vec_beat          (vec_beat),
+      .swap              (swap || dl_finish),
+      .slot_start        (ul_start),
+      .wait_turn         (dl_mode),
+      .vec_valid         (rx_vec_valid),
+      .vec_beat          (rx_vec_beat),
       .prefetch          (prefetch),
       .sfa_cache         (sfa_cache),
       .llr_cache         (llr_cache),
@@ -166,7 +221,7 @@ module ilm_io
       .clk              (clk),
       .rst_n            (rst_n),
       .swap             (swap),
-      .slot_start       (slot_start),
+      .slot_start       (ul_start),
       .ue_totals        (ue_totals),
       .slot_taken       (slot_taken),
       .slot_has_vectors (slot_has_vectors),
@@ -184,15 +239,82 @@ module ilm_io
       .m_axis_llr_tdest (m_axis_llr_tdest),
       .m_axis_llr_tuser (m_axis_llr_tuser),
       .m_axis_llr_tlast (m_axis_llr_tlast),
-      .active_done      (active_done)
+      .active_done      (ul_done)
   );
 
-  // the estimate port wins when both ports report in one cycle
-  assign events = ce_events.framing ? ce_events : rx_events;
+  assign active_done = ul_done && dl_done;
+
+  // downlink ports
+
+  ilm_io_dl #(
+      .Cfg    (Cfg),
+      .CreditW(TxCreditW)
+  ) u_dl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axis_dl_tvalid  (s_axis_dl_tvalid),
+      .s_axis_dl_tready  (s_axis_dl_tready),
+      .s_axis_dl_tdata   (s_axis_dl_tdata),
+      .s_axis_dl_tuser   (s_axis_dl_tuser),
+      .s_axis_dl_tlast   (s_axis_dl_tlast),
+      .active_slot       (active_slot),
+      .active_alloc_index(dl_alloc_index),
+      .active_alloc      (active_alloc),
+      .idle_timeout      (idle_timeout),
+      .swap              (swap),
+      .slot_start        (slot_start),
+      .vec_valid         (dl_vec_valid),
+      .vec_beat          (dl_vec_beat),
+      .prefetch          (dl_prefetch),
+      .sfa_cache         (sfa_cache),
+      .credit_free       (tx_credit_free),
+      .admit_valid       (dl_admit),
+      .events            (dl_events)
+  );
+
+  ilm_io_tx #(
+      .Cfg  (Cfg),
+      .Depth(TxFifoDepth)
+  ) u_tx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .dl_begin        (dl_begin),
+      .admit_valid     (dl_admit),
+      .credit_free     (tx_credit_free),
+      .tx_valid        (tx_valid),
+      .tx_beat         (tx_beat),
+      .m_axis_tx_tvalid(m_axis_tx_tvalid),
+      .m_axis_tx_tready(m_axis_tx_tready),
+      .m_axis_tx_tdata (m_axis_tx_tdata),
+      .m_axis_tx_tuser (m_axis_tx_tuser),
+      .m_axis_tx_tlast (m_axis_tx_tlast),
+      .last_written    (dl_last_written)
+  );
+
+  // the two directions never admit vectors in one cycle
+  assign vec_valid = rx_vec_valid || dl_vec_valid;
+  assign vec_beat = dl_vec_valid ? dl_vec_beat : rx_vec_beat;
+  assign sfa_prefetch = dl_prefetch.valid ? dl_prefetch : prefetch;
+
+  // the estimate port wins when ports report in one cycle, then the uplink port
+  always_comb begin
+    events = dl_events;
+    if (ce_events.framing) begin
+      events = ce_events;
+    end else if (rx_events.framing) begin
+      events = rx_events;
+    end
+  end
 
 `ifndef SYNTHESIS
-  ilm_io_dl_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) !s_axis_dl_tready && !m_axis_tx_tvalid);
+  ilm_io_one_direction :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rx_vec_valid && dl_vec_valid));
+  ilm_io_prefetch_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(prefetch.valid && dl_prefetch.valid));
+  ilm_io_dl_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) ul_start |-> !dl_running);
+  ilm_io_tx_in_part :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> dl_running);
   ilm_io_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n) events.framing == (events.cause != ILM_FRM_NONE));
 `endif

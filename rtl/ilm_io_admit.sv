@@ -6,6 +6,7 @@ module ilm_io_admit
     parameter type entry_t = logic,
     parameter int unsigned DataDepth = 4,
     parameter int unsigned TagDepth = 4,
+    parameter int unsigned VectorBeats = beats_per_vector(Cfg),
     localparam int unsigned DataCountW = $clog2(DataDepth + 1),
     localparam int unsigned TagCountW = $clog2(TagDepth + 1)
 ) (
@@ -37,7 +38,7 @@ module ilm_io_admit
     output ilm_vec_beat_t vec_beat
 );
 
-  localparam int unsigned Beats = beats_per_vector(Cfg);
+  localparam int unsigned Beats = VectorBeats;
 
   function automatic logic cached(ilm_cache_state_t cache, logic [GroupW-1:0] group);
     return (cache.valid[0] && cache.group[0] == group) || (cache.valid[1] && cache.group[1] == group);

@@ -22,6 +22,7 @@ module ilm_io_rx
     input  logic       [TimeoutW-1:0] idle_timeout,
     input  logic                      swap,
     input  logic                      slot_start,
+    input  logic                      wait_turn,
 
     output logic             vec_valid,
     output ilm_vec_beat_t    vec_beat,
@@ -214,7 +215,7 @@ module ilm_io_rx
   logic     [      SymW-1:0] in_symbol;
 
   assign axis_take = s_axis_rx_tvalid && ready_q;
-  assign hold_take = hold_valid && !slot_start && (state == RX_SEEK || state == RX_HEAD)
+  assign hold_take = hold_valid && !slot_start && !wait_turn && (state == RX_SEEK || state == RX_HEAD)
       && 32'(data_count) < DataDepth && 32'(tag_count) < TagDepth;
   assign in_valid = axis_take || hold_take;
   assign in_beat = hold_valid ? hold : '{
@@ -503,7 +504,7 @@ module ilm_io_rx
   logic hold_n;
 
   assign hold_n = hold_store || (hold_valid && !hold_clear);
-  assign ready_n = !swap && !hold_n
+  assign ready_n = !swap && !wait_turn && !hold_n
       && (state_n == RX_SEEK || state_n == RX_HEAD || state_n == RX_DATA || state_n == RX_DISCARD)
       && 32'(data_count) + 32'(data_push) - 32'(data_pop) < DataDepth
       && 32'(tag_count) + 32'(tag_push) - 32'(tag_pop) < TagDepth;

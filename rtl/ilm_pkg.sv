@@ -198,7 +198,12 @@ package ilm_pkg;
     ILM_FRM_RX_INDEX    = 4'd7,
     ILM_FRM_RX_SHORT    = 4'd8,
     ILM_FRM_RX_LONG     = 4'd9,
-    ILM_FRM_RX_TIMEOUT  = 4'd10
+    ILM_FRM_RX_TIMEOUT  = 4'd10,
+    ILM_FRM_DL_NO_SOS   = 4'd11,
+    ILM_FRM_DL_EARLY_SOS = 4'd12,
+    ILM_FRM_DL_INDEX    = 4'd13,
+    ILM_FRM_DL_LENGTH   = 4'd14,
+    ILM_FRM_DL_TIMEOUT  = 4'd15
   } ilm_frm_e;
 
   localparam int unsigned IrqLateJob = 0;
@@ -406,6 +411,7 @@ package ilm_pkg;
     logic                  next_valid;
     logic [3:0]            alloc;
     logic                  erased;
+    logic                  unallocated;
     logic                  first_of_group;
     logic                  last_of_symbol;
     logic                  last_of_slot;

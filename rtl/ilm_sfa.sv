@@ -9,9 +9,11 @@ module ilm_sfa
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic             swap,
-    input  ilm_prefetch_t    prefetch,
-    output ilm_cache_state_t cache_state,
+    input  logic                    flush,
+    input  logic                    dl_mode,
+    input  logic             [15:0] dl_scale,
+    input  ilm_prefetch_t           prefetch,
+    output ilm_cache_state_t        cache_state,
 
     output logic        ws_req_valid,
     input  logic        ws_req_ready,
@@ -24,26 +26,37 @@ module ilm_sfa
 
     output logic                      out_valid,
     output ilm_layer_vec_t            out,
-    output logic           [IncW-1:0] sat_inc
+    output logic           [IncW-1:0] sat_inc,
+
+    output logic                     tx_valid,
+    output ilm_vec_beat_t            tx_beat,
+    output logic          [IncW-1:0] tx_clip_inc
 );
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
   localparam int unsigned Layers = Cfg.layers;
   localparam int unsigned Lanes = sfa_macs(Cfg) / PortsPerBeat;
   localparam int unsigned FilterWords = ws_filter_words(Cfg);
+  localparam int unsigned PrecoderWords = ws_precoder_words(Cfg);
   localparam int unsigned Entries = 2;
   localparam int unsigned WordIndexW = 7;
   localparam int unsigned PhaseW = $clog2(VectorPeriod);
   localparam int unsigned CoefWords = Entries * VectorPeriod;
   localparam int unsigned CoefAddrW = $clog2(CoefWords);
-  localparam int unsigned SumW = SampleW + CoefW + 1 + $clog2(PortsPerBeat);
+  localparam int unsigned TermW = SampleW + CoefW + 1;
+  localparam int unsigned SumW = TermW + $clog2(PortsPerBeat);
   localparam int unsigned AccW = SumW + $clog2(MaxPorts / PortsPerBeat);
   localparam int unsigned RightMax = AccW;
   localparam int unsigned LeftMax = SampleW;
   localparam int unsigned WideW = AccW + 1 + LeftMax;
-  localparam int unsigned AmountW = $clog2(WideW);
+  // downlink products are scaled by DL_SCALE to this width before rounding
+  localparam int unsigned DlProductW = TermW + $clog2(MaxLayers) + 17;
+  localparam int unsigned DlRightMax = DlProductW;
+  localparam int unsigned AmountW = $clog2(DlRightMax + LeftMax + 1);
+  localparam int unsigned DlExponent = 32;
   localparam int unsigned LaneDelay = 5;
   localparam int unsigned InfoDepth = 4;
+
   localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
   localparam int unsigned Parts = 2 * MaxLayers;
   localparam logic signed [ExpW-1:0] ShiftMin = -ExpW'(RightMax);
@@ -66,6 +79,7 @@ module ilm_sfa
   // coefficient cache
 
   logic                  vector_start;
+  logic                  arrive;
   logic                  arrive_entry;
   logic [   Entries-1:0] busy;
   logic                  write_valid;
@@ -75,13 +89,17 @@ module ilm_sfa
   logic [     WordW-1:0] write_data;
 
   assign vector_start = vec_valid && vec_beat.beat == '0;
+  // a downlink vector outside every allocation reads no coefficients
+  assign arrive = vector_start && !vec_beat.tag.unallocated;
 
   ilm_coef_cache #(
-      .FilterWords(FilterWords)
+      .FilterWords  (FilterWords),
+      .PrecoderWords(PrecoderWords)
   ) u_cache (
       .clk              (clk),
       .rst_n            (rst_n),
-      .swap             (swap),
+      .swap             (flush),
+      .dl               (dl_mode),
       .prefetch         (prefetch),
       .cache_state      (cache_state),
       .ws_req_valid     (ws_req_valid),
@@ -89,7 +107,7 @@ module ilm_sfa
       .ws_req           (ws_req),
       .ws_rsp_valid     (ws_rsp_valid),
       .ws_rsp           (ws_rsp),
-      .arrive           (vector_start),
+      .arrive           (arrive),
       .arrive_group     (vec_beat.tag.group),
       .arrive_next_valid(vec_beat.tag.next_valid),
       .arrive_next_group(vec_beat.tag.next_group),
@@ -104,15 +122,20 @@ module ilm_sfa
 
   logic signed    [     ExpW-1:0] entry_shift [Entries];
   logic           [LayerCntW-1:0] entry_layers[Entries];
-  // only the filter shift and layer count of the record region are used here
+  // only the shift and layer count of either record are used here
   /* verilator lint_off UNUSEDSIGNAL */
   ilm_group_rec_t                 write_group;
+  ilm_dl_rec_t                    write_dl;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign write_group = ilm_group_rec_t'(write_data);
+  assign write_dl = ilm_dl_rec_t'(write_data);
 
   always_ff @(posedge clk) begin
-    if (write_valid && write_record && write_word == WordIndexW'(1)) begin
+    if (write_valid && write_record && dl_mode) begin
+      entry_shift[write_entry]  <= write_dl.precoder_shift;
+      entry_layers[write_entry] <= write_dl.layers;
+    end else if (write_valid && write_record && write_word == WordIndexW'(1)) begin
       entry_shift[write_entry]  <= write_group.filter_shift;
       entry_layers[write_entry] <= write_group.layers;
     end
@@ -147,10 +170,19 @@ module ilm_sfa
     end
   end
 
+  // layer symbols above the group's layer count are cleared on the way in
+  logic [PortsPerBeat-1:0][2*SampleW-1:0] in_symbols;
+
+  always_comb begin
+    for (int l = 0; l < PortsPerBeat; l++) begin
+      in_symbols[l] = (LayerCntW'(l) < entry_layers[in_entry]) ? in_data[l] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int b = 0; b < Beats; b++) begin
       if (in_valid && in_index == 2'(b)) begin
-        buffer[b] <= in_data;
+        buffer[b] <= (in_tag.dir == ILM_DIR_DL && !in_tag.unallocated) ? in_symbols : in_data;
       end
     end
   end
@@ -161,25 +193,35 @@ module ilm_sfa
   logic              read_active;
   logic [PhaseW-1:0] read_phase;
   logic              read_entry;
+  logic              read_dl;
+  logic              read_skip;
   logic              issue_valid;
   logic [PhaseW-1:0] issue_phase;
   logic              issue_entry;
+  logic              issue_dl;
+  logic              issue_read;
 
   assign read_start  = in_valid && in_index == '0;
   assign issue_valid = read_start || read_active;
   assign issue_phase = read_start ? '0 : read_phase;
   assign issue_entry = read_start ? in_entry : read_entry;
+  assign issue_dl    = read_start ? in_tag.dir == ILM_DIR_DL : read_dl;
+  assign issue_read  = issue_valid && !(read_start ? in_tag.unallocated : read_skip);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_active <= 1'b0;
       read_phase  <= '0;
       read_entry  <= 1'b0;
+      read_dl     <= 1'b0;
+      read_skip   <= 1'b0;
     end else begin
       if (read_start) begin
         read_active <= 1'b1;
         read_phase  <= PhaseW'(1);
         read_entry  <= in_entry;
+        read_dl     <= in_tag.dir == ILM_DIR_DL;
+        read_skip   <= in_tag.unallocated;
       end else if (read_active) begin
         read_phase <= read_phase + 1'b1;
         if (read_phase == PhaseW'(VectorPeriod - 1)) begin
@@ -191,30 +233,37 @@ module ilm_sfa
 
   always_comb begin
     busy = '0;
-    busy[issue_entry] = issue_valid;
+    busy[issue_entry] = issue_read;
   end
 
   logic [LaneDelay:0]             pipe_valid;
   logic [LaneDelay:0][PhaseW-1:0] pipe_phase;
+  logic [LaneDelay:0]             pipe_dl;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid <= '0;
       pipe_phase <= '0;
+      pipe_dl    <= '0;
     end else begin
       pipe_valid <= {pipe_valid[LaneDelay-1:0], issue_valid};
       pipe_phase <= {pipe_phase[LaneDelay-1:0], issue_phase};
+      pipe_dl    <= {pipe_dl[LaneDelay-1:0], issue_dl};
     end
   end
 
   // multiply lanes
 
-  logic signed [SumW-1:0] lane_re[Lanes];
-  logic signed [SumW-1:0] lane_im[Lanes];
+  logic signed [ SumW-1:0] lane_re[Lanes];
+  logic signed [ SumW-1:0] lane_im[Lanes];
+  logic signed [TermW-1:0] term_re[Lanes] [PortsPerBeat];
+  logic signed [TermW-1:0] term_im[Lanes] [PortsPerBeat];
 
+  // uplink lanes take 8 ports of one beat, downlink lanes one layer symbol on every multiplier
   for (genvar m = 0; m < Lanes; m++) begin : g_lane
     logic [VectorPeriod-1:0]                                  word_match;
     logic [VectorPeriod-1:0][PortsPerBeat-1:0][2*SampleW-1:0] phase_data;
+    logic [VectorPeriod-1:0][PortsPerBeat-1:0][2*SampleW-1:0] phase_symbol;
     logic                                                     coef_we;
     logic [   CoefAddrW-1:0]                                  coef_waddr;
     logic [       WordW-1:0]                                  coef_word;
@@ -222,8 +271,9 @@ module ilm_sfa
     for (genvar c = 0; c < VectorPeriod; c++) begin : g_phase
       localparam int unsigned Pair = c * Lanes + m;
       localparam int unsigned Word = (Pair % Layers) * Beats + Pair / Layers;
-      assign word_match[c] = write_word == WordIndexW'(Word);
-      assign phase_data[c] = buffer[Pair/Layers];
+      assign word_match[c]   = write_word == WordIndexW'(Word);
+      assign phase_data[c]   = buffer[Pair/Layers];
+      assign phase_symbol[c] = {PortsPerBeat{buffer[0][Pair%Layers]}};
     end
 
     always_comb begin
@@ -244,17 +294,19 @@ module ilm_sfa
         .we   (coef_we),
         .waddr(coef_waddr),
         .wdata(write_data),
-        .re   (issue_valid),
+        .re   (issue_read),
         .raddr({issue_entry, issue_phase}),
         .rdata(coef_word)
     );
 
     ilm_sfa_lane u_lane (
-        .clk   (clk),
-        .data  (phase_data[pipe_phase[0]]),
-        .coef  (coef_word),
-        .sum_re(lane_re[m]),
-        .sum_im(lane_im[m])
+        .clk    (clk),
+        .data   (pipe_dl[0] ? phase_symbol[pipe_phase[0]] : phase_data[pipe_phase[0]]),
+        .coef   (coef_word),
+        .sum_re (lane_re[m]),
+        .sum_im (lane_im[m]),
+        .term_re(term_re[m]),
+        .term_im(term_im[m])
     );
   end
 
@@ -264,7 +316,7 @@ module ilm_sfa
   logic [PhaseW-1:0] acc_phase;
   logic              acc_done;
 
-  assign acc_valid = pipe_valid[LaneDelay];
+  assign acc_valid = pipe_valid[LaneDelay] && !pipe_dl[LaneDelay];
   assign acc_phase = pipe_phase[LaneDelay];
 
   logic signed [AccW-1:0] acc_re[Layers];
@@ -312,11 +364,19 @@ module ilm_sfa
   // the shift is split into right and left amounts here to keep it off the rounding path
   always_comb begin
     logic signed [ExpW-1:0] shift;
+    logic signed [ExpW+1:0] dl_right;
     shift = entry_shift[in_entry];
+    dl_right = (ExpW + 2)'(DlExponent) - (ExpW + 2)'(shift);
     info_in = '0;
     info_in.tag = in_tag;
     info_in.layers = entry_layers[in_entry];
-    if (shift <= 0) begin
+    if (in_tag.dir == ILM_DIR_DL) begin
+      if (dl_right >= 0) begin
+        info_in.right = (dl_right > (ExpW + 2)'(DlRightMax)) ? AmountW'(DlRightMax) : AmountW'(dl_right);
+      end else begin
+        info_in.left = (-dl_right > (ExpW + 2)'(LeftMax)) ? AmountW'(LeftMax) : AmountW'(-dl_right);
+      end
+    end else if (shift <= 0) begin
       info_in.right = (shift < ShiftMin) ? AmountW'(RightMax) : AmountW'(-shift);
     end else begin
       info_in.left = (shift > ShiftMax) ? AmountW'(LeftMax) : AmountW'(shift);
@@ -348,12 +408,7 @@ module ilm_sfa
   logic signed [     AccW:0] round_im     [Layers];
   logic        [     AccW:0] half;
 
-  always_comb begin
-    half = '0;
-    if (info.right != '0) begin
-      half[info.right-1'b1] = 1'b1;
-    end
-  end
+  assign half = ((AccW + 1)'(1) << info.right) >> 1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -407,7 +462,9 @@ module ilm_sfa
     end
   end
 
-  assign info_pop = round_valid;
+  logic dl_info_pop;
+
+  assign info_pop = round_valid || dl_info_pop;
 
   logic [Parts-1:0] sat_flags;
 
@@ -432,6 +489,29 @@ module ilm_sfa
     end
   end
 
+  // downlink
+
+  ilm_sfa_dl #(
+      .Cfg    (Cfg),
+      .AmountW(AmountW)
+  ) u_dl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dl_scale  (dl_scale),
+      .term_valid(pipe_valid[2] && pipe_dl[2]),
+      .term_phase(pipe_phase[2]),
+      .term_re   (term_re),
+      .term_im   (term_im),
+      .info_valid(info_valid),
+      .info_tag  (info.tag),
+      .info_right(info.right),
+      .info_left (info.left),
+      .info_pop  (dl_info_pop),
+      .tx_valid  (tx_valid),
+      .tx_beat   (tx_beat),
+      .clip_inc  (tx_clip_inc)
+  );
+
 `ifndef SYNTHESIS
   logic [PhaseW-1:0] start_gap;
 
@@ -450,7 +530,8 @@ module ilm_sfa
       vector_start |-> start_gap == PhaseW'(VectorPeriod - 1));
   ilm_sfa_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vec_valid |-> 32'(vec_beat.beat) < Beats && vec_beat.last_beat == (32'(vec_beat.beat) == Beats - 1));
+      vec_valid |-> vec_beat.tag.dir == ILM_DIR_DL ? vec_beat.beat == '0 && vec_beat.last_beat
+      : 32'(vec_beat.beat) < Beats && vec_beat.last_beat == (32'(vec_beat.beat) == Beats - 1));
   ilm_sfa_beat_next :
   assert property (@(posedge clk) disable iff (!rst_n)
       vec_valid && vec_beat.beat != '0 |-> in_valid && vec_beat.beat == in_index + 1'b1);
@@ -458,10 +539,16 @@ module ilm_sfa
   assert property (@(posedge clk) disable iff (!rst_n) vec_valid && !vec_beat.last_beat |=> vec_valid);
   ilm_sfa_group_cached :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vector_start |-> (cache_state.valid[0] && cache_state.group[0] == vec_beat.tag.group) ||
+      arrive |-> (cache_state.valid[0] && cache_state.group[0] == vec_beat.tag.group) ||
       (cache_state.valid[1] && cache_state.group[1] == vec_beat.tag.group));
-  ilm_sfa_uplink :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> vec_beat.tag.dir == ILM_DIR_UL);
+  // directions never share the array, and only downlink vectors skip the coefficients
+  ilm_sfa_direction :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_valid |-> vec_beat.tag.dir == dl_mode);
+  ilm_sfa_unallocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vec_valid && vec_beat.tag.unallocated |-> vec_beat.tag.dir == ILM_DIR_DL && vec_beat.tag.erased);
+  ilm_sfa_tx_clip_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_clip_inc <= IncW'(2 * PortsPerBeat));
   ilm_sfa_info_room :
   assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_push_ready);
   ilm_sfa_info_present :

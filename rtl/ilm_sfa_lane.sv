@@ -11,7 +11,10 @@ module ilm_sfa_lane
     input logic [PortsPerBeat-1:0][  2*CoefW-1:0] coef,
 
     output logic signed [SumW-1:0] sum_re,
-    output logic signed [SumW-1:0] sum_im
+    output logic signed [SumW-1:0] sum_im,
+
+    output logic signed [TermW-1:0] term_re[PortsPerBeat],
+    output logic signed [TermW-1:0] term_im[PortsPerBeat]
 );
 
   localparam int unsigned Pairs = PortsPerBeat / 2;
@@ -21,8 +24,6 @@ module ilm_sfa_lane
   logic signed [ProductW-1:0] product_ii[PortsPerBeat];
   logic signed [ProductW-1:0] product_ri[PortsPerBeat];
   logic signed [ProductW-1:0] product_ir[PortsPerBeat];
-  logic signed [   TermW-1:0] term_re   [PortsPerBeat];
-  logic signed [   TermW-1:0] term_im   [PortsPerBeat];
   logic signed [     TermW:0] pair_re   [       Pairs];
   logic signed [     TermW:0] pair_im   [       Pairs];
   logic signed [   TermW+1:0] quad_re   [       Quads];
@@ -39,7 +40,7 @@ module ilm_sfa_lane
     end
   end
 
-  // complex terms
+  // complex terms, also the downlink products
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < PortsPerBeat; p++) begin

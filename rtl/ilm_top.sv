@@ -271,6 +271,9 @@ module ilm_top
   logic             vec_valid;
   ilm_vec_beat_t    vec_beat;
   ilm_prefetch_t    prefetch;
+  ilm_prefetch_t    sfa_prefetch;
+  logic             sfa_flush;
+  logic             dl_mode;
   ilm_cache_state_t sfa_cache;
   ilm_cache_state_t llr_cache;
   logic             layer_valid;
@@ -279,14 +282,19 @@ module ilm_top
   ilm_llr_vec_t     llr_vec;
   logic [IncW-1:0]  sfa_sat_inc;
   logic [IncW-1:0]  llr_clip_inc;
+  logic             tx_valid;
+  ilm_vec_beat_t    tx_beat;
+  logic [IncW-1:0]  tx_clip_inc;
 
   ilm_sfa #(
       .Cfg(Cfg)
   ) u_sfa (
       .clk         (clk),
       .rst_n       (rst_n_sync),
-      .swap        (swap),
-      .prefetch    (prefetch),
+      .flush       (sfa_flush),
+      .dl_mode     (dl_mode),
+      .dl_scale    (active_cfg.dl_scale),
+      .prefetch    (sfa_prefetch),
       .cache_state (sfa_cache),
       .ws_req_valid(ws_req_valid[WsReadSfa]),
       .ws_req_ready(ws_req_ready[WsReadSfa]),
@@ -297,7 +305,10 @@ module ilm_top
       .vec_beat    (vec_beat),
       .out_valid   (layer_valid),
       .out         (layer_vec),
-      .sat_inc     (sfa_sat_inc)
+      .sat_inc     (sfa_sat_inc),
+      .tx_valid    (tx_valid),
+      .tx_beat     (tx_beat),
+      .tx_clip_inc (tx_clip_inc)
   );
 
   ilm_llr #(
@@ -376,10 +387,15 @@ module ilm_top
       .vec_valid          (vec_valid),
       .vec_beat           (vec_beat),
       .prefetch           (prefetch),
+      .sfa_prefetch       (sfa_prefetch),
+      .sfa_flush          (sfa_flush),
+      .dl_mode            (dl_mode),
       .sfa_cache          (sfa_cache),
       .llr_cache          (llr_cache),
       .llr_valid          (llr_valid),
       .llr_vec            (llr_vec),
+      .tx_valid           (tx_valid),
+      .tx_beat            (tx_beat),
       .events             (io_events)
   );
 
@@ -389,6 +405,7 @@ module ilm_top
     count_inc = '0;
     count_inc.sfa_sat = sfa_sat_inc;
     count_inc.llr_clip = llr_clip_inc;
+    count_inc.tx_clip = tx_clip_inc;
     count_inc.weight_sat = qr_sat_inc + order_sat_inc;
   end
 
