@@ -6,12 +6,17 @@ MODEL_LIB_SRCS := $(wildcard dv/model/ilm_*.cpp)
 MODEL_HDRS := $(wildcard dv/model/*.h)
 MODEL_CASES := dv/tests/cases/model_dump.txt
 ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
+ACCURACY_DL_SWEEPS := dv/tests/cases/accuracy_dl.txt
 
-UNIT_TESTS += test-model accuracy
+UNIT_TESTS += test-model accuracy accuracy-dl
 
-.PHONY: test-model accuracy
+.PHONY: test-model accuracy accuracy-dl
 
 $(MODEL_BUILD)/test_model: $(MODEL_LIB_SRCS) dv/model/test_model.cpp dv/model/test_support.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+
+$(MODEL_BUILD)/test_downlink: $(MODEL_LIB_SRCS) dv/model/test_downlink.cpp dv/model/test_support.cpp $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
@@ -24,10 +29,19 @@ $(MODEL_BUILD)/accuracy: $(MODEL_LIB_SRCS) dv/model/accuracy.cpp $(MODEL_HDRS)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
 # model self-tests, then the NumPy, SciPy and py3gpp checks on dumped cases
-test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/model_dump
+test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD)/model_dump
 	$(MODEL_BUILD)/test_model
+	$(MODEL_BUILD)/test_downlink
 	$(MODEL_BUILD)/model_dump $(MODEL_CASES) $(MODEL_BUILD)/cases.txt
 	$(PYTHON) dv/py/check_model.py $(MODEL_BUILD)/cases.txt
 
 accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS)
+
+$(MODEL_BUILD)/accuracy_dl: $(MODEL_LIB_SRCS) dv/model/accuracy_dl.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+
+# downlink port EVM at full load against the float64 RZF
+accuracy-dl: $(MODEL_BUILD)/accuracy_dl
+	$(MODEL_BUILD)/accuracy_dl $(ACCURACY_DL_SWEEPS)
