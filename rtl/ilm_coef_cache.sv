@@ -140,7 +140,7 @@ module ilm_coef_cache
           if (fill_count + 1'b1 != region_words) begin
             fill_short_next = 1'b1;
           end
-          if (!fill_record && !fill_dl && !fill_discard) begin
+          if (!fill_record && !fill_discard) begin
             fill_state_next  = FillRequest;
             fill_record_next = 1'b1;
           end else begin
@@ -215,7 +215,8 @@ module ilm_coef_cache
       fill_state_next = FillRequest;
       fill_entry_next = start_entry;
       fill_group_next = entry_group_next[start_entry];
-      fill_record_next = FilterWords == 0;
+      // the precoder region is the only one of a downlink fill, so it is taken as the last
+      fill_record_next = FilterWords == 0 || dl;
       fill_dl_next = dl;
       fill_discard_next = 1'b0;
       fill_short_next = 1'b0;
