@@ -316,7 +316,7 @@ Zero-filled symbols and padding vectors leave as zero samples on every port and 
 Mixed slots
 ~~~~~~~~~~~
 
-A slot whose map holds both directions is processed in two parts, downlink first. ``s_axis_rx_tready`` stays low until the downlink part is finished (see Bank swap), so the shared multiply array holds no downlink vector when the first uplink vector enters it. The uplink part then runs by the rules of Uplink symbols, and its NO_SOS discards and idle count start only at that point. Backpressure on ``m_axis_tx`` can therefore delay the uplink part of a mixed slot, but never stalls a vector inside the datapath.
+In a slot whose map holds both directions, ``s_axis_rx_tready`` stays low until the downlink part is finished (see Bank swap), so the shared multiply array holds no downlink vector when the first uplink vector enters it. The uplink part then runs by the rules of Uplink symbols, and its NO_SOS discards and idle count start only at that point. Backpressure on ``m_axis_tx`` can therefore delay the uplink part of a mixed slot, but never stalls a vector inside the datapath.
 
 Throughput
 ~~~~~~~~~~
