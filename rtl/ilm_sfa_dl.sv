@@ -5,7 +5,8 @@ module ilm_sfa_dl
     parameter int unsigned AmountW = 7,
     localparam int unsigned Lanes = sfa_macs(Cfg) / PortsPerBeat,
     localparam int unsigned PhaseW = $clog2(VectorPeriod),
-    localparam int unsigned TermW = SampleW + CoefW + 1
+    localparam int unsigned TermW = SampleW + CoefW + 1,
+    localparam int unsigned ScaleW = 16
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -13,7 +14,7 @@ module ilm_sfa_dl
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input logic [15:0] dl_scale,
+    input logic [ScaleW-1:0] dl_scale,
 
     input logic                     term_valid,
     input logic        [PhaseW-1:0] term_phase,
@@ -39,7 +40,6 @@ module ilm_sfa_dl
   localparam int unsigned Parts = 2 * PortsPerBeat;
   localparam int unsigned StepParts = Parts / BeatCycles;
   localparam int unsigned AccW = TermW + $clog2(MaxLayers);
-  localparam int unsigned ScaleW = 16;
   localparam int unsigned LowW = 19;
   localparam int unsigned HighW = AccW - LowW;
   localparam int unsigned LowProductW = LowW + ScaleW;
@@ -200,6 +200,14 @@ module ilm_sfa_dl
 
   // scale by DL_SCALE, with the wide operand split in two
 
+  // the scale changes only at a bank swap, long before the slot's first beat gets here, so it is
+  // registered to keep the input off the multiplier path
+  logic [ScaleW-1:0] scale;
+
+  always_ff @(posedge clk) begin
+    scale <= dl_scale;
+  end
+
   logic                           scale_valid;
   step_info_t                     scale_info;
   logic        [ LowProductW-1:0] low_product   [StepParts];
@@ -230,11 +238,11 @@ module ilm_sfa_dl
       for (int j = 0; j < StepParts; j++) begin
         logic signed [AccW-1:0] operand;
         operand = held[32'(step)*StepParts+j];
-        low_product[j] <= LowProductW'(operand[LowW-1:0]) * LowProductW'(dl_scale);
+        low_product[j] <= LowProductW'(operand[LowW-1:0]) * LowProductW'(scale);
         high_product[j] <= HighProductW'($signed(
             operand[AccW-1:LowW]
         )) * $signed(
-            HighProductW'({1'b0, dl_scale})
+            HighProductW'({1'b0, scale})
         );
       end
     end
