@@ -47,6 +47,7 @@ module ilm_sched_commit
   localparam int unsigned SymBitsW = 8;
   localparam int unsigned PrbSymW = PrbW + SymBitsW;
   localparam int unsigned TotalW = 24;
+  localparam int unsigned Layers = Cfg.layers;
   localparam logic [EndW-1:0] PrbCount = EndW'(Cfg.prbs);
   localparam logic [3:0] LayerMax = 4'(Cfg.layers);
   localparam logic [3:0] ListMax = 4'd8;
@@ -71,8 +72,23 @@ module ilm_sched_commit
   logic [IndexW:0] order_index;
 
   // page tables, rebuilt by every commit of their page
+  // An entry keeps only what cannot be derived on the way out. The group range follows from the
+  // PRB range and the page's group size, and layers above the configuration's count are zero.
 
-  ilm_alloc_t [NumPages-1:0][NumDesc-1:0] alloc_table;
+  typedef struct packed {
+    logic                       dir;
+    logic [PrbW-1:0]            prb_start;
+    logic [PrbW-1:0]            prb_count;
+    logic [SeqW-1:0]            seq_first;
+    logic [LayerCntW-1:0]       layers;
+    logic [1:0]                 mode;
+    logic [3:0]                 list_size;
+    logic [Layers-1:0][UeW-1:0] layer_ue;
+    logic [Layers-1:0][3:0]     layer_code;
+    logic [BitSumW-1:0]         llr_total;
+  } entry_t;
+
+  entry_t [NumPages-1:0][NumDesc-1:0] alloc_table;
   logic [NumPages-1:0][NumDesc-1:0][IndexW-1:0] order_map;
   logic [NumPages-1:0][NumDesc-1:0] ue_active;
   logic [NumPages-1:0][NumDesc-1:0][TotalW-1:0] ue_total;
@@ -220,7 +236,6 @@ module ilm_sched_commit
   logic [EndW-1:0] s2_end;
   logic [MaxLayers-1:0][3:0] s2_codes;
   logic [BitSumW-1:0] s2_bits;
-  logic [GroupW-1:0] s2_group_first;
   logic [GroupW-1:0] s2_group_count;
   logic [PrbSymW-1:0] s2_prb_symbols;
   logic s2_last;
@@ -248,7 +263,6 @@ module ilm_sched_commit
     s2_end <= s1_end;
     s2_codes <= s1_codes;
     s2_bits <= s1_bits;
-    s2_group_first <= s1_w0.prb_start >> group_shift;
     s2_group_count <= GroupW'((EndW'(s1_w0.prb_count) + EndW'(group_mask)) >> group_shift);
     s2_prb_symbols <= PrbSymW'(s1_w0.prb_count) * PrbSymW'(prb_elements);
   end
@@ -511,19 +525,16 @@ module ilm_sched_commit
         end
 
         if (s2_new_group) begin
-          alloc_table[p][target].valid <= 1'b1;
           alloc_table[p][target].dir <= s2_dir;
           alloc_table[p][target].prb_start <= s2_start;
           alloc_table[p][target].prb_count <= s2_count;
-          alloc_table[p][target].group_first <= s2_group_first;
-          alloc_table[p][target].group_count <= s2_group_count;
           alloc_table[p][target].mode <= s2_mode;
           alloc_table[p][target].list_size <= s2_list;
         end
         if (s2_new_group || s2_merge) begin
           alloc_table[p][target].layers <= target_base + s2_layers;
           alloc_table[p][target].llr_total <= (s2_merge ? build_bits[target] : '0) + s2_bits;
-          for (int k = 0; k < MaxLayers; k++) begin
+          for (int k = 0; k < Layers; k++) begin
             if (slot_fill[k]) begin
               alloc_table[p][target].layer_ue[k]   <= UeW'(s2_index);
               alloc_table[p][target].layer_code[k] <= slot_code[k];
@@ -554,14 +565,43 @@ module ilm_sched_commit
 
   // reads for the pending and active slots
 
+  function automatic ilm_alloc_t expand(entry_t entry, logic [1:0] shift);
+    ilm_alloc_t alloc;
+    logic [PrbW-1:0] mask;
+    mask = PrbW'((1 << shift) - 1);
+    alloc = '0;
+    alloc.valid = 1'b1;
+    alloc.dir = entry.dir;
+    alloc.prb_start = entry.prb_start;
+    alloc.prb_count = entry.prb_count;
+    alloc.group_first = GroupW'(entry.prb_start >> shift);
+    alloc.group_count = GroupW'((EndW'(entry.prb_count) + EndW'(mask)) >> shift);
+    alloc.seq_first = entry.seq_first;
+    alloc.layers = entry.layers;
+    alloc.mode = entry.mode;
+    alloc.list_size = entry.list_size;
+    for (int k = 0; k < Layers; k++) begin
+      alloc.layer_ue[k]   = entry.layer_ue[k];
+      alloc.layer_code[k] = entry.layer_code[k];
+    end
+    alloc.llr_total = entry.llr_total;
+    return alloc;
+  endfunction
+
   always_comb begin
     pending_alloc = '0;
     if (pending_index < alloc_count[pending_page]) begin
-      pending_alloc = alloc_table[pending_page][order_map[pending_page][pending_index[IndexW-1:0]]];
+      pending_alloc = expand(
+        alloc_table[pending_page][order_map[pending_page][pending_index[IndexW-1:0]]],
+        page_cfg[pending_page].group_code
+      );
     end
     active_alloc = '0;
     if (active_index < alloc_count[active_page]) begin
-      active_alloc = alloc_table[active_page][order_map[active_page][active_index[IndexW-1:0]]];
+      active_alloc = expand(
+        alloc_table[active_page][order_map[active_page][active_index[IndexW-1:0]]],
+        page_cfg[active_page].group_code
+      );
     end
     active_totals.active = ue_active[active_page];
     for (int n = 0; n < NumDesc; n++) begin
