@@ -1,0 +1,143 @@
+module ilm_coef_cache_tb;
+  import ilm_pkg::*;
+
+  localparam int unsigned FilterWords = 4;
+  localparam int unsigned Latency = 2;
+
+  logic                         clk;
+  logic                         rst_n;
+  logic                         swap;
+  ilm_prefetch_t                prefetch;
+  ilm_cache_state_t             cache_state;
+  logic                         ws_req_valid;
+  logic                         ws_req_ready;
+  ilm_ws_req_t                  ws_req;
+  logic                         ws_rsp_valid;
+  ilm_ws_rsp_t                  ws_rsp;
+  logic                         arrive_entry;
+  logic                         write_valid;
+  logic                         write_entry;
+  logic                         write_record;
+  logic             [      6:0] write_word;
+  logic             [WordW-1:0] write_data;
+
+  ilm_coef_cache #(
+      .FilterWords(FilterWords)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .swap             (swap),
+      .prefetch         (prefetch),
+      .cache_state      (cache_state),
+      .ws_req_valid     (ws_req_valid),
+      .ws_req_ready     (ws_req_ready),
+      .ws_req           (ws_req),
+      .ws_rsp_valid     (ws_rsp_valid),
+      .ws_rsp           (ws_rsp),
+      .arrive           (1'b0),
+      .arrive_group     ('0),
+      .arrive_next_valid(1'b0),
+      .arrive_next_group('0),
+      .arrive_entry     (arrive_entry),
+      .busy             ('0),
+      .write_valid      (write_valid),
+      .write_entry      (write_entry),
+      .write_record     (write_record),
+      .write_word       (write_word),
+      .write_data       (write_data)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  int errors = 0;
+  int requests = 0;
+  int writes = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      $display("FAIL coef_cache: %s", what);
+      errors++;
+    end
+  endtask
+
+  // weight store model: grants at once and streams the region after a fixed latency, with an
+  // optional swap pulse after a given number of words
+  task automatic serve(input int swap_after);
+    ilm_ws_req_t request;
+    int words;
+    while (!ws_req_valid) @(posedge clk);
+    request = ws_req;
+    requests++;
+    ws_req_ready <= 1'b1;
+    @(posedge clk);
+    ws_req_ready <= 1'b0;
+    words = request.region == ILM_WS_RECORD ? WsRecordWords : FilterWords;
+    repeat (Latency) @(posedge clk);
+    for (int w = 0; w < words; w++) begin
+      ws_rsp_valid <= 1'b1;
+      ws_rsp.group <= request.group;
+      ws_rsp.word <= 7'(w);
+      ws_rsp.data <= WordW'({request.group, 7'(w)});
+      ws_rsp.last <= w == words - 1;
+      swap <= w == swap_after;
+      @(posedge clk);
+    end
+    ws_rsp_valid <= 1'b0;
+    swap <= 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    if (write_valid) writes++;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    swap = 1'b0;
+    prefetch = '0;
+    ws_req_ready = 1'b0;
+    ws_rsp_valid = 1'b0;
+    ws_rsp = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // a prefetched group fills its filter words, then its record words
+    prefetch.valid <= 1'b1;
+    prefetch.group <= 9'd5;
+    @(posedge clk);
+    prefetch.valid <= 1'b0;
+    serve(-1);
+    serve(-1);
+    repeat (4) @(posedge clk);
+    check(requests == 2, "a fill takes one filter and one record request");
+    check(writes == FilterWords + WsRecordWords, "every word of a kept fill is written");
+    check(cache_state.valid[0] && cache_state.group[0] == 9'd5, "the filled entry holds group 5");
+
+    // a swap inside the filter words discards the fill, and nothing is asked for afterwards
+    prefetch.valid <= 1'b1;
+    prefetch.group <= 9'd7;
+    @(posedge clk);
+    prefetch.valid <= 1'b0;
+    requests = 0;
+    writes   = 0;
+    serve(1);
+    repeat (40) begin
+      @(posedge clk);
+      check(!ws_req_valid, "no weight-store request after a fill discarded by a swap");
+    end
+    check(requests == 1, "the discarded fill made one request");
+    check(writes == 2, "only the words before the swap are written");
+    check(!cache_state.valid[0] && !cache_state.valid[1], "every entry is free after the swap");
+
+    if (errors != 0) $fatal(1, "coef_cache: %0d checks failed", errors);
+    $display("PASS coef_cache");
+    $finish;
+  end
+
+  initial begin
+    #100000;
+    $fatal(1, "coef_cache: watchdog");
+  end
+
+endmodule
