@@ -16,9 +16,11 @@ CONFIGS := ref impl
 TOP := ilm_top
 SYN_UNITS := $(patsubst syn/%/config.mk,%,$(wildcard syn/*/config.mk))
 
-# test fragments append their make targets to these lists
+# test fragments append their make targets to these lists, and to TEST_SHARED the files that
+# more than one of their targets build
 UNIT_TESTS :=
 TOP_TESTS :=
+TEST_SHARED :=
 -include $(sort $(wildcard dv/*.mk))
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
@@ -59,13 +61,24 @@ $(addprefix elab-,$(CONFIGS)): elab-%: rtl/ilm_%.f syn/elab_check.py
 	$(PYTHON) syn/elab_check.py $(ELAB_DIR)/{yosys.log,check.log,latches.log,netlist.json}
 
 # tests
-# Targets run one after another because fragments may share build folders.
-# A target's own recipe still sees the job server.
-test:
+# Each test target runs as its own prerequisite of test, so make -j runs them side by side.
+# Every fragment keeps its own build folder. A target's log is printed once it ends.
+TEST_LOGS = $(BUILD)/test
+TEST_RUNS := $(addprefix run-,$(TESTS))
+
+.PHONY: $(TEST_RUNS)
+
+$(TEST_RUNS): run-%: $(TEST_SHARED)
+	@mkdir -p $(TEST_LOGS)
+	@rm -f $(TEST_LOGS)/$*.passed $(TEST_LOGS)/$*.failed
+	@if $(MAKE) --no-print-directory $* >$(TEST_LOGS)/$*.log 2>&1; then \
+		touch $(TEST_LOGS)/$*.passed; else touch $(TEST_LOGS)/$*.failed; fi
+	@echo "== $*"; cat $(TEST_LOGS)/$*.log
+
+test: $(TEST_RUNS)
 	@passed=0; failed=0; failures=; \
 	for target in $(TESTS); do \
-		echo "== $$target"; \
-		if $(MAKE) --no-print-directory $$target; then \
+		if [ -f $(TEST_LOGS)/$$target.passed ]; then \
 			passed=$$((passed + 1)); \
 		else \
 			failed=$$((failed + 1)); failures="$$failures $$target"; \
@@ -79,6 +92,21 @@ test:
 # mutants
 mutants:
 	dv/mutants/run.sh
+
+# Equivalence proof of a unit against the tree in MUTANT_GOLD. The mutant run calls it in the
+# mutant's copy of the tree with MUTANT_GOLD set to the unchanged tree.
+MUTANT_GOLD ?= $(CURDIR)
+EQY ?= eqy
+EQY_UNITS := $(patsubst dv/mutants/eqy/%.eqy,%,$(wildcard dv/mutants/eqy/*.eqy))
+
+.PHONY: $(addprefix eqy-,$(EQY_UNITS))
+
+$(addprefix eqy-,$(EQY_UNITS)): eqy-%: dv/mutants/eqy/%.eqy
+	@mkdir -p $(BUILD)/eqy
+	sed -e 's#$${GOLD}#$(abspath $(MUTANT_GOLD))#g' -e 's#$${GATE}#$(CURDIR)#g' $< >$(BUILD)/eqy/$*.eqy
+	cd $(BUILD)/eqy && $(EQY) -f -j 2 $*.eqy >$*.log 2>&1 || { tail -n 20 $*.log; exit 1; }
+	@grep -q 'DONE (PASS' $(BUILD)/eqy/$*.log || { tail -n 20 $(BUILD)/eqy/$*.log; exit 1; }
+	@echo "proved $* equivalent to $(abspath $(MUTANT_GOLD))"
 
 # synthesis and layout, outside CI
 # Units run one at a time to keep memory within one machine.

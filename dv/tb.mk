@@ -1,7 +1,18 @@
 TB_BUILD := $(BUILD)/tb
-TB_CPP := $(abspath $(wildcard dv/tb/*.cpp))
-TB_MODEL_CPP := $(abspath $(wildcard dv/model/ilm_*.cpp))
-TB_DEPS := $(wildcard dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp dv/model/*.h include/*.h rtl/*.sv rtl/*.f)
+TB_CPP := $(abspath dv/tb/harness.cpp dv/tb/main.cpp)
+TB_DEPS := $(wildcard dv/tb/*.h dv/model/*.h include/*.h rtl/*.sv rtl/*.f) dv/tb/harness.cpp dv/tb/main.cpp
+
+# Tests, slot planning and the model never see the Verilated class, so they are compiled once
+# and linked into both configurations. A mutant's build points TB_LIB_DIR at the unchanged
+# tree's objects, which it then never rebuilds.
+TB_LIB_CPP := $(filter-out dv/tb/harness.cpp dv/tb/main.cpp,$(wildcard dv/tb/*.cpp)) \
+	$(wildcard dv/model/ilm_*.cpp)
+TB_LIB_DIR ?= $(TB_BUILD)/lib
+TB_LIB_OBJS := $(addprefix $(TB_LIB_DIR)/,$(notdir $(TB_LIB_CPP:.cpp=.o)))
+TB_LIB_CXXFLAGS := -O2 -std=c++17 -faligned-new -Idv/tb -Idv/model -Iinclude
+
+# built once by the calling make before test-top and test-top-ref run side by side
+TEST_SHARED += $(TB_LIB_OBJS)
 
 # -O2 for the generated and the harness C++, never -march=native
 TB_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
@@ -13,15 +24,26 @@ TOP_TESTS += test-top test-top-ref
 
 .PHONY: test-top test-top-ref tb-build
 
-$(TB_BUILD)/impl/Vilm_top: $(TB_DEPS)
+ifeq ($(TB_LIB_DIR),$(TB_BUILD)/lib)
+$(TB_LIB_DIR)/%.o: dv/tb/%.cpp $(wildcard dv/tb/*.h dv/model/*.h include/*.h)
+	@mkdir -p $(TB_LIB_DIR)
+	$(CXX) $(TB_LIB_CXXFLAGS) -c $< -o $@
+
+$(TB_LIB_DIR)/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
+	@mkdir -p $(TB_LIB_DIR)
+	$(CXX) $(TB_LIB_CXXFLAGS) -c $< -o $@
+endif
+
+$(TB_BUILD)/impl/Vilm_top: $(TB_DEPS) $(TB_LIB_OBJS)
 	@mkdir -p $(TB_BUILD)/impl
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) -f rtl/ilm_impl.f $(TB_CPP) $(TB_MODEL_CPP) \
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) -f rtl/ilm_impl.f $(TB_CPP) $(abspath $(TB_LIB_OBJS)) \
 		--Mdir $(TB_BUILD)/impl/obj -o ../Vilm_top >$(TB_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(TB_BUILD)/impl/build.log; exit 1; }
 
-$(TB_BUILD)/ref/Vilm_top: $(TB_DEPS)
+$(TB_BUILD)/ref/Vilm_top: $(TB_DEPS) $(TB_LIB_OBJS)
 	@mkdir -p $(TB_BUILD)/ref
-	$(VERILATOR) $(TB_VERILATOR_FLAGS) -CFLAGS -DILM_TB_REFERENCE -f rtl/ilm_ref.f $(TB_CPP) $(TB_MODEL_CPP) \
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) -CFLAGS -DILM_TB_REFERENCE -f rtl/ilm_ref.f $(TB_CPP) \
+		$(abspath $(TB_LIB_OBJS)) \
 		--Mdir $(TB_BUILD)/ref/obj -o ../Vilm_top >$(TB_BUILD)/ref/build.log 2>&1 \
 		|| { tail -n 40 $(TB_BUILD)/ref/build.log; exit 1; }
 

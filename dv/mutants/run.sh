@@ -5,8 +5,13 @@ cd "$(dirname "$self")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 out=build/mutants
-jobs=${MUTANT_JOBS:-2}
+# each build compiles on every core itself, so half the cores run mutants side by side
+jobs=${MUTANT_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
 limit=${MUTANT_TIMEOUT:-1800}
+root=$(pwd)
+# the top-level harness objects do not depend on the RTL, so every mutant links the unchanged tree's
+# an equivalence row proves the copy against the unchanged tree
+shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root"
 
 # a compile error prints a column, a runtime check does not
 build_error=': error: |%Error: Exiting due to|%Error(-[A-Z0-9]+)?: [^ :]+:[0-9]+:[0-9]+: |No rule to make target|command not found'
@@ -24,7 +29,7 @@ snapshot() {
 
 run_one() {
   local id file line old new unit class target enabled dir status
-  IFS=$'\t' read -r id file line old new unit class target enabled < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
+  IFS=$'\t' read -r id file line old new unit class target enabled _ < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
   dir=$out/$id
   snapshot "$dir"
 
@@ -41,10 +46,19 @@ run_one() {
     mv "$dir/$file.mutant" "$dir/$file"
     set +e
     # shellcheck disable=SC2086
-    timeout "$limit" make -C "$dir" --no-print-directory $target > "$dir/test.log" 2>&1
+    timeout "$limit" make -C "$dir" --no-print-directory $shared $target > "$dir/test.log" 2>&1
     local rc=$?
     set -e
-    if [ $rc -eq 0 ]; then
+    if [ "$enabled" = equivalent ]; then
+      # the target is an equivalence proof of the mutant against the unchanged unit
+      if [ $rc -eq 0 ] && grep -q "^proved " "$dir/test.log"; then
+        status=proved
+      elif [ $rc -eq 124 ]; then
+        status=timeout
+      else
+        status=not-proved
+      fi
+    elif [ $rc -eq 0 ]; then
       status=survived
     elif [ $rc -eq 124 ]; then
       status=timeout
@@ -71,19 +85,20 @@ if [ "$table" = dv/mutants/table.tsv ] && ! { git ls-files --error-unmatch "$tab
 fi
 mkdir -p "$out"
 
-mapfile -t enabled < <(awk -F'\t' 'NR > 2 && $9 == "yes" { print $1 }' "$table")
+mapfile -t enabled < <(awk -F'\t' 'NR > 2 && ($9 == "yes" || $9 == "equivalent") { print $1 }' "$table")
 total=$(awk 'NR > 2' "$table" | wc -l)
 if [ ${#enabled[@]} -eq 0 ]; then
   echo "mutants: 0 of $total rows enabled, none run"
   exit 0
 fi
 
-# every catching test must pass on the unchanged tree first
-snapshot "$out/base"
+# every catching test must pass on the unchanged tree first, in its own build folder, whose
+# binaries make test has already built in a CI run
+mkdir -p "$out/base"
 failed=0
 while read -r target; do
   # shellcheck disable=SC2086
-  if ! timeout "$limit" make -C "$out/base" --no-print-directory $target > "$out/base/${target// /_}.log" 2>&1; then
+  if ! timeout "$limit" make --no-print-directory $target > "$out/base/${target// /_}.log" 2>&1; then
     echo "mutants: '$target' fails without a mutant, see $out/base/${target// /_}.log"
     failed=1
   fi
@@ -94,5 +109,6 @@ printf '%s\n' "${enabled[@]}" | xargs -P "$jobs" -I{} "$self" --one {} | sort > 
 cat "$out/results.tsv"
 
 killed=$(awk -F'\t' '$2 == "killed"' "$out/results.tsv" | wc -l)
-echo "mutants: $killed killed of ${#enabled[@]} enabled ($total in table)"
-awk -F'\t' '$2 != "killed" { bad = 1 } END { exit bad }' "$out/results.tsv"
+proved=$(awk -F'\t' '$2 == "proved"' "$out/results.tsv" | wc -l)
+echo "mutants: $killed killed and $proved proved equivalent of ${#enabled[@]} run ($total in table)"
+awk -F'\t' '$2 != "killed" && $2 != "proved" { bad = 1 } END { exit bad }' "$out/results.tsv"
