@@ -233,15 +233,9 @@ module ilm_top
     for (int lane = 0; lane < Cfg.qr_lanes; lane++) qr_sat_inc += lane_sat_inc[lane];
   end
 
-  // downlink results go to the precoder, which joins at prec_qr_ready; until then they are
-  // taken and dropped so that uplink jobs behind them still flow
-  logic prec_qr_ready;
-  // verilator lint_off UNUSEDSIGNAL
-  logic prec_qr_valid;
+  logic         prec_qr_valid;
+  logic         prec_qr_ready;
   ilm_qr_word_t prec_qr_word;
-  // verilator lint_on UNUSEDSIGNAL
-
-  assign prec_qr_ready = 1'b1;
 
   ilm_qr_route #(
       .Cfg(Cfg)
@@ -284,16 +278,6 @@ module ilm_top
       .ws_write      (order_ws_write),
       .sat_inc       (order_sat_inc)
   );
-
-  // downlink QR results are tied off here until the QR route provides them
-  logic         prec_qr_valid;
-  // verilator lint_off UNUSEDSIGNAL
-  logic         prec_qr_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  ilm_qr_word_t prec_qr_word;
-
-  assign prec_qr_valid = 1'b0;
-  assign prec_qr_word  = '0;
 
   ilm_prec #(
       .Cfg(Cfg)
