@@ -398,7 +398,8 @@ ILM_TEST(dl_counters) {
   h.expect_register(ILM_REG_TX_CLIP, uint32_t(std::min<uint64_t>(clips, 0xffffffffu)), "TX_CLIP after a loud slot");
   h.write(ILM_REG_TX_CLIP, 0x12345678u);
   h.expect_register(ILM_REG_TX_CLIP, 0, "TX_CLIP after a write");
-  h.expect_register(ILM_REG_DETECT_SAT, 0, "DETECT_SAT with no list detection");
+  h.expect_register(ILM_REG_DETECT_SAT, uint32_t(std::min<uint64_t>(h.model().detect_sat(), 0xffffffffu)),
+                    "DETECT_SAT with no list detection");
   h.write(ILM_REG_DETECT_SAT, 0xffffffffu);
   h.expect_register(ILM_REG_DETECT_SAT, 0, "DETECT_SAT after a write");
 
