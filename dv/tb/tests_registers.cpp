@@ -34,6 +34,7 @@ std::vector<RegisterValue> reset_values(Harness& h) {
       {ILM_REG_TX_CLIP, 0, "TX_CLIP"},
       {ILM_REG_WEIGHT_SAT, 0, "WEIGHT_SAT"},
       {ILM_REG_PAGE_TAGS, 0, "PAGE_TAGS"},
+      {ILM_REG_DETECT_SAT, 0, "DETECT_SAT"},
   };
 }
 
@@ -118,7 +119,7 @@ ILM_TEST(register_access) {
   expect_page_reset(h, "reset");
 
   // unlisted addresses
-  for (uint32_t address : {0x044u, 0x048u, 0x07Cu, 0x09Cu, 0x0A0u, 0x0FCu, 0x180u, 0x200u, 0x7FCu, 0xFFCu}) {
+  for (uint32_t address : {0x048u, 0x04Cu, 0x07Cu, 0x09Cu, 0x0A0u, 0x0FCu, 0x180u, 0x200u, 0x7FCu, 0xFFCu}) {
     if (h.read(address, true) != 0) h.fail("read of unlisted address returned nonzero data");
     h.write(address, 0xffffffffu, 0xf, true);
   }
