@@ -10,6 +10,8 @@ rtl/ilm_io_ce.sv
 rtl/ilm_io_llr.sv
 rtl/ilm_io_admit.sv
 rtl/ilm_io_rx.sv
+rtl/ilm_io_dl.sv
+rtl/ilm_io_tx.sv
 rtl/ilm_io.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
@@ -33,10 +35,19 @@ rtl/ilm_qr_load.sv
 rtl/ilm_qr_matrix.sv
 rtl/ilm_qr_out.sv
 rtl/ilm_qr.sv
+rtl/ilm_qr_route.sv
 rtl/ilm_regs.sv
 rtl/ilm_sched_commit.sv
 rtl/ilm_sched.sv
 rtl/ilm_sfa_lane.sv
+rtl/ilm_sfa_dl.sv
 rtl/ilm_sfa.sv
+rtl/ilm_prec_mult.sv
+rtl/ilm_prec_lane.sv
+rtl/ilm_prec_bank.sv
+rtl/ilm_prec_solve.sv
+rtl/ilm_prec_scale.sv
+rtl/ilm_prec.sv
+rtl/ilm_ws_merge.sv
 rtl/ilm_wstore.sv
 rtl/ilm_top.sv

@@ -178,41 +178,80 @@ module ilm_top
   logic           ws_write_valid;
   logic           ws_write_ready;
   ilm_ws_write_t  ws_write;
+  logic           order_ws_valid;
+  logic           order_ws_ready;
+  ilm_ws_write_t  order_ws_write;
+  logic           prec_ws_valid;
+  logic           prec_ws_ready;
+  ilm_ws_write_t  prec_ws_write;
 
   logic [Cfg.qr_lanes-1:0] rsqrt_req_valid;
-  // lane 1 is not instantiated yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [Cfg.qr_lanes-1:0] rsqrt_req_ready;
   ilm_rsqrt_req_t [Cfg.qr_lanes-1:0] rsqrt_req;
   logic [Cfg.qr_lanes-1:0] rsqrt_rsp_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
   ilm_rsqrt_rsp_t rsqrt_rsp;
 
   logic [IncW-1:0] qr_sat_inc;
   logic [IncW-1:0] order_sat_inc;
+  logic [IncW-1:0] prec_sat_inc;
 
-  ilm_qr #(
+  logic [Cfg.qr_lanes-1:0] lane_ce_valid;
+  logic [Cfg.qr_lanes-1:0] lane_ce_ready;
+  logic [Cfg.qr_lanes-1:0] lane_valid;
+  logic [Cfg.qr_lanes-1:0] lane_ready;
+  ilm_qr_word_t [Cfg.qr_lanes-1:0] lane_word;
+  logic [Cfg.qr_lanes-1:0][IncW-1:0] lane_sat_inc;
+
+  // each job's estimates go to the lane named in its beats
+  for (genvar lane = 0; lane < Cfg.qr_lanes; lane++) begin : g_qr_lane
+    assign lane_ce_valid[lane] = ce_valid && (ce_beat.lane == QrLaneW'(lane));
+
+    ilm_qr #(
+        .Cfg(Cfg)
+    ) u_qr (
+        .clk            (clk),
+        .rst_n          (rst_n_sync),
+        .ce_valid       (lane_ce_valid[lane]),
+        .ce_ready       (lane_ce_ready[lane]),
+        .ce_beat        (ce_beat),
+        .rsqrt_req_valid(rsqrt_req_valid[lane]),
+        .rsqrt_req_ready(rsqrt_req_ready[lane]),
+        .rsqrt_req      (rsqrt_req[lane]),
+        .rsqrt_rsp_valid(rsqrt_rsp_valid[lane]),
+        .rsqrt_rsp      (rsqrt_rsp),
+        .result_valid   (lane_valid[lane]),
+        .result_ready   (lane_ready[lane]),
+        .result         (lane_word[lane]),
+        .sat_inc        (lane_sat_inc[lane])
+    );
+  end
+
+  assign ce_ready = lane_ce_ready[ce_beat.lane];
+
+  always_comb begin
+    qr_sat_inc = '0;
+    for (int lane = 0; lane < Cfg.qr_lanes; lane++) qr_sat_inc += lane_sat_inc[lane];
+  end
+
+  logic         prec_qr_valid;
+  logic         prec_qr_ready;
+  ilm_qr_word_t prec_qr_word;
+
+  ilm_qr_route #(
       .Cfg(Cfg)
-  ) u_qr_lane0 (
-      .clk            (clk),
-      .rst_n          (rst_n_sync),
-      .ce_valid       (ce_valid),
-      .ce_ready       (ce_ready),
-      .ce_beat        (ce_beat),
-      .rsqrt_req_valid(rsqrt_req_valid[0]),
-      .rsqrt_req_ready(rsqrt_req_ready[0]),
-      .rsqrt_req      (rsqrt_req[0]),
-      .rsqrt_rsp_valid(rsqrt_rsp_valid[0]),
-      .rsqrt_rsp      (rsqrt_rsp),
-      .result_valid   (qr_valid),
-      .result_ready   (qr_ready),
-      .result         (qr_word),
-      .sat_inc        (qr_sat_inc)
+  ) u_qr_route (
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .lane_valid(lane_valid),
+      .lane_ready(lane_ready),
+      .lane_word (lane_word),
+      .ul_valid  (qr_valid),
+      .ul_ready  (qr_ready),
+      .ul_word   (qr_word),
+      .dl_valid  (prec_qr_valid),
+      .dl_ready  (prec_qr_ready),
+      .dl_word   (prec_qr_word)
   );
-
-  // the second lane joins here
-  assign rsqrt_req_valid[1] = 1'b0;
-  assign rsqrt_req[1] = '0;
 
   ilm_rsqrt #(
       .Requesters(Cfg.qr_lanes)
@@ -234,10 +273,40 @@ module ilm_top
       .qr_valid      (qr_valid),
       .qr_ready      (qr_ready),
       .qr_word       (qr_word),
-      .ws_write_valid(ws_write_valid),
-      .ws_write_ready(ws_write_ready),
-      .ws_write      (ws_write),
+      .ws_write_valid(order_ws_valid),
+      .ws_write_ready(order_ws_ready),
+      .ws_write      (order_ws_write),
       .sat_inc       (order_sat_inc)
+  );
+
+  ilm_prec #(
+      .Cfg(Cfg)
+  ) u_prec (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .qr_valid      (prec_qr_valid),
+      .qr_ready      (prec_qr_ready),
+      .qr_word       (prec_qr_word),
+      .power_limit   (pending_cfg.power_limit),
+      .ws_write_valid(prec_ws_valid),
+      .ws_write_ready(prec_ws_ready),
+      .ws_write      (prec_ws_write),
+      .sat_inc       (prec_sat_inc)
+  );
+
+  // downlink jobs come first in a slot, and whole jobs reach the store in sequence order
+  ilm_ws_merge #(
+      .Inputs(2)
+  ) u_ws_merge (
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .slot_start(swap),
+      .in_valid  ({order_ws_valid, prec_ws_valid}),
+      .in_ready  ({order_ws_ready, prec_ws_ready}),
+      .in_data   ({order_ws_write, prec_ws_write}),
+      .out_valid (ws_write_valid),
+      .out_ready (ws_write_ready),
+      .out_data  (ws_write)
   );
 
   // weight store
@@ -271,6 +340,9 @@ module ilm_top
   logic             vec_valid;
   ilm_vec_beat_t    vec_beat;
   ilm_prefetch_t    prefetch;
+  ilm_prefetch_t    sfa_prefetch;
+  logic             sfa_flush;
+  logic             dl_mode;
   ilm_cache_state_t sfa_cache;
   ilm_cache_state_t llr_cache;
   logic             layer_valid;
@@ -279,14 +351,19 @@ module ilm_top
   ilm_llr_vec_t     llr_vec;
   logic [IncW-1:0]  sfa_sat_inc;
   logic [IncW-1:0]  llr_clip_inc;
+  logic             tx_valid;
+  ilm_vec_beat_t    tx_beat;
+  logic [IncW-1:0]  tx_clip_inc;
 
   ilm_sfa #(
       .Cfg(Cfg)
   ) u_sfa (
       .clk         (clk),
       .rst_n       (rst_n_sync),
-      .swap        (swap),
-      .prefetch    (prefetch),
+      .flush       (sfa_flush),
+      .dl_mode     (dl_mode),
+      .dl_scale    (active_cfg.dl_scale),
+      .prefetch    (sfa_prefetch),
       .cache_state (sfa_cache),
       .ws_req_valid(ws_req_valid[WsReadSfa]),
       .ws_req_ready(ws_req_ready[WsReadSfa]),
@@ -297,7 +374,10 @@ module ilm_top
       .vec_beat    (vec_beat),
       .out_valid   (layer_valid),
       .out         (layer_vec),
-      .sat_inc     (sfa_sat_inc)
+      .sat_inc     (sfa_sat_inc),
+      .tx_valid    (tx_valid),
+      .tx_beat     (tx_beat),
+      .tx_clip_inc (tx_clip_inc)
   );
 
   ilm_llr #(
@@ -376,10 +456,15 @@ module ilm_top
       .vec_valid          (vec_valid),
       .vec_beat           (vec_beat),
       .prefetch           (prefetch),
+      .sfa_prefetch       (sfa_prefetch),
+      .sfa_flush          (sfa_flush),
+      .dl_mode            (dl_mode),
       .sfa_cache          (sfa_cache),
       .llr_cache          (llr_cache),
       .llr_valid          (llr_valid),
       .llr_vec            (llr_vec),
+      .tx_valid           (tx_valid),
+      .tx_beat            (tx_beat),
       .events             (io_events)
   );
 
@@ -389,7 +474,8 @@ module ilm_top
     count_inc = '0;
     count_inc.sfa_sat = sfa_sat_inc;
     count_inc.llr_clip = llr_clip_inc;
-    count_inc.weight_sat = qr_sat_inc + order_sat_inc;
+    count_inc.tx_clip = tx_clip_inc;
+    count_inc.weight_sat = qr_sat_inc + order_sat_inc + prec_sat_inc;
   end
 
 endmodule
