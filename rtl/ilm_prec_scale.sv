@@ -231,7 +231,7 @@ module ilm_prec_scale
       if (power_max[position]) power_length = 7'(position + 1);
     end
     round_even  = (power_length > 7'd40) ? 5'((power_length - 7'd39) & ~7'd1) : '0;
-    // floor(PL * 2^-(2D+16)); past 56 bits to the left it exceeds any power
+    // floor(PL * 2^-(2D+16)), which exceeds any power once shifted left by 56 bits
     limit_shift = -(expo_t'(2) * d_expo + expo_t'(16));
     if (limit_shift >= expo_t'(56)) begin
       limit_scaled = (limit == '0) ? '0 : {1'b1, 71'd0};
@@ -244,7 +244,7 @@ module ilm_prec_scale
     end
   end
 
-  // precoder shift; the coefficient shift is held within [-18, 56], which gives the same coefficients
+  // precoder shift. The coefficient shift is held within [-18, 56], which gives the same coefficients.
   logic signed [ExpW-1:0] shift_next;
   expo_t coef_shift_next;
   logic shift_clamp;

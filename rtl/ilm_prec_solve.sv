@@ -56,8 +56,8 @@ module ilm_prec_solve
   localparam int unsigned Drain = 4;
   localparam int unsigned DrainW = $clog2(Drain + 1);
 
-  // two jobs can be in the solver at once, each in its own slot and job buffer; a group of
-  // rows takes the next job as soon as it has finished its rows of the previous one
+  // Two jobs can be in the solver at once, each in its own slot and job buffer. A group of rows
+  // takes the next job as soon as it has finished its rows of the previous one.
   typedef enum logic [1:0] {
     SLOT_IDLE,
     SLOT_ACTIVE,
