@@ -198,7 +198,12 @@ package ilm_pkg;
     ILM_FRM_RX_INDEX    = 4'd7,
     ILM_FRM_RX_SHORT    = 4'd8,
     ILM_FRM_RX_LONG     = 4'd9,
-    ILM_FRM_RX_TIMEOUT  = 4'd10
+    ILM_FRM_RX_TIMEOUT  = 4'd10,
+    ILM_FRM_DL_NO_SOS   = 4'd11,
+    ILM_FRM_DL_EARLY_SOS = 4'd12,
+    ILM_FRM_DL_INDEX    = 4'd13,
+    ILM_FRM_DL_LENGTH   = 4'd14,
+    ILM_FRM_DL_TIMEOUT  = 4'd15
   } ilm_frm_e;
 
   localparam int unsigned IrqLateJob = 0;
@@ -280,6 +285,8 @@ package ilm_pkg;
 
   // estimate path: ilm_io to a QR lane
 
+  localparam int unsigned QrLaneW = 1;
+
   typedef struct packed {
     logic [SeqW-1:0]               seq;
     logic [TagW-1:0]               tag;
@@ -296,6 +303,7 @@ package ilm_pkg;
   } ilm_job_t;
 
   typedef struct packed {
+    logic [QrLaneW-1:0]                    lane;
     logic                                  header;
     ilm_job_t                              job;
     logic [1:0]                            prb;
@@ -418,6 +426,7 @@ package ilm_pkg;
     logic                  next_valid;
     logic [3:0]            alloc;
     logic                  erased;
+    logic                  unallocated;
     logic                  first_of_group;
     logic                  last_of_symbol;
     logic                  last_of_slot;
