@@ -546,10 +546,11 @@ module ilm_prec_solve
       take_header |-> qr_word.header.job.layers >= 1 && 32'(qr_word.header.job.layers) <= Layers);
   ilm_prec_solve_lanes_agree :
   assert property (@(posedge clk) disable iff (!rst_n) omega_valid == '0 || omega_valid == '1);
-  // jobs are handed on in the order they came
+  // jobs are handed on in the order they came, and a slot's sequence numbers restart at zero
   ilm_prec_solve_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid && done_ready && handed_any |-> done_job.job.seq == handed_seq + 1'b1);
+      done_valid && done_ready && handed_any |-> done_job.job.seq == handed_seq + 1'b1
+      || done_job.job.seq == '0);
   ilm_prec_solve_group_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       finish |-> slot_state[pick_slot] == SLOT_ACTIVE);
