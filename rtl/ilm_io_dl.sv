@@ -598,9 +598,11 @@ module ilm_io_dl
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start |-> (state == DL_WAIT || state == DL_SEEK)
       && !tag_valid && !data_valid && data_count == '0);
+  // the allocation read port belongs to the uplink side once this side waits for the next swap
   ilm_io_dl_alloc_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !slot_start && cur_valid && next_exists |-> next_span.prb_start >= cur.prb_end);
+      !slot_start && state != DL_WAIT && cur_valid && next_exists |->
+      next_span.prb_start >= cur.prb_end);
   ilm_io_dl_alloc_direction :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_start && cur_valid |-> next_index <= alloc_count);

@@ -667,9 +667,10 @@ module ilm_io_rx
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start |-> (state == RX_WAIT || state == RX_SEEK)
       && !tag_valid && !data_valid && data_count == '0);
+  // the allocation read port belongs to the downlink side while it has its turn
   ilm_io_rx_alloc_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !slot_start && cur_valid && next_exists |-> next_span.prb_start >= cur.prb_end);
+      !slot_start && !wait_turn && cur_valid && next_exists |-> next_span.prb_start >= cur.prb_end);
   ilm_io_rx_prb_range :
   assert property (@(posedge clk) disable iff (!rst_n) prb <= PrbW'(Prbs));
 `endif
