@@ -87,10 +87,55 @@ ILM_TEST(dl_slot) {
   ilm::Descriptor wide = dl_codes(n / 2, n / 4, {0, 15, 8, 1, 0, 0, 0, 0});
   wide.layers = std::min(lmax, 4);
   add_dl(dl, 1, wide);
+  const int tail = (3 * n / 4 + 3) / 4 * 4;
+  add_dl(dl, 12, downlink_ue(tail, n - tail, std::min(lmax, 2), 6));
+  dl.spread = ChannelSpread::Prb;
   start_pair(h, ul, dl);
   wait_downlink(h, 400000);
   h.finish();
   h.expect_irq(0, "after a clean downlink slot");
+}
+
+// estimate blocks of a downlink slot: a missing block and one for an unallocated PRB
+ILM_TEST(dl_estimate_framing) {
+  enable_interrupts(h);
+  output_stalls(h);
+  const int n = h.config().prbs;
+
+  SlotSpec map = spec_with(dl_range(0, 2), ILM_GROUP_SIZE_1);
+  DlSpec dl;
+  add_dl(dl, 0, downlink_ue(0, n / 2, 2));
+  add_dl(dl, 1, downlink_ue(n / 2 + 2, n - n / 2 - 2, 1));
+  SlotPair pair;
+  pair.ul = plan_slot(h, map);
+  pair.dl = plan_downlink(h, dl, map.symbol_map, map.group_code);
+  program_downlink(h, pair.dl);
+  commit_slot(h, pair.ul);
+  pair.dl.tag = pair.ul.tag;
+
+  const size_t mark = h.model().framing().size();
+  for (const auto& block : downlink_blocks(h, pair.dl)) {
+    const int prb = int(block.front().user & 0x1ff);
+    if (prb == 3) continue;
+    if (prb == n / 2 + 2) push_block(h, raw_block(h, n / 2, ILM_DIR_DL, pair.dl.tag, 1));
+    push_block(h, block);
+  }
+  wait_sources(h, 200000);
+  bool missing = false;
+  for (size_t i = mark; i < h.model().framing().size(); ++i)
+    missing |= h.model().framing()[i].cause == int(ILM_FRM_CE_MISSING);
+  if (!missing) h.fail("model: no MISSING for the skipped block");
+  expect_framing(h, ILM_FRM_CE_UNMATCHED, "a block of an unallocated PRB");
+
+  // the group without estimates precodes to zero samples
+  const ilm::GroupWeights* weights = h.model().weights(pair.dl.tag, 3, ilm::kDirDl);
+  if (!weights) h.fail("model: no precoder for the group without estimates");
+  for (const ilm::cint& w : weights->precoder)
+    if (w != ilm::cint(0, 0)) h.fail("model: nonzero precoder for a group without estimates");
+  push_layer_packets(h, layer_packets(h, pair.dl));
+  wait_downlink(h, 400000);
+  h.finish();
+  h.expect_irq(0, "after the estimate framing slot");
 }
 
 // DR-08: downlink-only slots back to back, each with its own output scale and limit
