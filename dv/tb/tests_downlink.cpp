@@ -299,7 +299,7 @@ ILM_TEST(dl_power_limit) {
     ilm::PrecFloat open;
     double peak = 1e9;
     double second = 0;
-    for (int draw = 0; draw < 16 && (peak > 0.5 || peak < 1.05 * second); ++draw) {
+    for (int draw = 0; draw < 40 && (peak > 0.5 || peak < 1.01 * second); ++draw) {
       if (draw && peak > 0.5) dl.port_power *= 0.3 / peak;
       planned = plan_downlink(h, dl, map.symbol_map, map.group_code);
       planned.spec.power_limit = 65535;
@@ -309,7 +309,9 @@ ILM_TEST(dl_power_limit) {
       peak = sorted[0];
       second = sorted.size() > 1 ? sorted[1] : 0;
     }
-    if (peak > 0.5 || peak < 1.05 * second) h.fail("test error: no channel with one clearly strongest port");
+    if (peak > 0.5 || peak < 1.01 * second)
+      h.fail("test error: no channel with one clearly strongest port (last " + std::to_string(peak) + ", " +
+             std::to_string(second) + ")");
 
     // exactly one port over the limit, or every port below it
     const double target = pass == 0 ? std::sqrt(peak * second) : 1.4 * peak;
