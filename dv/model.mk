@@ -8,7 +8,7 @@ MODEL_CASES := dv/tests/cases/model_dump.txt
 DETECT_CASES := dv/tests/cases/detect_dump.txt
 ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
 ACCURACY_DL_SWEEPS := dv/tests/cases/accuracy_dl.txt
-PREC_CASES := dv/tests/cases/prec_dump.txt
+PREC_DUMP_CASES := dv/tests/cases/prec_dump.txt
 
 UNIT_TESTS += test-model accuracy accuracy-dl
 
@@ -43,7 +43,7 @@ test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD
 	$(PYTHON) dv/py/check_model.py $(MODEL_BUILD)/cases.txt
 	$(MODEL_BUILD)/detect_dump $(DETECT_CASES) $(MODEL_BUILD)/detect.txt
 	$(PYTHON) dv/py/check_detect.py $(MODEL_BUILD)/detect.txt
-	$(MODEL_BUILD)/prec_dump $(PREC_CASES) $(MODEL_BUILD)/prec_cases.txt
+	$(MODEL_BUILD)/prec_dump $(PREC_DUMP_CASES) $(MODEL_BUILD)/prec_cases.txt
 	$(PYTHON) dv/py/check_prec.py $(MODEL_BUILD)/prec_cases.txt
 
 accuracy: $(MODEL_BUILD)/accuracy
