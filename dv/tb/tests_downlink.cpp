@@ -138,6 +138,35 @@ ILM_TEST(dl_estimate_framing) {
   h.expect_irq(0, "after the estimate framing slot");
 }
 
+// the smallest slot with two downlink allocation groups: one symbol, one layer each
+ILM_TEST(dl_minimal_two_groups) {
+  enable_interrupts(h);
+  const int n = h.config().prbs;
+  SlotSpec map = spec_with(dl_range(0, 1), ILM_GROUP_SIZE_1);
+  DlSpec dl;
+  add_dl(dl, 0, downlink_ue(0, n / 4, 1));
+  add_dl(dl, 1, downlink_ue(n / 2, n / 4, 1));
+  start_pair(h, map, dl);
+  wait_downlink(h, 100000);
+  h.finish();
+  h.expect_irq(0, "after one symbol of two groups");
+}
+
+// the smallest pair of downlink slots: one job each
+ILM_TEST(dl_minimal_two_slots) {
+  enable_interrupts(h);
+  for (int slot = 0; slot < 2; ++slot) {
+    SlotSpec map = spec_with(dl_range(slot, 1), ILM_GROUP_SIZE_1);
+    DlSpec dl;
+    add_dl(dl, slot, downlink_ue(0, 1, 1));
+    wait_write_page(h, 100000);
+    start_pair(h, map, dl);
+    wait_downlink(h, 100000);
+  }
+  h.finish();
+  h.expect_irq(0, "after two one-job slots");
+}
+
 // DR-08: downlink-only slots back to back, each with its own output scale and limit
 ILM_TEST(dl_consecutive_scales) {
   enable_interrupts(h);
