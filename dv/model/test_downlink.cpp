@@ -465,6 +465,52 @@ void test_qr_three_prbs() {
   }
 }
 
+
+// the float64 slot model against the bit-accurate one on the same slot
+void test_dl_slot_float() {
+  Config cfg = cfg_impl();
+  int vectors = cfg.prbs * kScPerPrb;
+  Rng rng(47);
+  Model fixed(cfg, Arith::BitAccurate);
+  Model exact(cfg, Arith::Float64);
+  Page page;
+  page.cfg.symbol_map = symbol_map({{0, kSymDl}, {1, kSymDl}});
+  page.cfg.alpha_mant = 1 << 12;
+  page.cfg.alpha_exp = -18 & 0x3f;
+  page.cfg.power_limit = 20000;
+  page.desc[0] = dl_desc(0, 12, 3, 2);
+  page.desc[1] = dl_desc(12, 12, 1, 0);
+  CommitResult a = fixed.commit(page);
+  CommitResult b = exact.commit(page);
+  ILM_CHECK(a.status == kCommitOk && b.status == kCommitOk);
+  for (int prb = 0; prb < cfg.prbs; ++prb) {
+    CeBlock block = dl_block(cfg, prb, prb < 12 ? 3 : 1, a.tag, 0.2, rng);
+    fixed.ce_block(block);
+    exact.ce_block(block);
+  }
+  for (int symbol = 0; symbol < 2; ++symbol)
+    for (const RxBeat& beat : dl_symbol(symbol, symbol == 0, vectors, rng)) {
+      fixed.dl_beat(beat);
+      exact.dl_beat(beat);
+    }
+  ILM_CHECK(fixed.errors().empty() && exact.errors().empty());
+  ILM_CHECK(fixed.tx().size() == exact.tx().size() && fixed.tx().size() == size_t(2 * vectors));
+  double error = 0;
+  double energy = 0;
+  for (size_t n = 0; n < fixed.tx().size() && n < exact.tx().size(); ++n) {
+    const TxBeat& x = fixed.tx()[n];
+    const TxBeat& y = exact.tx()[n];
+    ILM_CHECK(x.tuser == y.tuser && x.tlast == y.tlast);
+    for (int i = 0; i < 8; ++i) {
+      error += std::norm(cdouble(x.data[i].real() - y.data[i].real(), x.data[i].imag() - y.data[i].imag()));
+      energy += std::norm(cdouble(y.data[i].real(), y.data[i].imag()));
+    }
+  }
+  double db = 10 * std::log10(error / energy);
+  std::printf("  %zu beats: bit-accurate against float64 slot model %.1f dB\n", fixed.tx().size(), db);
+  ILM_CHECK(energy > 0 && db < -50);
+}
+
 }  // namespace
 
 int main() {
@@ -479,6 +525,7 @@ int main() {
       {"prec_fixed", test_prec_fixed},
       {"prec_corners", test_prec_corners},
       {"dl_slot", test_dl_slot},
+      {"dl_slot_float", test_dl_slot_float},
   };
   int failed_cases = 0;
   for (const Case& c : cases) {
