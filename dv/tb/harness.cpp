@@ -328,13 +328,15 @@ void Harness::tick() {
     ce_accepted(ce_beat);
     ce.complete(rng_);
   }
-  if (rx_fire) {
-    rx_accepted(rx_beat);
-    rx.complete(rng_);
-  }
+  // s_axis_dl ahead of s_axis_rx, so that the model's last framing cause of a cycle in which
+  // both ports raise one is the receive port's, as FRAMING_INFO keeps it
   if (dl_fire) {
     dl_accepted(dl_beat);
     dl.complete(rng_);
+  }
+  if (rx_fire) {
+    rx_accepted(rx_beat);
+    rx.complete(rng_);
   }
   if (apb_state_ == ApbState::Setup) {
     apb_state_ = ApbState::Access;
