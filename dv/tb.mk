@@ -34,14 +34,17 @@ $(TB_LIB_DIR)/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
 	$(CXX) $(TB_LIB_CXXFLAGS) -c $< -o $@
 endif
 
+# Verilator's own make does not relink when only a listed object changed, so the binary goes first
 $(TB_BUILD)/impl/Vilm_top: $(TB_DEPS) $(TB_LIB_OBJS)
 	@mkdir -p $(TB_BUILD)/impl
+	rm -f $@
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) -f rtl/ilm_impl.f $(TB_CPP) $(abspath $(TB_LIB_OBJS)) \
 		--Mdir $(TB_BUILD)/impl/obj -o ../Vilm_top >$(TB_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(TB_BUILD)/impl/build.log; exit 1; }
 
 $(TB_BUILD)/ref/Vilm_top: $(TB_DEPS) $(TB_LIB_OBJS)
 	@mkdir -p $(TB_BUILD)/ref
+	rm -f $@
 	$(VERILATOR) $(TB_VERILATOR_FLAGS) -CFLAGS -DILM_TB_REFERENCE -f rtl/ilm_ref.f $(TB_CPP) \
 		$(abspath $(TB_LIB_OBJS)) \
 		--Mdir $(TB_BUILD)/ref/obj -o ../Vilm_top >$(TB_BUILD)/ref/build.log 2>&1 \
