@@ -42,7 +42,6 @@ module ilm_sched_commit
 
   localparam int unsigned IndexW = 4;
   localparam int unsigned EndW = PrbW + 1;
-  localparam int unsigned RankW = IndexW + 1;
   localparam int unsigned BitSumW = 7;
   localparam int unsigned SymBitsW = 8;
   localparam int unsigned PrbSymW = PrbW + SymBitsW;
@@ -55,14 +54,13 @@ module ilm_sched_commit
   localparam logic [1:0] ModeReserved = 2'd3;
 
   typedef enum logic [2:0] {
-    CM_IDLE,
-    CM_START,
-    CM_CHECK,
-    CM_COMPARE,
-    CM_RANK,
-    CM_ORDER,
-    CM_SEQUENCE,
-    CM_DONE
+    CM_IDLE     = 3'd0,
+    CM_START    = 3'd1,
+    CM_CHECK    = 3'd2,
+    CM_COMPARE  = 3'd3,
+    CM_ORDER    = 3'd4,
+    CM_SEQUENCE = 3'd5,
+    CM_DONE     = 3'd7
   } commit_state_e;
 
   commit_state_e state;
@@ -106,8 +104,6 @@ module ilm_sched_commit
   logic [NumDesc-1:0][LayerCntW-1:0] build_layers;
   logic [NumDesc-1:0][BitSumW-1:0] build_bits;
   logic [NumDesc-1:0][GroupW-1:0] build_groups;
-  logic [NumDesc-1:0][NumDesc-1:0] precedes;
-  logic [NumDesc-1:0][RankW-1:0] rank;
   logic [SeqW:0] job_total;
   logic [SeqW:0] dl_job_total;
 
@@ -329,17 +325,21 @@ module ilm_sched_commit
     end
   end
 
-  // rank and job order, downlink groups first
+  // job order, downlink groups first, then by PRB start
+  // The page's order map is kept sorted as groups are created, so a new group is inserted at
+  // the count of groups ahead of it. Keys are distinct because equal keys would overlap.
 
   logic [IndexW-1:0] order_group;
+  logic [  IndexW:0] insert_at;
 
   assign order_group = order_map[page][order_index[IndexW-1:0]];
 
   always_comb begin
+    insert_at = '0;
     for (int g = 0; g < NumDesc; g++) begin
-      rank[g] = '0;
-      for (int h = 0; h < NumDesc; h++) begin
-        rank[g] = rank[g] + RankW'(precedes[g][h]);
+      if (build_valid[g] &&
+          {build_dir[g] == ILM_DIR_UL, build_start[g]} < {s2_dir == ILM_DIR_UL, s2_start}) begin
+        insert_at = insert_at + 1'b1;
       end
     end
   end
@@ -411,12 +411,8 @@ module ilm_sched_commit
 
         CM_COMPARE: begin
           if (s2_last) begin
-            state <= CM_RANK;
+            state <= CM_ORDER;
           end
-        end
-
-        CM_RANK: begin
-          state <= CM_ORDER;
         end
 
         CM_ORDER: begin
@@ -478,14 +474,6 @@ module ilm_sched_commit
       build_layers[target] <= target_base + s2_layers;
       build_bits[target]   <= (s2_merge ? build_bits[target] : '0) + s2_bits;
     end
-    if (state == CM_RANK) begin
-      for (int g = 0; g < NumDesc; g++) begin
-        for (int h = 0; h < NumDesc; h++) begin
-          precedes[g][h] <= build_valid[g] && build_valid[h] &&
-              {build_dir[h] == ILM_DIR_UL, build_start[h]} < {build_dir[g] == ILM_DIR_UL, build_start[g]};
-        end
-      end
-    end
   end
 
   // page tables
@@ -545,15 +533,13 @@ module ilm_sched_commit
           end
         end
 
-        if (state == CM_ORDER) begin
-          for (int r = 0; r < NumDesc; r++) begin
-            order_map[p][r] <= '0;
-            for (int g = 0; g < NumDesc; g++) begin
-              if (build_valid[g] && rank[g] == RankW'(r)) begin
-                order_map[p][r] <= IndexW'(g);
-              end
+        if (s2_new_group) begin
+          for (int r = 1; r < NumDesc; r++) begin
+            if ((IndexW + 1)'(r) > insert_at) begin
+              order_map[p][r] <= order_map[p][r-1];
             end
           end
+          order_map[p][insert_at[IndexW-1:0]] <= target;
         end
 
         if (state == CM_SEQUENCE && order_index < build_count) begin
@@ -617,6 +603,16 @@ module ilm_sched_commit
   ilm_sched_commit_layers_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
       s2_merge |-> 5'(base_layers) + 5'(s2_layers) <= 5'(LayerMax));
+  logic [NumDesc-1:0] same_key;
+
+  always_comb begin
+    for (int g = 0; g < NumDesc; g++) begin
+      same_key[g] = build_valid[g] && build_dir[g] == s2_dir && build_start[g] == s2_start;
+    end
+  end
+
+  ilm_sched_commit_keys_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_new_group |-> same_key == '0);
   ilm_sched_commit_group_count :
   assert property (@(posedge clk) disable iff (!rst_n) state == CM_ORDER |-> $countones(
       build_valid
