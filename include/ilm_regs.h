@@ -139,8 +139,6 @@ extern "C" {
 #define ILM_MAL_OVERLAP    7u
 #define ILM_MAL_COSCHED    8u
 #define ILM_MAL_LAYER_SUM  9u
-/* 10 to 13 reserved, never recorded */
-#define ILM_MAL_DIRECTION  10u
 #define ILM_MAL_SYMMAP     14u
 #define ILM_MAL_GROUP      15u
 

@@ -182,7 +182,6 @@ package ilm_pkg;
     ILM_MAL_OVERLAP   = 4'd7,
     ILM_MAL_COSCHED   = 4'd8,
     ILM_MAL_LAYER_SUM = 4'd9,
-    ILM_MAL_DIRECTION = 4'd10,
     ILM_MAL_SYMMAP    = 4'd14,
     ILM_MAL_GROUP     = 4'd15
   } ilm_mal_e;
