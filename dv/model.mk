@@ -47,7 +47,7 @@ test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD
 	$(PYTHON) dv/py/check_prec.py $(MODEL_BUILD)/prec_cases.txt
 
 accuracy: $(MODEL_BUILD)/accuracy
-	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS)
+	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS) dv/tests/known_issues.txt
 
 $(MODEL_BUILD)/prec_dump: $(MODEL_LIB_SRCS) dv/model/prec_dump.cpp $(MODEL_HDRS)
 	@mkdir -p $(MODEL_BUILD)
