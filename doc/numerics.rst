@@ -83,4 +83,6 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 
 .. include:: numerics/order.rst
 
+.. include:: numerics/order_detect.rst
+
 .. include:: numerics/store.rst

@@ -214,7 +214,7 @@ Each job writes every word of its group's filter and record regions. Natural lay
    * - Record word 1
      - ``ilm_group_rec_t``: ``valid = 1``, ``filter_shift = s_F``, ``mode`` LMMSE, ``layers = L``, ``list_size = job.list_size``, ``list_layer = 0``, ``perm`` as received, ``rsvd = 0``.
 
-``mode`` is the mode the weights were computed for. It is LMMSE for every job in this release, whatever mode the job requested. The feedback and precoder regions are not written.
+``mode`` is the mode the weights were computed for, LMMSE here. The feedback and precoder regions are not written.
 
 Saturation count
 ~~~~~~~~~~~~~~~~
