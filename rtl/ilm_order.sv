@@ -234,15 +234,26 @@ module ilm_order
       .sat_inc         (inv_sat_inc)
   );
 
+  // requesters: inverse, post-sort, stage weights, noise level
+  logic           [3:0] rs_req_valid;
+  logic           [3:0] rs_req_ready;
+  ilm_rsqrt_req_t [3:0] rs_req;
+  logic           [3:0] rs_rsp_valid;
+
+  assign rs_req_valid[0] = rsqrt_req_valid;
+  assign rsqrt_req_ready = rs_req_ready[0];
+  assign rs_req[0] = rsqrt_req;
+  assign rsqrt_rsp_valid = rs_rsp_valid[0];
+
   ilm_rsqrt #(
-      .Requesters(1)
+      .Requesters(4)
   ) u_rsqrt (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_valid(rsqrt_req_valid),
-      .req_ready(rsqrt_req_ready),
-      .req      (rsqrt_req),
-      .rsp_valid(rsqrt_rsp_valid),
+      .req_valid(rs_req_valid),
+      .req_ready(rs_req_ready),
+      .req      (rs_req),
+      .rsp_valid(rs_rsp_valid),
       .rsp      (rsqrt_rsp)
   );
 
@@ -289,56 +300,239 @@ module ilm_order
       .sat_inc         (cor_sat_inc)
   );
 
-  // filter
+  // multiplier pool of the detection sections
 
-  logic                                           flt_in_valid;
-  logic                                           flt_in_ready;
-  logic                                           f_write;
-  logic           [PairW+BlockW-1:0]              f_write_addr;
-  logic           [      FWordW-1:0]              f_write_data;
-  logic                                           f_half;
-  logic                                           flt_valid;
-  logic                                           flt_ready;
-  ilm_qr_header_t                                 flt_header;
-  logic           [      Layers-1:0][RowExpW-1:0] flt_row_exp;
-  logic           [      Layers-1:0][   PhiW-1:0] flt_row_bits;
-  logic           [      Layers-1:0]              flt_live;
-  logic           [      Layers-1:0][       15:0] flt_weight_mant;
-  logic           [      Layers-1:0][        5:0] flt_weight_shift;
+  localparam int unsigned PoolLanes = 2 * Layers;
+  localparam int unsigned PoolAW = 32;
+  localparam int unsigned PoolBW = 26;
+  localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
+  localparam int unsigned PoolTagW = 10;
+  localparam int unsigned PoolUsers = 2;
+  localparam int unsigned XiW = 32;
+  localparam int unsigned MseW = 33;
 
-  // a job enters the filter only once its Q1 rows are all written
-  assign flt_in_valid = cor_valid && q_full[q_read_slot];
-  assign cor_ready = flt_in_ready && q_full[q_read_slot];
+  logic [PoolUsers-1:0]                            pool_req_valid;
+  logic [PoolUsers-1:0]                            pool_req_ready;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolAW-1:0] pool_a_re;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolAW-1:0] pool_a_im;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolBW-1:0] pool_b_re;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolBW-1:0] pool_b_im;
+  logic [PoolUsers-1:0]                            pool_conj;
+  logic [PoolUsers-1:0][ PoolTagW-1:0]             pool_tag;
+  logic [PoolUsers-1:0]                            pool_rsp_valid;
+  logic [ PoolTagW-1:0]                            pool_rsp_tag;
+  logic [PoolLanes-1:0][   PoolPW-1:0]             pool_rsp_re;
+  logic [PoolLanes-1:0][   PoolPW-1:0]             pool_rsp_im;
 
-  ilm_order_filter #(
+  ilm_order_pool #(
+      .Requesters(PoolUsers),
+      .Lanes     (PoolLanes),
+      .AW        (PoolAW),
+      .BW        (PoolBW),
+      .TagBits   (PoolTagW)
+  ) u_pool (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(pool_req_valid),
+      .req_ready(pool_req_ready),
+      .req_a_re (pool_a_re),
+      .req_a_im (pool_a_im),
+      .req_b_re (pool_b_re),
+      .req_b_im (pool_b_im),
+      .req_conj (pool_conj),
+      .req_tag  (pool_tag),
+      .rsp_valid(pool_rsp_valid),
+      .rsp_tag  (pool_rsp_tag),
+      .rsp_re   (pool_rsp_re),
+      .rsp_im   (pool_rsp_im)
+  );
+
+  // post-sort
+
+  logic                                                srt_valid;
+  logic                                                srt_ready;
+  ilm_qr_header_t                                      srt_header;
+  logic                                                srt_detect;
+  logic                                                srt_singular;
+  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] srt_rows;
+  logic           [Layers-1:0][ Layers-1:0][2*XiW-1:0] srt_xi;
+  logic           [Layers-1:0][   MseW-1:0]            srt_mse;
+  logic           [Layers-1:0][  GainW-1:0]            srt_gain;
+  logic           [Layers-1:0][RowExpW-1:0]            srt_row_exp;
+  logic           [Layers-1:0]                         srt_live;
+  logic           [Layers-1:0][       15:0]            srt_weight_mant;
+  logic           [Layers-1:0][        5:0]            srt_weight_shift;
+  logic           [  IncW-1:0]                         srt_sat_inc;
+
+  ilm_order_sort #(
       .Cfg(Cfg)
-  ) u_filter (
+  ) u_sort (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid        (flt_in_valid),
-      .in_ready        (flt_in_ready),
+      .in_valid        (cor_valid),
+      .in_ready        (cor_ready),
       .in_header       (cor_header),
-      .in_tau          (cor_tau),
+      .in_rows         (cor_tau),
+      .in_select_valid (1'b0),
+      .in_select       ('0),
       .in_gain         (cor_gain),
       .in_row_exp      (cor_row_exp),
       .in_live         (cor_live),
       .in_weight_mant  (cor_weight_mant),
       .in_weight_shift (cor_weight_shift),
-      .q_read          (q_read),
-      .q_read_port     (q_read_port),
-      .q_read_data     (q_read_data),
-      .q_release       (q_release),
-      .f_write         (f_write),
-      .f_write_addr    (f_write_addr),
-      .f_write_data    (f_write_data),
-      .out_valid       (flt_valid),
-      .out_ready       (flt_ready),
-      .out_header      (flt_header),
-      .out_row_exp     (flt_row_exp),
-      .out_row_bits    (flt_row_bits),
-      .out_live        (flt_live),
-      .out_weight_mant (flt_weight_mant),
-      .out_weight_shift(flt_weight_shift)
+      .pool_req_valid  (pool_req_valid[0]),
+      .pool_req_ready  (pool_req_ready[0]),
+      .pool_a_re       (pool_a_re[0]),
+      .pool_a_im       (pool_a_im[0]),
+      .pool_b_re       (pool_b_re[0]),
+      .pool_b_im       (pool_b_im[0]),
+      .pool_conj       (pool_conj[0]),
+      .pool_tag        (pool_tag[0]),
+      .pool_rsp_valid  (pool_rsp_valid[0]),
+      .pool_rsp_tag    (pool_rsp_tag),
+      .pool_rsp_re     (pool_rsp_re),
+      .pool_rsp_im     (pool_rsp_im),
+      .rsqrt_req_valid (rs_req_valid[1]),
+      .rsqrt_req_ready (rs_req_ready[1]),
+      .rsqrt_req       (rs_req[1]),
+      .rsqrt_rsp_valid (rs_rsp_valid[1]),
+      .rsqrt_rsp       (rsqrt_rsp),
+      .out_valid       (srt_valid),
+      .out_ready       (srt_ready),
+      .out_header      (srt_header),
+      .out_detect      (srt_detect),
+      .out_singular    (srt_singular),
+      .out_rows        (srt_rows),
+      .out_xi          (srt_xi),
+      .out_mse         (srt_mse),
+      .out_gain        (srt_gain),
+      .out_row_exp     (srt_row_exp),
+      .out_live        (srt_live),
+      .out_weight_mant (srt_weight_mant),
+      .out_weight_shift(srt_weight_shift),
+      .sat_inc         (srt_sat_inc)
+  );
+
+  // stage weights, gains and feedback terms
+
+  logic                                                  stg_valid;
+  logic                                                  stg_ready;
+  ilm_qr_header_t                                        stg_header;
+  logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] stg_rows;
+  logic           [Layers-1:0][  GainW-1:0]              stg_gain;
+  logic           [Layers-1:0][RowExpW-1:0]              stg_row_exp;
+  logic           [Layers-1:0]                           stg_live;
+  logic           [Layers-1:0][       15:0]              stg_weight_mant;
+  logic           [Layers-1:0][        5:0]              stg_weight_shift;
+  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] stg_feedback;
+  logic signed    [  ExpW-1:0]                           stg_feedback_shift;
+  logic           [  IncW-1:0]                           stg_sat_inc;
+
+  ilm_order_stage #(
+      .Cfg(Cfg)
+  ) u_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (srt_valid),
+      .in_ready          (srt_ready),
+      .in_header         (srt_header),
+      .in_detect         (srt_detect),
+      .in_singular       (srt_singular),
+      .in_rows           (srt_rows),
+      .in_xi             (srt_xi),
+      .in_mse            (srt_mse),
+      .in_gain           (srt_gain),
+      .in_row_exp        (srt_row_exp),
+      .in_live           (srt_live),
+      .in_weight_mant    (srt_weight_mant),
+      .in_weight_shift   (srt_weight_shift),
+      .pool_req_valid    (pool_req_valid[1]),
+      .pool_req_ready    (pool_req_ready[1]),
+      .pool_a_re         (pool_a_re[1]),
+      .pool_a_im         (pool_a_im[1]),
+      .pool_b_re         (pool_b_re[1]),
+      .pool_b_im         (pool_b_im[1]),
+      .pool_conj         (pool_conj[1]),
+      .pool_tag          (pool_tag[1]),
+      .pool_rsp_valid    (pool_rsp_valid[1]),
+      .pool_rsp_tag      (pool_rsp_tag),
+      .pool_rsp_re       (pool_rsp_re),
+      .pool_rsp_im       (pool_rsp_im),
+      .rsqrt_req_valid   (rs_req_valid[3:2]),
+      .rsqrt_req_ready   (rs_req_ready[3:2]),
+      .rsqrt_req         (rs_req[3:2]),
+      .rsqrt_rsp_valid   (rs_rsp_valid[3:2]),
+      .rsqrt_rsp         (rsqrt_rsp),
+      .out_valid         (stg_valid),
+      .out_ready         (stg_ready),
+      .out_header        (stg_header),
+      .out_rows          (stg_rows),
+      .out_gain          (stg_gain),
+      .out_row_exp       (stg_row_exp),
+      .out_live          (stg_live),
+      .out_weight_mant   (stg_weight_mant),
+      .out_weight_shift  (stg_weight_shift),
+      .out_feedback      (stg_feedback),
+      .out_feedback_shift(stg_feedback_shift),
+      .sat_inc           (stg_sat_inc)
+  );
+
+  // filter
+
+  logic                                                        flt_in_valid;
+  logic                                                        flt_in_ready;
+  logic                                                        f_write;
+  logic           [PairW+BlockW-1:0]                           f_write_addr;
+  logic           [      FWordW-1:0]                           f_write_data;
+  logic                                                        f_half;
+  logic                                                        flt_valid;
+  logic                                                        flt_ready;
+  ilm_qr_header_t                                              flt_header;
+  logic           [      Layers-1:0][RowExpW-1:0]              flt_row_exp;
+  logic           [      Layers-1:0][   PhiW-1:0]              flt_row_bits;
+  logic           [      Layers-1:0]                           flt_live;
+  logic           [      Layers-1:0][       15:0]              flt_weight_mant;
+  logic           [      Layers-1:0][        5:0]              flt_weight_shift;
+  logic           [      Layers-1:0][ Layers-1:0][2*CoefW-1:0] flt_feedback;
+  logic signed    [        ExpW-1:0]                           flt_feedback_shift;
+
+  // a job enters the filter only once its Q1 rows are all written
+  assign flt_in_valid = stg_valid && q_full[q_read_slot];
+  assign stg_ready = flt_in_ready && q_full[q_read_slot];
+
+  ilm_order_filter #(
+      .Cfg(Cfg)
+  ) u_filter (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (flt_in_valid),
+      .in_ready          (flt_in_ready),
+      .in_header         (stg_header),
+      .in_tau            (stg_rows),
+      .in_gain           (stg_gain),
+      .in_row_exp        (stg_row_exp),
+      .in_live           (stg_live),
+      .in_weight_mant    (stg_weight_mant),
+      .in_weight_shift   (stg_weight_shift),
+      .in_feedback       (stg_feedback),
+      .in_feedback_shift (stg_feedback_shift),
+      .q_read            (q_read),
+      .q_read_port       (q_read_port),
+      .q_read_data       (q_read_data),
+      .q_release         (q_release),
+      .f_write           (f_write),
+      .f_write_addr      (f_write_addr),
+      .f_write_data      (f_write_data),
+      .out_valid         (flt_valid),
+      .out_ready         (flt_ready),
+      .out_header        (flt_header),
+      .out_row_exp       (flt_row_exp),
+      .out_row_bits      (flt_row_bits),
+      .out_live          (flt_live),
+      .out_weight_mant   (flt_weight_mant),
+      .out_weight_shift  (flt_weight_shift),
+      .out_feedback      (flt_feedback),
+      .out_feedback_shift(flt_feedback_shift)
   );
 
   // filter words, one half per job
@@ -375,30 +569,32 @@ module ilm_order
   ilm_order_output #(
       .Cfg(Cfg)
   ) u_output (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_valid       (flt_valid),
-      .in_ready       (flt_ready),
-      .in_header      (flt_header),
-      .in_row_exp     (flt_row_exp),
-      .in_row_bits    (flt_row_bits),
-      .in_live        (flt_live),
-      .in_weight_mant (flt_weight_mant),
-      .in_weight_shift(flt_weight_shift),
-      .f_read         (f_read),
-      .f_read_addr    (f_read_addr),
-      .f_read_data    (f_read_data),
-      .ws_write_valid (ws_write_valid),
-      .ws_write_ready (ws_write_ready),
-      .ws_write       (ws_write),
-      .sat_inc        (out_sat_inc)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (flt_valid),
+      .in_ready         (flt_ready),
+      .in_header        (flt_header),
+      .in_row_exp       (flt_row_exp),
+      .in_row_bits      (flt_row_bits),
+      .in_live          (flt_live),
+      .in_weight_mant   (flt_weight_mant),
+      .in_weight_shift  (flt_weight_shift),
+      .in_feedback      (flt_feedback),
+      .in_feedback_shift(flt_feedback_shift),
+      .f_read           (f_read),
+      .f_read_addr      (f_read_addr),
+      .f_read_data      (f_read_data),
+      .ws_write_valid   (ws_write_valid),
+      .ws_write_ready   (ws_write_ready),
+      .ws_write         (ws_write),
+      .sat_inc          (out_sat_inc)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= inv_sat_inc + cor_sat_inc + out_sat_inc;
+      sat_inc <= inv_sat_inc + cor_sat_inc + srt_sat_inc + stg_sat_inc + out_sat_inc;
     end
   end
 

@@ -147,7 +147,14 @@ module ilm_order_correct
   qword_t                                    dmat_re      [ Layers] [Layers];
   qword_t                                    dmat_im      [ Layers] [Layers];
 
-  assign in_ready   = state == COR_IDLE;
+  // the detection modes correct the rows of zeta in place of those of tau
+  logic                                      detect;
+  logic                                      quiet;
+
+  assign detect = hdr.job.mode == ILM_MODE_DF || hdr.job.mode == ILM_MODE_CHASE;
+  assign quiet = detect && hdr.sigma == '0;
+
+  assign in_ready = state == COR_IDLE;
   assign gram_ready = !gram_full;
 
   always_ff @(posedge clk) begin
@@ -227,8 +234,8 @@ module ilm_order_correct
         end
       end
       COR_TAU: begin
-        s0_scalar_re <= ScalarW'(tau_re[row][term]);
-        s0_scalar_im <= ScalarW'(tau_im[row][term]);
+        s0_scalar_re <= ScalarW'(detect ? work_re[row][term] : tau_re[row][term]);
+        s0_scalar_im <= ScalarW'(detect ? work_im[row][term] : tau_im[row][term]);
         for (int col = 0; col < Layers; col++) begin
           s0_vector_re[col] <= dmat_re[term][col];
           s0_vector_im[col] <= dmat_im[term][col];
@@ -422,8 +429,16 @@ module ilm_order_correct
         sat_bits[2*col+:2] = {sat_im, sat_re};
       end
 
-      next_re[col] = sat_next(NextW'(tau_re[write_row][col]) - NextW'(wide_re[col] >>> 24), sat_re);
-      next_im[col] = sat_next(NextW'(tau_im[write_row][col]) - NextW'(wide_im[col] >>> 24), sat_im);
+      next_re[col] = sat_next(
+        NextW'(detect ? work_re[write_row][col] : tau_re[write_row][col])
+          - NextW'(wide_re[col] >>> 24),
+        sat_re
+      );
+      next_im[col] = sat_next(
+        NextW'(detect ? work_im[write_row][col] : tau_im[write_row][col])
+          - NextW'(wide_im[col] >>> 24),
+        sat_im
+      );
       if (write_pass == PASS_TAU) begin
         sat_bits[2*col+:2] = {sat_im, sat_re};
       end
@@ -555,7 +570,7 @@ module ilm_order_correct
       sat_bits_q <= '0;
       sat_inc <= '0;
     end else begin
-      sat_bits_q <= (write && !singular) ? sat_bits : '0;
+      sat_bits_q <= (write && !singular && !quiet) ? sat_bits : '0;
       sat_inc <= IncW'(sat_count);
     end
   end

@@ -20,15 +20,17 @@ module ilm_order_filter
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                in_valid,
-    output logic                                                in_ready,
-    input  ilm_qr_header_t                                      in_header,
-    input  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] in_tau,
-    input  logic           [Layers-1:0][  GainW-1:0]            in_gain,
-    input  logic           [Layers-1:0][RowExpW-1:0]            in_row_exp,
-    input  logic           [Layers-1:0]                         in_live,
-    input  logic           [Layers-1:0][       15:0]            in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]            in_weight_shift,
+    input  logic                                                  in_valid,
+    output logic                                                  in_ready,
+    input  ilm_qr_header_t                                        in_header,
+    input  logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] in_tau,
+    input  logic           [Layers-1:0][  GainW-1:0]              in_gain,
+    input  logic           [Layers-1:0][RowExpW-1:0]              in_row_exp,
+    input  logic           [Layers-1:0]                           in_live,
+    input  logic           [Layers-1:0][       15:0]              in_weight_mant,
+    input  logic           [Layers-1:0][        5:0]              in_weight_shift,
+    input  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] in_feedback,
+    input  logic signed    [  ExpW-1:0]                           in_feedback_shift,
 
     output logic                    q_read,
     output logic [       PortW-1:0] q_read_port,
@@ -39,14 +41,16 @@ module ilm_order_filter
     output logic [PairW+BlockW-1:0] f_write_addr,
     output logic [      FWordW-1:0] f_write_data,
 
-    output logic                                     out_valid,
-    input  logic                                     out_ready,
-    output ilm_qr_header_t                           out_header,
-    output logic           [Layers-1:0][RowExpW-1:0] out_row_exp,
-    output logic           [Layers-1:0][   PhiW-1:0] out_row_bits,
-    output logic           [Layers-1:0]              out_live,
-    output logic           [Layers-1:0][       15:0] out_weight_mant,
-    output logic           [Layers-1:0][        5:0] out_weight_shift
+    output logic                                                  out_valid,
+    input  logic                                                  out_ready,
+    output ilm_qr_header_t                                        out_header,
+    output logic           [Layers-1:0][RowExpW-1:0]              out_row_exp,
+    output logic           [Layers-1:0][   PhiW-1:0]              out_row_bits,
+    output logic           [Layers-1:0]                           out_live,
+    output logic           [Layers-1:0][       15:0]              out_weight_mant,
+    output logic           [Layers-1:0][        5:0]              out_weight_shift,
+    output logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] out_feedback,
+    output logic signed    [  ExpW-1:0]                           out_feedback_shift
 );
 
   localparam int unsigned TreeLevels = (Layers > 1) ? $clog2(Layers) : 1;
@@ -76,6 +80,8 @@ module ilm_order_filter
   qword_t tau_im[Layers][Layers];
   logic [GainW-1:0] gain[Layers];
   logic [Layers-1:0][RowExpW-1:0] row_exp;
+  logic [Layers-1:0][Layers-1:0][2*CoefW-1:0] feedback;
+  logic signed [ExpW-1:0] feedback_shift;
   logic [Layers-1:0] live;
   logic [Layers-1:0][15:0] weight_mant;
   logic [Layers-1:0][5:0] weight_shift;
@@ -87,6 +93,8 @@ module ilm_order_filter
     if (in_valid && in_ready) begin
       hdr <= in_header;
       row_exp <= in_row_exp;
+      feedback <= in_feedback;
+      feedback_shift <= in_feedback_shift;
       live <= in_live;
       weight_mant <= in_weight_mant;
       weight_shift <= in_weight_shift;
@@ -359,6 +367,8 @@ module ilm_order_filter
   assign out_valid = state == FLT_HAND;
   assign out_header = hdr;
   assign out_row_exp = row_exp;
+  assign out_feedback = feedback;
+  assign out_feedback_shift = feedback_shift;
   assign out_row_bits = row_bits;
   assign out_live = live;
   assign out_weight_mant = weight_mant;

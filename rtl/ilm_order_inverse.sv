@@ -379,6 +379,8 @@ module ilm_order_inverse
       .start           (state == INV_IDLE && start),
       .header          (hdr),
       .singular        (singular),
+      .direct          (1'b0),
+      .direct_mse      ('0),
       .norm_valid      (pipe_valid[RoundStage] && pipe_norm[RoundStage]),
       .norm_row        (pipe_row[RoundStage]),
       .norm_value      (32'(a_re)),
@@ -542,15 +544,23 @@ module ilm_order_inverse
 
   assign step_sat_any = step_done && !singular && row_valid[pipe_row[ShiftStage]];
 
+  // in the detection modes the LMMSE weights are not used, and a zero noise level makes the job
+  // singular, so neither counts there
+  logic detect;
+  logic quiet;
+
+  assign detect = hdr.job.mode == ILM_MODE_DF || hdr.job.mode == ILM_MODE_CHASE;
+  assign quiet  = detect && hdr.sigma == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_sat_count <= '0;
       sat_inc <= '0;
     end else begin
-      norm_sat_count <= (n1_valid && !singular) ? norm_sat_next : '0;
+      norm_sat_count <= (n1_valid && !singular && !quiet) ? norm_sat_next : '0;
       sat_inc <= IncW'(norm_sat_count)
-          + (step_sat_any ? IncW'(step_sat_re) + IncW'(step_sat_im) : '0)
-          + IncW'(weight_clamp);
+          + ((step_sat_any && !quiet) ? IncW'(step_sat_re) + IncW'(step_sat_im) : '0)
+          + IncW'(weight_clamp && !detect);
     end
   end
 

@@ -19,14 +19,16 @@ module ilm_order_output
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                     in_valid,
-    output logic                                     in_ready,
-    input  ilm_qr_header_t                           in_header,
-    input  logic           [Layers-1:0][RowExpW-1:0] in_row_exp,
-    input  logic           [Layers-1:0][   PhiW-1:0] in_row_bits,
-    input  logic           [Layers-1:0]              in_live,
-    input  logic           [Layers-1:0][       15:0] in_weight_mant,
-    input  logic           [Layers-1:0][        5:0] in_weight_shift,
+    input  logic                                                  in_valid,
+    output logic                                                  in_ready,
+    input  ilm_qr_header_t                                        in_header,
+    input  logic           [Layers-1:0][RowExpW-1:0]              in_row_exp,
+    input  logic           [Layers-1:0][   PhiW-1:0]              in_row_bits,
+    input  logic           [Layers-1:0]                           in_live,
+    input  logic           [Layers-1:0][       15:0]              in_weight_mant,
+    input  logic           [Layers-1:0][        5:0]              in_weight_shift,
+    input  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] in_feedback,
+    input  logic signed    [  ExpW-1:0]                           in_feedback_shift,
 
     output logic                    f_read,
     output logic [PairW+BlockW-1:0] f_read_addr,
@@ -46,32 +48,38 @@ module ilm_order_output
   localparam int unsigned ShiftW = 7;
   localparam int unsigned WideW = PhiW + MaxLeft + 1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OUT_IDLE,
     OUT_PREP,
     OUT_FILTER,
+    OUT_FEEDBACK,
     OUT_RECORD
   } out_state_e;
 
   typedef logic signed [PhiW-1:0] phi_t;
 
-  out_state_e                         state;
+  out_state_e                                            state;
 
-  logic           [ CountW-1:0]       fifo_count;
-  logic                               o1_valid;
-  logic                               o2_valid;
+  logic           [ CountW-1:0]                          fifo_count;
+  logic                                                  o1_valid;
+  logic                                                  o2_valid;
 
   // job registers
 
   // the header travels whole between the sections, and only its job fields and perm are used here
   // verilator lint_off UNUSEDSIGNAL
-  ilm_qr_header_t                     hdr;
+  ilm_qr_header_t                                        hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed    [RowExpW-1:0]       row_exp      [Layers];
-  logic           [   PhiW-1:0]       row_bits     [Layers];
-  logic           [ Layers-1:0]       live;
-  logic           [ Layers-1:0][15:0] weight_mant;
-  logic           [ Layers-1:0][ 5:0] weight_shift;
+  logic signed    [RowExpW-1:0]                          row_exp        [Layers];
+  logic           [   PhiW-1:0]                          row_bits       [Layers];
+  logic           [ Layers-1:0]                          live;
+  logic           [ Layers-1:0][      15:0]              weight_mant;
+  logic           [ Layers-1:0][       5:0]              weight_shift;
+  logic           [ Layers-1:0][Layers-1:0][2*CoefW-1:0] feedback;
+  logic signed    [   ExpW-1:0]                          feedback_shift;
+  logic                                                  detect;
+
+  assign detect   = hdr.job.mode == ILM_MODE_DF || hdr.job.mode == ILM_MODE_CHASE;
 
   // the last record words still read the job registers in o1 and o2
   assign in_ready = state == OUT_IDLE && !o1_valid && !o2_valid;
@@ -82,6 +90,8 @@ module ilm_order_output
       live <= in_live;
       weight_mant <= in_weight_mant;
       weight_shift <= in_weight_shift;
+      feedback <= in_feedback;
+      feedback_shift <= in_feedback_shift;
       for (int row = 0; row < Layers; row++) begin
         row_exp[row]  <= in_row_exp[row];
         row_bits[row] <= in_row_bits[row];
@@ -172,12 +182,14 @@ module ilm_order_output
   logic [RowW-1:0] issue_layer;
   logic [BlockW-1:0] issue_block;
   logic issue_record;
+  logic issue_feedback;
   logic issue;
 
-  assign issue = (state == OUT_FILTER || state == OUT_RECORD)
+  assign issue = (state == OUT_FILTER || state == OUT_FEEDBACK || state == OUT_RECORD)
       && 32'(fifo_count) + 32'(o1_valid) + 32'(o2_valid) < FifoDepth;
   assign issue_record = state == OUT_RECORD;
-  assign f_read = issue && !issue_record && src_valid[issue_layer];
+  assign issue_feedback = state == OUT_FEEDBACK;
+  assign f_read = issue && state == OUT_FILTER && src_valid[issue_layer];
   assign f_read_addr = {PairW'(src_row[issue_layer] >> 1), issue_block};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -203,11 +215,20 @@ module ilm_order_output
               issue_block <= '0;
               issue_layer <= issue_layer + 1'b1;
               if (32'(issue_layer) == Layers - 1) begin
-                state <= OUT_RECORD;
+                state <= detect ? OUT_FEEDBACK : OUT_RECORD;
                 issue_layer <= '0;
               end
             end else begin
               issue_block <= issue_block + 1'b1;
+            end
+          end
+        end
+        OUT_FEEDBACK: begin
+          if (issue) begin
+            issue_layer <= issue_layer + 1'b1;
+            if (32'(issue_layer) == Layers - 1) begin
+              state <= OUT_RECORD;
+              issue_layer <= '0;
             end
           end
         end
@@ -227,6 +248,7 @@ module ilm_order_output
   // rounding add
 
   logic                     o1_record;
+  logic                     o1_feedback;
   logic        [  RowW-1:0] o1_layer;
   logic        [BlockW-1:0] o1_block;
   logic                     o1_zero;
@@ -244,14 +266,16 @@ module ilm_order_output
 
   always_ff @(posedge clk) begin
     o1_record <= issue_record;
-    o1_layer  <= issue_layer;
-    o1_block  <= issue_block;
-    o1_zero   <= !src_valid[issue_layer] || !live[src_row[issue_layer]];
-    o1_shift  <= row_shift[src_row[issue_layer]];
+    o1_feedback <= issue_feedback;
+    o1_layer <= issue_layer;
+    o1_block <= issue_block;
+    o1_zero <= !src_valid[issue_layer] || !live[src_row[issue_layer]];
+    o1_shift <= row_shift[src_row[issue_layer]];
   end
 
-  logic signed [    PhiW:0] o2_sum    [2*PortsPerBeat];
+  logic signed [    PhiW:0] o2_sum      [2*PortsPerBeat];
   logic                     o2_record;
+  logic                     o2_feedback;
   logic        [  RowW-1:0] o2_layer;
   logic        [BlockW-1:0] o2_block;
   logic                     o2_zero;
@@ -270,10 +294,11 @@ module ilm_order_output
       end
     end
     o2_record <= o1_record;
-    o2_layer  <= o1_layer;
-    o2_block  <= o1_block;
-    o2_zero   <= o1_zero;
-    o2_shift  <= o1_shift;
+    o2_feedback <= o1_feedback;
+    o2_layer <= o1_layer;
+    o2_block <= o1_block;
+    o2_zero <= o1_zero;
+    o2_shift <= o1_shift;
   end
 
   // shift, saturate and pack
@@ -324,11 +349,21 @@ module ilm_order_output
     group_word = '0;
     group_word.valid = 1'b1;
     group_word.filter_shift = filter_shift;
-    group_word.mode = ILM_MODE_LMMSE;
+    group_word.mode = detect ? hdr.job.mode : ILM_MODE_LMMSE;
     group_word.layers = hdr.job.layers;
     group_word.list_size = hdr.job.list_size;
-    group_word.list_layer = '0;
+    group_word.list_layer = detect ? hdr.perm[0] : '0;
     group_word.perm = hdr.perm;
+    group_word.feedback_shift = detect ? feedback_shift : '0;
+  end
+
+  logic [WordW-1:0] feedback_word;
+
+  always_comb begin
+    feedback_word = '0;
+    for (int term = 0; term < Layers; term++) begin
+      feedback_word[term*2*CoefW+:2*CoefW] = feedback[o2_layer][term];
+    end
   end
 
   ilm_ws_write_t push_data;
@@ -340,6 +375,9 @@ module ilm_order_output
     if (o2_record) begin
       push_data.word = 7'(ws_record_base(Cfg)) + 7'(o2_layer);
       push_data.data = (o2_layer == '0) ? layer_word : WordW'(group_word);
+    end else if (o2_feedback) begin
+      push_data.word = 7'(ws_feedback_base(Cfg)) + 7'(o2_layer);
+      push_data.data = feedback_word;
     end else begin
       push_data.word = 7'(32'(o2_layer) * Blocks + 32'(o2_block));
       push_data.data = coef_word;
@@ -367,7 +405,7 @@ module ilm_order_output
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= ((o2_valid && !o2_record) ? IncW'(coef_sat) : '0)
+      sat_inc <= ((o2_valid && !o2_record && !o2_feedback) ? IncW'(coef_sat) : '0)
           + ((state == OUT_PREP && shift_clamp) ? IncW'(1) : '0);
     end
   end

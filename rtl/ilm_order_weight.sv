@@ -19,6 +19,8 @@ module ilm_order_weight
     input ilm_qr_header_t                   header,
     // verilator lint_on UNUSEDSIGNAL
     input logic                             singular,
+    input logic                             direct,
+    input logic           [      32:0]      direct_mse,
     input logic                             norm_valid,
     input logic           [  RowW-1:0]      norm_row,
     input logic           [      31:0]      norm_value,
@@ -204,9 +206,13 @@ module ilm_order_weight
     if (m_valid[1] && m_sigma[1]) begin
       sigma_sq <= QrW'((mse_prod + MseProdW'(1 << 23)) >> 24);
     end
-    if (m_valid[1] && !m_sigma[1]) begin
+    if (m_valid[1] && !m_sigma[1] && !direct) begin
       mse[m_row[1]] <= mse_value;
       one_minus[m_row[1]] <= MseW'(64'h1_0000_0000) - mse_value;
+    end
+    if (direct && norm_valid) begin
+      mse[norm_row] <= direct_mse;
+      one_minus[norm_row] <= MseW'(64'h1_0000_0000) - direct_mse;
     end
   end
 
@@ -315,9 +321,9 @@ module ilm_order_weight
           row_code[row]
       )) - RowExpW'($signed(
           header.exponent
-      )) + RowExpW'($signed(
+      )) + (direct ? '0 : RowExpW'($signed(
           header.inv_r_exp[row]
-      )) - RowExpW'(10) - RowExpW'(norm_shift[row]);
+      )) - RowExpW'(10) - RowExpW'(norm_shift[row]));
     end
   end
 
@@ -407,8 +413,11 @@ module ilm_order_weight
       weight_seen <= '0;
     end else begin
       sq_start <= start;
-      if (m_valid[1] && !m_sigma[1]) begin
+      if (m_valid[1] && !m_sigma[1] && !direct) begin
         mse_ready[m_row[1]] <= 1'b1;
+      end
+      if (direct && norm_valid) begin
+        mse_ready[norm_row] <= 1'b1;
       end
       if (rsqrt_req_valid && rsqrt_req_ready) begin
         req_tag  <= req_tag + 1'b1;

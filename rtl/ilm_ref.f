@@ -20,6 +20,9 @@ rtl/ilm_order_filter.sv
 rtl/ilm_order_gram.sv
 rtl/ilm_order_weight.sv
 rtl/ilm_order_inverse.sv
+rtl/ilm_order_pool.sv
+rtl/ilm_order_sort.sv
+rtl/ilm_order_stage.sv
 rtl/ilm_order_output.sv
 rtl/ilm_rsqrt_table.sv
 rtl/ilm_rsqrt.sv

@@ -33,9 +33,12 @@ const char* const kConfigName = "ref";
 // weight store layout of one group, as ilm_pkg defines it
 constexpr int kBeats = kPorts / 8;
 constexpr int kFilterWords = kLayers * kBeats;
+constexpr int kFeedbackBase = kFilterWords;
 constexpr int kRecordBase = kFilterWords + kLayers;
-constexpr int kJobWords = kFilterWords + 2;
 constexpr int kDataWords = 9;
+
+enum Mode { kLmmse = 0, kDf = 1, kChase = 2 };
+const char* const kModeNames[] = {"lmmse", "df", "chase"};
 
 constexpr int kJobCycleLimit = 200;
 constexpr int kThroughputJobs = 32;
@@ -116,18 +119,19 @@ struct Expected {
   int seq = 0;
   int group = 0;
   int layers = 0;
+  int mode = 0;
   std::vector<int> offsets;
   std::vector<Word288> data;
   int saturations = 0;
   int filter_shift = 0;
-};
+  int feedback_shift = 0;
 
-int index_of_offset(int offset) {
-  if (offset >= 0 && offset < kFilterWords) return offset;
-  if (offset == kRecordBase) return kFilterWords;
-  if (offset == kRecordBase + 1) return kFilterWords + 1;
-  return -1;
-}
+  int index_of(int offset) const {
+    for (size_t n = 0; n < offsets.size(); ++n)
+      if (offsets[n] == offset) return int(n);
+    return -1;
+  }
+};
 
 ilm::Config config() { return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref(); }
 
@@ -186,14 +190,18 @@ Expected expected_of(const Job& job) {
     qr.inv_r_mant[m] = job.inv_mant_sent[m];
     qr.inv_r_exp[m] = job.inv_exp_sent[m];
   }
-  ilm::OrderResult order = ilm::order_lmmse(qr, kPorts, layers, job.layer_code);
+  ilm::OrderResult order =
+      ilm::order_job(qr, kPorts, layers, job.layer_code, job.mode, job.list_size);
+  bool detect = job.mode == kDf || job.mode == kChase;
 
   Expected out;
   out.seq = job.seq & 0x1ff;
   out.group = job.group & 0x1ff;
   out.layers = layers;
+  out.mode = job.mode;
   out.saturations = order.saturations;
   out.filter_shift = order.filter_shift;
+  out.feedback_shift = order.feedback_shift;
 
   for (int n = 0; n < kLayers; ++n)
     for (int b = 0; b < kBeats; ++b) {
@@ -208,6 +216,19 @@ Expected expected_of(const Job& job) {
       out.data.push_back(word);
     }
 
+  // feedback words of the detection stages, written only in the detection modes
+  if (detect)
+    for (int stage = 0; stage < kLayers; ++stage) {
+      Word288 word{};
+      for (int t = 0; t < stage && stage < layers; ++t) {
+        cint b = order.feedback[stage][t];
+        put_bits(word.data(), 36 * t, 18, uint64_t(b.real()) & 0x3ffff);
+        put_bits(word.data(), 36 * t + 18, 18, uint64_t(b.imag()) & 0x3ffff);
+      }
+      out.offsets.push_back(kFeedbackBase + stage);
+      out.data.push_back(word);
+    }
+
   // ilm_layer_rec_t: weight_mant, weight_shift, ue, mod_code, rsvd from the top
   Word288 layer_records{};
   for (int n = 0; n < std::min(layers, kLayers); ++n) {
@@ -219,15 +240,19 @@ Expected expected_of(const Job& job) {
   out.offsets.push_back(kRecordBase);
   out.data.push_back(layer_records);
 
-  // ilm_group_rec_t: valid, filter_shift, mode, layers, list_size, list_layer, perm from bit 0
+  // ilm_group_rec_t: valid, filter_shift, mode, layers, list_size, list_layer, perm,
+  // feedback_shift from bit 0
   Word288 group_record{};
   put_bits(group_record.data(), 0, 1, 1);
   put_bits(group_record.data(), 1, 8, uint64_t(order.filter_shift) & 0xff);
-  put_bits(group_record.data(), 9, 2, 0);
+  put_bits(group_record.data(), 9, 2, detect ? uint64_t(job.mode) : 0);
   put_bits(group_record.data(), 11, 4, uint64_t(layers));
   put_bits(group_record.data(), 15, 4, uint64_t(job.list_size & 0xf));
-  put_bits(group_record.data(), 19, 3, 0);
-  for (int m = 0; m < 8; ++m) put_bits(group_record.data(), 22 + 3 * m, 3, uint64_t(job.perm_sent[m]));
+  put_bits(group_record.data(), 19, 3, detect ? uint64_t(order.list_layer & 7) : 0);
+  for (int m = 0; m < 8; ++m)
+    put_bits(group_record.data(), 22 + 3 * m, 3,
+             uint64_t(detect ? order.perm[m] & 7 : job.perm_sent[m]));
+  put_bits(group_record.data(), 46, 8, detect ? uint64_t(order.feedback_shift) & 0xff : 0);
   out.offsets.push_back(kRecordBase + 1);
   out.data.push_back(group_record);
   return out;
@@ -510,14 +535,16 @@ class Bench {
     }
     const Expected& want = expected_.front();
     std::string name = "seq " + std::to_string(want.seq) + " (L=" + std::to_string(want.layers) +
-                       ")";
-    if (seen_.empty()) seen_.assign(size_t(kJobWords), false);
+                       ", " + kModeNames[want.mode] + ")";
+    const int job_words = int(want.offsets.size());
+    if (seen_.empty()) seen_.assign(size_t(job_words), false);
     if (seq != want.seq || group != want.group)
       error(name + ": write carries seq " + std::to_string(seq) + " group " +
             std::to_string(group) + ", expected group " + std::to_string(want.group));
-    int index = index_of_offset(offset);
+    int index = want.index_of(offset);
     if (index < 0) {
-      error(name + ": word offset " + std::to_string(offset) + " is outside the filter and record regions");
+      error(name + ": word offset " + std::to_string(offset) + " is not written in mode " +
+            kModeNames[want.mode]);
     } else if (seen_[size_t(index)]) {
       error(name + ": word offset " + std::to_string(offset) + " written twice");
     } else {
@@ -528,10 +555,10 @@ class Bench {
       }
     }
     ++received_;
-    bool final_word = received_ == kJobWords;
+    bool final_word = received_ == job_words;
     if (last != final_word)
       error(name + ": last " + std::to_string(last) + " on write " + std::to_string(received_) +
-            " of " + std::to_string(kJobWords));
+            " of " + std::to_string(job_words));
     if (final_word || last) {
       result_.last_cycles.push_back(cycle_);
       ++result_.jobs_checked;
@@ -543,7 +570,21 @@ class Bench {
 
   std::string describe(const Expected& want, int index, const Word288& seen) {
     const Word288& model = want.data[size_t(index)];
-    if (index < kFilterWords) {
+    int offset = want.offsets[size_t(index)];
+    if (offset >= kFeedbackBase && offset < kRecordBase) {
+      for (int t = 0; t < 8; ++t)
+        for (int part = 0; part < 2; ++part) {
+          int lsb = 36 * t + 18 * part;
+          int64_t a = sign_extend(get_bits(seen.data(), lsb, 18), 18);
+          int64_t b = sign_extend(get_bits(model.data(), lsb, 18), 18);
+          if (a != b)
+            return "feedback stage " + std::to_string(offset - kFeedbackBase) + " term " +
+                   std::to_string(t) + (part ? " im" : " re") + ": seen " + std::to_string(a) +
+                   ", model " + std::to_string(b) + " (feedback shift " +
+                   std::to_string(want.feedback_shift) + ")";
+        }
+    }
+    if (offset < kFilterWords) {
       for (int i = 0; i < 8; ++i)
         for (int part = 0; part < 2; ++part) {
           int lsb = 36 * i + 18 * part;
@@ -556,7 +597,7 @@ class Bench {
                    std::to_string(want.filter_shift) + ")";
         }
     }
-    if (index == kFilterWords) {
+    if (offset == kRecordBase) {
       for (int n = 0; n < 8; ++n) {
         uint64_t a = get_bits(seen.data(), 36 * n, 36);
         uint64_t b = get_bits(model.data(), 36 * n, 36);
@@ -572,18 +613,22 @@ class Bench {
         }
       }
     }
-    if (index == kFilterWords + 1) {
-      char text[200];
+    if (offset == kRecordBase + 1) {
+      char text[300];
       std::snprintf(text, sizeof text,
                     "group record: seen valid %u shift %lld mode %u layers %u list %u/%u perm %06llx "
-                    "rsvd %s, model shift %lld perm %06llx",
+                    "feedback shift %lld rsvd %s, model shift %lld list layer %u perm %06llx "
+                    "feedback shift %lld",
                     unsigned(get_bits(seen.data(), 0, 1)),
                     (long long)sign_extend(get_bits(seen.data(), 1, 8), 8),
                     unsigned(get_bits(seen.data(), 9, 2)), unsigned(get_bits(seen.data(), 11, 4)),
                     unsigned(get_bits(seen.data(), 15, 4)), unsigned(get_bits(seen.data(), 19, 3)),
                     (unsigned long long)get_bits(seen.data(), 22, 24),
-                    any_bits(seen.data(), 46, 288) ? "nonzero" : "0",
-                    (long long)want.filter_shift, (unsigned long long)get_bits(model.data(), 22, 24));
+                    (long long)sign_extend(get_bits(seen.data(), 46, 8), 8),
+                    any_bits(seen.data(), 54, 288) ? "nonzero" : "0", (long long)want.filter_shift,
+                    unsigned(get_bits(model.data(), 19, 3)),
+                    (unsigned long long)get_bits(model.data(), 22, 24),
+                    (long long)sign_extend(get_bits(model.data(), 46, 8), 8));
       return text;
     }
     return "seen " + hex(seen) + ", model " + hex(model);
@@ -833,6 +878,55 @@ std::vector<Job> throughput_jobs(ilm::Rng& rng) {
   return jobs;
 }
 
+// a mode for every job of a case, and a list size (0 keeps each job's random one)
+std::vector<Job> with_mode(std::vector<Job> jobs, int mode, int list_size) {
+  for (Job& job : jobs) {
+    job.mode = mode;
+    if (list_size > 0) job.list_size = list_size;
+  }
+  return jobs;
+}
+
+// exact ties: every layer sees the same vector on its own block of ports, so the columns are
+// orthogonal, and layers in one pair have equal norms. In the all-equal variant every sorted
+// norm, every post-sort norm and every candidate metric of the selection ties.
+std::vector<Job> tie_jobs(bool all_equal, ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int layers : {kLayers, 2, kLayers / 2 + 1}) {
+    Job job = new_job(layers, rng);
+    int block = kPorts / layers;
+    std::vector<cdouble> v(static_cast<size_t>(block));
+    for (cdouble& value : v) value = rng.complex_normal(1.0);
+    std::vector<cdouble> h(size_t(kPorts) * layers, cdouble(0, 0));
+    for (int m = 0; m < layers; ++m) {
+      double scale = all_equal ? 1.0 : 1.0 + 0.5 * (m / 2);
+      for (int i = 0; i < block; ++i)
+        h[size_t(m) * kPorts + size_t(m * block + i)] = scale * v[size_t(i)];
+    }
+    ilm::QuantizedPrb quantized = ilm::quantize_channel(h, 0);
+    job.in.prbs.push_back({false, quantized.exponent, quantized.h});
+    for (int m = 0; m < layers; ++m) job.layer_code[m] = all_equal ? 2 : rng.uniform(1, 4);
+    set_sigma(job.in, in_range_ratio(rng));
+    finish(job, rng);
+    jobs.push_back(job);
+  }
+  return jobs;
+}
+
+std::vector<Job> list_jobs(int code, int list_size, ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int n = 0; n < 3; ++n) {
+    int layers = n == 0 ? kLayers : rng.uniform(1, kLayers);
+    std::vector<cdouble> h = n == 2 ? kronecker(layers, 4.0, rng) : uncorrelated(layers, rng);
+    Job job = channel_job(layers, h, in_range_ratio(rng), rng);
+    for (int m = 0; m < layers; ++m) job.layer_code[m] = code;
+    if (n == 1 && layers > 1) job.layer_code[rng.uniform(0, layers - 1)] = rng.uniform(1, 4);
+    finish(job, rng);
+    jobs.push_back(job);
+  }
+  return with_mode(jobs, kChase, list_size);
+}
+
 void number(std::vector<Job>& jobs, int& seq, ilm::Rng& rng) {
   for (Job& job : jobs) {
     job.seq = seq & 0x1ff;
@@ -881,13 +975,48 @@ int main(int argc, char** argv) {
               kPorts, kLayers, (unsigned long long)seed);
 
   std::vector<Case> cases;
-  for (int layers = 1; layers <= kLayers; ++layers)
-    cases.push_back({"layers-" + std::to_string(layers), 0.3, 0.3,
-                     [layers](ilm::Rng& rng) { return layer_count_jobs(layers, rng); }, nullptr});
   const char* mod_names[] = {"", "qpsk", "16qam", "64qam", "256qam"};
+  for (int mode : {kLmmse, kDf, kChase}) {
+    std::string suffix = std::string("-") + kModeNames[mode];
+    for (int layers = 1; layers <= kLayers; ++layers)
+      cases.push_back({"layers-" + std::to_string(layers) + suffix, 0.3, 0.3,
+                       [layers, mode](ilm::Rng& rng) {
+                         return with_mode(layer_count_jobs(layers, rng), mode, 0);
+                       },
+                       nullptr});
+    if (mode != kChase)
+      for (int code = 1; code <= 4; ++code)
+        cases.push_back({std::string("modulation-") + mod_names[code] + suffix, 0.2, 0.4,
+                         [code, mode](ilm::Rng& rng) {
+                           return with_mode(modulation_jobs(code, rng), mode, 0);
+                         },
+                         nullptr});
+    cases.push_back({"tied-norms" + suffix, 0.3, 0.3,
+                     [mode](ilm::Rng& rng) { return with_mode(tie_jobs(true, rng), mode, 0); },
+                     nullptr});
+    cases.push_back({"tied-pairs" + suffix, 0.3, 0.3,
+                     [mode](ilm::Rng& rng) { return with_mode(tie_jobs(false, rng), mode, 0); },
+                     nullptr});
+    cases.push_back({"identical-channels" + suffix, 0.3, 0.3,
+                     [mode](ilm::Rng& rng) { return with_mode(identical_jobs(rng), mode, 0); },
+                     nullptr});
+    cases.push_back({"sigma-low-end" + suffix, 0.3, 0.3,
+                     [mode](ilm::Rng& rng) {
+                       return with_mode(sigma_jobs(std::ldexp(1.0, -8), rng), mode, 0);
+                     },
+                     nullptr});
+    cases.push_back({"sigma-high-end" + suffix, 0.3, 0.3,
+                     [mode](ilm::Rng& rng) {
+                       return with_mode(sigma_jobs(std::ldexp(1.0, 4), rng), mode, 0);
+                     },
+                     nullptr});
+  }
   for (int code = 1; code <= 4; ++code)
-    cases.push_back({std::string("modulation-") + mod_names[code], 0.2, 0.4,
-                     [code](ilm::Rng& rng) { return modulation_jobs(code, rng); }, nullptr});
+    for (int list_size = 1; list_size <= 8; ++list_size)
+      cases.push_back({std::string("list-") + mod_names[code] + "-q" + std::to_string(list_size),
+                       0.2, 0.4,
+                       [code, list_size](ilm::Rng& rng) { return list_jobs(code, list_size, rng); },
+                       nullptr});
   cases.push_back({"modulation-mixed", 0.2, 0.4,
                    [](ilm::Rng& rng) { return random_jobs(8, rng); }, nullptr});
   for (int spread : {4, 10, 30})
@@ -897,13 +1026,14 @@ int main(int argc, char** argv) {
                    [](ilm::Rng& rng) { return zero_jobs(false, rng); }, expect_dead});
   cases.push_back({"zero-estimates-sigma-zero", 0.3, 0.3,
                    [](ilm::Rng& rng) { return zero_jobs(true, rng); }, expect_dead});
-  cases.push_back({"sigma-zero", 0.3, 0.3, sigma_zero_jobs, expect_saturation});
-  cases.push_back({"identical-channels", 0.3, 0.3, identical_jobs, nullptr});
+  cases.push_back({"sigma-zero-lmmse", 0.3, 0.3,
+                   [](ilm::Rng& rng) { return with_mode(sigma_zero_jobs(rng), kLmmse, 0); },
+                   expect_saturation});
+  for (int mode : {kDf, kChase})
+    cases.push_back({std::string("sigma-zero-") + kModeNames[mode], 0.3, 0.3,
+                     [mode](ilm::Rng& rng) { return with_mode(sigma_zero_jobs(rng), mode, 0); },
+                     expect_dead});
   cases.push_back({"identical-channels-sigma-zero", 0.3, 0.3, identical_sigma_zero_jobs, nullptr});
-  cases.push_back({"sigma-low-end", 0.3, 0.3,
-                   [](ilm::Rng& rng) { return sigma_jobs(std::ldexp(1.0, -8), rng); }, nullptr});
-  cases.push_back({"sigma-high-end", 0.3, 0.3,
-                   [](ilm::Rng& rng) { return sigma_jobs(std::ldexp(1.0, 4), rng); }, nullptr});
   cases.push_back({"sigma-below-range", 0.3, 0.3,
                    [](ilm::Rng& rng) { return sigma_jobs(std::ldexp(1.0, -16), rng); }, nullptr});
   cases.push_back({"full-scale", 0.3, 0.3, full_scale_jobs, nullptr});
@@ -964,9 +1094,11 @@ int main(int argc, char** argv) {
     report("reset-recovery", bench.result());
   }
 
-  // sustained rate at the full layer count, no gaps and no backpressure
-  if (only.empty() || only == "throughput") {
-    std::vector<Job> jobs = throughput_jobs(rng);
+  // sustained rate at the full layer count in every mode, no gaps and no backpressure
+  for (int mode : {kLmmse, kDf, kChase}) {
+    std::string name = std::string("throughput-") + kModeNames[mode];
+    if (!only.empty() && only != name) continue;
+    std::vector<Job> jobs = with_mode(throughput_jobs(rng), mode, 8);
     number(jobs, seq, rng);
     bench.start_case();
     bench.run(jobs, 0.0, 0.0);
@@ -978,18 +1110,16 @@ int main(int argc, char** argv) {
         worst = std::max(worst, lasts[n] - lasts[n - 1]);
       double sustained = double(lasts.back() - lasts[kThroughputSkip]) /
                          double(kThroughputJobs - 1 - kThroughputSkip);
-      std::printf("figure cycles per job at L=%d: sustained %.1f, worst interval %ld\n", kLayers,
-                  sustained, worst);
-#ifndef ILM_CFG_IMPL
+      std::printf("figure cycles per job at L=%d in %s mode: sustained %.1f, worst interval %ld\n",
+                  kLayers, kModeNames[mode], sustained, worst);
       if (sustained > kJobCycleLimit)
         bench.error("sustained " + std::to_string(sustained) +
                     " cycles per job exceeds the specification's limit of " +
                     std::to_string(kJobCycleLimit));
-#endif
     } else if (result.errors == 0) {
       bench.error("throughput run ended with " + std::to_string(lasts.size()) + " jobs");
     }
-    report("throughput", bench.result());
+    report(name, bench.result());
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);
