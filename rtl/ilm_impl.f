@@ -22,6 +22,7 @@ rtl/ilm_order_gram.sv
 rtl/ilm_order_weight.sv
 rtl/ilm_order_inverse.sv
 rtl/ilm_order_pool.sv
+rtl/ilm_order_select.sv
 rtl/ilm_order_sort.sv
 rtl/ilm_order_stage.sv
 rtl/ilm_order_output.sv

@@ -234,11 +234,11 @@ module ilm_order
       .sat_inc         (inv_sat_inc)
   );
 
-  // requesters: inverse, post-sort, stage weights, noise level
-  logic           [3:0] rs_req_valid;
-  logic           [3:0] rs_req_ready;
-  ilm_rsqrt_req_t [3:0] rs_req;
-  logic           [3:0] rs_rsp_valid;
+  // requesters: inverse, post-sort, stage weights, noise level, selection
+  logic           [4:0] rs_req_valid;
+  logic           [4:0] rs_req_ready;
+  ilm_rsqrt_req_t [4:0] rs_req;
+  logic           [4:0] rs_rsp_valid;
 
   assign rs_req_valid[0] = rsqrt_req_valid;
   assign rsqrt_req_ready = rs_req_ready[0];
@@ -246,7 +246,7 @@ module ilm_order
   assign rsqrt_rsp_valid = rs_rsp_valid[0];
 
   ilm_rsqrt #(
-      .Requesters(4)
+      .Requesters(5)
   ) u_rsqrt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -306,8 +306,8 @@ module ilm_order
   localparam int unsigned PoolAW = 32;
   localparam int unsigned PoolBW = 26;
   localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
-  localparam int unsigned PoolTagW = 10;
-  localparam int unsigned PoolUsers = 2;
+  localparam int unsigned PoolTagW = 12;
+  localparam int unsigned PoolUsers = 3;
   localparam int unsigned XiW = 32;
   localparam int unsigned MseW = 33;
 
@@ -347,6 +347,66 @@ module ilm_order
       .rsp_im   (pool_rsp_im)
   );
 
+  // list-layer selection
+
+  logic                                                sel_valid;
+  logic                                                sel_ready;
+  ilm_qr_header_t                                      sel_header;
+  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] sel_rows;
+  logic                                                sel_select_valid;
+  logic           [  RowW-1:0]                         sel_select;
+  logic           [Layers-1:0][  GainW-1:0]            sel_gain;
+  logic           [Layers-1:0][RowExpW-1:0]            sel_row_exp;
+  logic           [Layers-1:0]                         sel_live;
+  logic           [Layers-1:0][       15:0]            sel_weight_mant;
+  logic           [Layers-1:0][        5:0]            sel_weight_shift;
+  logic           [  IncW-1:0]                         sel_sat_inc;
+
+  ilm_order_select #(
+      .Cfg(Cfg)
+  ) u_select (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (cor_valid),
+      .in_ready        (cor_ready),
+      .in_header       (cor_header),
+      .in_rows         (cor_tau),
+      .in_gain         (cor_gain),
+      .in_row_exp      (cor_row_exp),
+      .in_live         (cor_live),
+      .in_weight_mant  (cor_weight_mant),
+      .in_weight_shift (cor_weight_shift),
+      .pool_req_valid  (pool_req_valid[2]),
+      .pool_req_ready  (pool_req_ready[2]),
+      .pool_a_re       (pool_a_re[2]),
+      .pool_a_im       (pool_a_im[2]),
+      .pool_b_re       (pool_b_re[2]),
+      .pool_b_im       (pool_b_im[2]),
+      .pool_conj       (pool_conj[2]),
+      .pool_tag        (pool_tag[2]),
+      .pool_rsp_valid  (pool_rsp_valid[2]),
+      .pool_rsp_tag    (pool_rsp_tag),
+      .pool_rsp_re     (pool_rsp_re),
+      .pool_rsp_im     (pool_rsp_im),
+      .rsqrt_req_valid (rs_req_valid[4]),
+      .rsqrt_req_ready (rs_req_ready[4]),
+      .rsqrt_req       (rs_req[4]),
+      .rsqrt_rsp_valid (rs_rsp_valid[4]),
+      .rsqrt_rsp       (rsqrt_rsp),
+      .out_valid       (sel_valid),
+      .out_ready       (sel_ready),
+      .out_header      (sel_header),
+      .out_rows        (sel_rows),
+      .out_select_valid(sel_select_valid),
+      .out_select      (sel_select),
+      .out_gain        (sel_gain),
+      .out_row_exp     (sel_row_exp),
+      .out_live        (sel_live),
+      .out_weight_mant (sel_weight_mant),
+      .out_weight_shift(sel_weight_shift),
+      .sat_inc         (sel_sat_inc)
+  );
+
   // post-sort
 
   logic                                                srt_valid;
@@ -369,17 +429,17 @@ module ilm_order
   ) u_sort (
       .clk             (clk),
       .rst_n           (rst_n),
-      .in_valid        (cor_valid),
-      .in_ready        (cor_ready),
-      .in_header       (cor_header),
-      .in_rows         (cor_tau),
-      .in_select_valid (1'b0),
-      .in_select       ('0),
-      .in_gain         (cor_gain),
-      .in_row_exp      (cor_row_exp),
-      .in_live         (cor_live),
-      .in_weight_mant  (cor_weight_mant),
-      .in_weight_shift (cor_weight_shift),
+      .in_valid        (sel_valid),
+      .in_ready        (sel_ready),
+      .in_header       (sel_header),
+      .in_rows         (sel_rows),
+      .in_select_valid (sel_select_valid),
+      .in_select       (sel_select),
+      .in_gain         (sel_gain),
+      .in_row_exp      (sel_row_exp),
+      .in_live         (sel_live),
+      .in_weight_mant  (sel_weight_mant),
+      .in_weight_shift (sel_weight_shift),
       .pool_req_valid  (pool_req_valid[0]),
       .pool_req_ready  (pool_req_ready[0]),
       .pool_a_re       (pool_a_re[0]),
@@ -594,7 +654,7 @@ module ilm_order
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= inv_sat_inc + cor_sat_inc + srt_sat_inc + stg_sat_inc + out_sat_inc;
+      sat_inc <= inv_sat_inc + cor_sat_inc + sel_sat_inc + srt_sat_inc + stg_sat_inc + out_sat_inc;
     end
   end
 

@@ -12,7 +12,7 @@ module ilm_order_stage
     localparam int unsigned PoolAW = 32,
     localparam int unsigned PoolBW = 26,
     localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
-    localparam int unsigned PoolTagW = 10
+    localparam int unsigned PoolTagW = 12
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
