@@ -33,8 +33,8 @@ module ilm_order
   localparam int unsigned FWordW = 2 * PortsPerBeat * 2 * PhiW;
   localparam int unsigned QWordW = Layers * 2 * QrW;
   localparam int unsigned RowW = $clog2(Layers);
-  localparam int unsigned Slots = 3;
-  localparam int unsigned SlotW = 2;
+  localparam int unsigned Slots = 10;
+  localparam int unsigned SlotW = 4;
   localparam int unsigned Entries = Layers * (Layers + 1) / 2;
   localparam int unsigned GramW = 2 * QrW + 1 + PortW;
 
@@ -132,10 +132,11 @@ module ilm_order
     end
   end
 
-  // Q1 rows, three jobs in flight
+  // Q1 rows, ten jobs in flight
 
-  // The third slot lets the next job be captured while one job is in the correction section and
-  // another is still in its filter pass.
+  // A job keeps its Q1 rows from capture until its filter pass, and up to ten jobs sit between
+  // the two in the detection modes (the job being captured, inverse, correction, three selection
+  // and two post-sort engines, stage and filter).
 
   logic              q_read;
   logic [ PortW-1:0] q_read_port;
@@ -234,11 +235,16 @@ module ilm_order
       .sat_inc         (inv_sat_inc)
   );
 
-  // requesters: inverse, post-sort, stage weights, noise level, selection
-  logic           [4:0] rs_req_valid;
-  logic           [4:0] rs_req_ready;
-  ilm_rsqrt_req_t [4:0] rs_req;
-  logic           [4:0] rs_rsp_valid;
+  // requesters: inverse, stage weights, noise level, then the selection and post-sort engines
+  localparam int unsigned RsqrtStage = 1;
+  localparam int unsigned RsqrtSelect = 3;
+  localparam int unsigned RsqrtSort = 6;
+  localparam int unsigned RsqrtUsers = 8;
+
+  logic           [RsqrtUsers-1:0] rs_req_valid;
+  logic           [RsqrtUsers-1:0] rs_req_ready;
+  ilm_rsqrt_req_t [RsqrtUsers-1:0] rs_req;
+  logic           [RsqrtUsers-1:0] rs_rsp_valid;
 
   assign rs_req_valid[0] = rsqrt_req_valid;
   assign rsqrt_req_ready = rs_req_ready[0];
@@ -246,7 +252,7 @@ module ilm_order
   assign rsqrt_rsp_valid = rs_rsp_valid[0];
 
   ilm_rsqrt #(
-      .Requesters(5)
+      .Requesters(RsqrtUsers)
   ) u_rsqrt (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -302,12 +308,15 @@ module ilm_order
 
   // multiplier pool of the detection sections
 
-  localparam int unsigned PoolLanes = 2 * Layers;
+  localparam int unsigned PoolLanes = (Cfg.order_macs / Layers) * Layers;
   localparam int unsigned PoolAW = 32;
   localparam int unsigned PoolBW = 26;
   localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
-  localparam int unsigned PoolTagW = 12;
-  localparam int unsigned PoolUsers = 3;
+  localparam int unsigned PoolTagW = 24;
+  localparam int unsigned PoolStage = 0;
+  localparam int unsigned PoolSelect = 1;
+  localparam int unsigned PoolSort = 4;
+  localparam int unsigned PoolUsers = 6;
   localparam int unsigned XiW = 32;
   localparam int unsigned MseW = 33;
 
@@ -347,131 +356,242 @@ module ilm_order
       .rsp_im   (pool_rsp_im)
   );
 
-  // list-layer selection
+  // list-layer selection and post-sort, two engines each taking every other job
 
-  logic                                                sel_valid;
-  logic                                                sel_ready;
-  ilm_qr_header_t                                      sel_header;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] sel_rows;
-  logic                                                sel_select_valid;
-  logic           [  RowW-1:0]                         sel_select;
-  logic           [Layers-1:0][  GainW-1:0]            sel_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            sel_row_exp;
-  logic           [Layers-1:0]                         sel_live;
-  logic           [Layers-1:0][       15:0]            sel_weight_mant;
-  logic           [Layers-1:0][        5:0]            sel_weight_shift;
-  logic           [  IncW-1:0]                         sel_sat_inc;
+  // At eight layers a Chase job holds a selection engine for about 500 cycles and a post-sort
+  // engine for about 310, so three selection and two post-sort engines take jobs in turn to keep
+  // one job every 200 cycles.
+  localparam int unsigned SelectEngines = 3;
+  localparam int unsigned SortEngines = 2;
+  localparam int unsigned SelectPickW = $clog2(SelectEngines);
+  localparam int unsigned SortPickW = $clog2(SortEngines);
 
-  ilm_order_select #(
-      .Cfg(Cfg)
-  ) u_select (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (cor_valid),
-      .in_ready        (cor_ready),
-      .in_header       (cor_header),
-      .in_rows         (cor_tau),
-      .in_gain         (cor_gain),
-      .in_row_exp      (cor_row_exp),
-      .in_live         (cor_live),
-      .in_weight_mant  (cor_weight_mant),
-      .in_weight_shift (cor_weight_shift),
-      .pool_req_valid  (pool_req_valid[2]),
-      .pool_req_ready  (pool_req_ready[2]),
-      .pool_a_re       (pool_a_re[2]),
-      .pool_a_im       (pool_a_im[2]),
-      .pool_b_re       (pool_b_re[2]),
-      .pool_b_im       (pool_b_im[2]),
-      .pool_conj       (pool_conj[2]),
-      .pool_tag        (pool_tag[2]),
-      .pool_rsp_valid  (pool_rsp_valid[2]),
-      .pool_rsp_tag    (pool_rsp_tag),
-      .pool_rsp_re     (pool_rsp_re),
-      .pool_rsp_im     (pool_rsp_im),
-      .rsqrt_req_valid (rs_req_valid[4]),
-      .rsqrt_req_ready (rs_req_ready[4]),
-      .rsqrt_req       (rs_req[4]),
-      .rsqrt_rsp_valid (rs_rsp_valid[4]),
-      .rsqrt_rsp       (rsqrt_rsp),
-      .out_valid       (sel_valid),
-      .out_ready       (sel_ready),
-      .out_header      (sel_header),
-      .out_rows        (sel_rows),
-      .out_select_valid(sel_select_valid),
-      .out_select      (sel_select),
-      .out_gain        (sel_gain),
-      .out_row_exp     (sel_row_exp),
-      .out_live        (sel_live),
-      .out_weight_mant (sel_weight_mant),
-      .out_weight_shift(sel_weight_shift),
-      .sat_inc         (sel_sat_inc)
-  );
+  logic           [SelectEngines-1:0]                                      sel_e_in_ready;
+  logic           [SelectEngines-1:0]                                      sel_e_valid;
+  ilm_qr_header_t [SelectEngines-1:0]                                      sel_e_header;
+  logic           [SelectEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] sel_e_rows;
+  logic           [SelectEngines-1:0]                                      sel_e_select_valid;
+  logic           [SelectEngines-1:0][   RowW-1:0]                         sel_e_select;
+  logic           [SelectEngines-1:0][ Layers-1:0][  GainW-1:0]            sel_e_gain;
+  logic           [SelectEngines-1:0][ Layers-1:0][RowExpW-1:0]            sel_e_row_exp;
+  logic           [SelectEngines-1:0][ Layers-1:0]                         sel_e_live;
+  logic           [SelectEngines-1:0][ Layers-1:0][       15:0]            sel_e_weight_mant;
+  logic           [SelectEngines-1:0][ Layers-1:0][        5:0]            sel_e_weight_shift;
+  logic           [SelectEngines-1:0][   IncW-1:0]                         sel_e_sat_inc;
+  logic           [  SelectPickW-1:0]                                      sel_in_pick;
+  logic           [  SelectPickW-1:0]                                      sel_out_pick;
 
-  // post-sort
+  logic                                                                    sel_valid;
+  logic                                                                    sel_ready;
+  ilm_qr_header_t                                                          sel_header;
+  logic           [       Layers-1:0][ Layers-1:0][  2*QrW-1:0]            sel_rows;
+  logic                                                                    sel_select_valid;
+  logic           [         RowW-1:0]                                      sel_select;
+  logic           [       Layers-1:0][  GainW-1:0]                         sel_gain;
+  logic           [       Layers-1:0][RowExpW-1:0]                         sel_row_exp;
+  logic           [       Layers-1:0]                                      sel_live;
+  logic           [       Layers-1:0][       15:0]                         sel_weight_mant;
+  logic           [       Layers-1:0][        5:0]                         sel_weight_shift;
 
-  logic                                                srt_valid;
-  logic                                                srt_ready;
-  ilm_qr_header_t                                      srt_header;
-  logic                                                srt_detect;
-  logic                                                srt_singular;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] srt_rows;
-  logic           [Layers-1:0][ Layers-1:0][2*XiW-1:0] srt_xi;
-  logic           [Layers-1:0][   MseW-1:0]            srt_mse;
-  logic           [Layers-1:0][  GainW-1:0]            srt_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            srt_row_exp;
-  logic           [Layers-1:0]                         srt_live;
-  logic           [Layers-1:0][       15:0]            srt_weight_mant;
-  logic           [Layers-1:0][        5:0]            srt_weight_shift;
-  logic           [  IncW-1:0]                         srt_sat_inc;
+  assign cor_ready = sel_e_in_ready[sel_in_pick];
 
-  ilm_order_sort #(
-      .Cfg(Cfg)
-  ) u_sort (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (sel_valid),
-      .in_ready        (sel_ready),
-      .in_header       (sel_header),
-      .in_rows         (sel_rows),
-      .in_select_valid (sel_select_valid),
-      .in_select       (sel_select),
-      .in_gain         (sel_gain),
-      .in_row_exp      (sel_row_exp),
-      .in_live         (sel_live),
-      .in_weight_mant  (sel_weight_mant),
-      .in_weight_shift (sel_weight_shift),
-      .pool_req_valid  (pool_req_valid[0]),
-      .pool_req_ready  (pool_req_ready[0]),
-      .pool_a_re       (pool_a_re[0]),
-      .pool_a_im       (pool_a_im[0]),
-      .pool_b_re       (pool_b_re[0]),
-      .pool_b_im       (pool_b_im[0]),
-      .pool_conj       (pool_conj[0]),
-      .pool_tag        (pool_tag[0]),
-      .pool_rsp_valid  (pool_rsp_valid[0]),
-      .pool_rsp_tag    (pool_rsp_tag),
-      .pool_rsp_re     (pool_rsp_re),
-      .pool_rsp_im     (pool_rsp_im),
-      .rsqrt_req_valid (rs_req_valid[1]),
-      .rsqrt_req_ready (rs_req_ready[1]),
-      .rsqrt_req       (rs_req[1]),
-      .rsqrt_rsp_valid (rs_rsp_valid[1]),
-      .rsqrt_rsp       (rsqrt_rsp),
-      .out_valid       (srt_valid),
-      .out_ready       (srt_ready),
-      .out_header      (srt_header),
-      .out_detect      (srt_detect),
-      .out_singular    (srt_singular),
-      .out_rows        (srt_rows),
-      .out_xi          (srt_xi),
-      .out_mse         (srt_mse),
-      .out_gain        (srt_gain),
-      .out_row_exp     (srt_row_exp),
-      .out_live        (srt_live),
-      .out_weight_mant (srt_weight_mant),
-      .out_weight_shift(srt_weight_shift),
-      .sat_inc         (srt_sat_inc)
-  );
+  for (genvar engine = 0; engine < SelectEngines; engine++) begin : g_select
+    ilm_order_select #(
+        .Cfg(Cfg)
+    ) u_select (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (cor_valid && sel_in_pick == SelectPickW'(engine)),
+        .in_ready        (sel_e_in_ready[engine]),
+        .in_header       (cor_header),
+        .in_rows         (cor_tau),
+        .in_gain         (cor_gain),
+        .in_row_exp      (cor_row_exp),
+        .in_live         (cor_live),
+        .in_weight_mant  (cor_weight_mant),
+        .in_weight_shift (cor_weight_shift),
+        .pool_req_valid  (pool_req_valid[PoolSelect+engine]),
+        .pool_req_ready  (pool_req_ready[PoolSelect+engine]),
+        .pool_a_re       (pool_a_re[PoolSelect+engine]),
+        .pool_a_im       (pool_a_im[PoolSelect+engine]),
+        .pool_b_re       (pool_b_re[PoolSelect+engine]),
+        .pool_b_im       (pool_b_im[PoolSelect+engine]),
+        .pool_conj       (pool_conj[PoolSelect+engine]),
+        .pool_tag        (pool_tag[PoolSelect+engine]),
+        .pool_rsp_valid  (pool_rsp_valid[PoolSelect+engine]),
+        .pool_rsp_tag    (pool_rsp_tag),
+        .pool_rsp_re     (pool_rsp_re),
+        .pool_rsp_im     (pool_rsp_im),
+        .rsqrt_req_valid (rs_req_valid[RsqrtSelect+engine]),
+        .rsqrt_req_ready (rs_req_ready[RsqrtSelect+engine]),
+        .rsqrt_req       (rs_req[RsqrtSelect+engine]),
+        .rsqrt_rsp_valid (rs_rsp_valid[RsqrtSelect+engine]),
+        .rsqrt_rsp       (rsqrt_rsp),
+        .out_valid       (sel_e_valid[engine]),
+        .out_ready       (sel_ready && sel_out_pick == SelectPickW'(engine)),
+        .out_header      (sel_e_header[engine]),
+        .out_rows        (sel_e_rows[engine]),
+        .out_select_valid(sel_e_select_valid[engine]),
+        .out_select      (sel_e_select[engine]),
+        .out_gain        (sel_e_gain[engine]),
+        .out_row_exp     (sel_e_row_exp[engine]),
+        .out_live        (sel_e_live[engine]),
+        .out_weight_mant (sel_e_weight_mant[engine]),
+        .out_weight_shift(sel_e_weight_shift[engine]),
+        .sat_inc         (sel_e_sat_inc[engine])
+    );
+  end
+
+  assign sel_valid = sel_e_valid[sel_out_pick];
+  assign sel_header = sel_e_header[sel_out_pick];
+  assign sel_rows = sel_e_rows[sel_out_pick];
+  assign sel_select_valid = sel_e_select_valid[sel_out_pick];
+  assign sel_select = sel_e_select[sel_out_pick];
+  assign sel_gain = sel_e_gain[sel_out_pick];
+  assign sel_row_exp = sel_e_row_exp[sel_out_pick];
+  assign sel_live = sel_e_live[sel_out_pick];
+  assign sel_weight_mant = sel_e_weight_mant[sel_out_pick];
+  assign sel_weight_shift = sel_e_weight_shift[sel_out_pick];
+
+  logic           [SortEngines-1:0]                                      srt_e_in_ready;
+  logic           [SortEngines-1:0]                                      srt_e_valid;
+  ilm_qr_header_t [SortEngines-1:0]                                      srt_e_header;
+  logic           [SortEngines-1:0]                                      srt_e_detect;
+  logic           [SortEngines-1:0]                                      srt_e_singular;
+  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] srt_e_rows;
+  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*XiW-1:0] srt_e_xi;
+  logic           [SortEngines-1:0][ Layers-1:0][   MseW-1:0]            srt_e_mse;
+  logic           [SortEngines-1:0][ Layers-1:0][  GainW-1:0]            srt_e_gain;
+  logic           [SortEngines-1:0][ Layers-1:0][RowExpW-1:0]            srt_e_row_exp;
+  logic           [SortEngines-1:0][ Layers-1:0]                         srt_e_live;
+  logic           [SortEngines-1:0][ Layers-1:0][       15:0]            srt_e_weight_mant;
+  logic           [SortEngines-1:0][ Layers-1:0][        5:0]            srt_e_weight_shift;
+  logic           [SortEngines-1:0][   IncW-1:0]                         srt_e_sat_inc;
+  logic           [  SortPickW-1:0]                                      srt_in_pick;
+  logic           [  SortPickW-1:0]                                      srt_out_pick;
+
+  logic                                                                  srt_valid;
+  logic                                                                  srt_ready;
+  ilm_qr_header_t                                                        srt_header;
+  logic                                                                  srt_detect;
+  logic                                                                  srt_singular;
+  logic           [     Layers-1:0][ Layers-1:0][  2*QrW-1:0]            srt_rows;
+  logic           [     Layers-1:0][ Layers-1:0][  2*XiW-1:0]            srt_xi;
+  logic           [     Layers-1:0][   MseW-1:0]                         srt_mse;
+  logic           [     Layers-1:0][  GainW-1:0]                         srt_gain;
+  logic           [     Layers-1:0][RowExpW-1:0]                         srt_row_exp;
+  logic           [     Layers-1:0]                                      srt_live;
+  logic           [     Layers-1:0][       15:0]                         srt_weight_mant;
+  logic           [     Layers-1:0][        5:0]                         srt_weight_shift;
+
+  assign sel_ready = srt_e_in_ready[srt_in_pick];
+
+  for (genvar engine = 0; engine < SortEngines; engine++) begin : g_sort
+    ilm_order_sort #(
+        .Cfg(Cfg)
+    ) u_sort (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (sel_valid && srt_in_pick == SortPickW'(engine)),
+        .in_ready        (srt_e_in_ready[engine]),
+        .in_header       (sel_header),
+        .in_rows         (sel_rows),
+        .in_select_valid (sel_select_valid),
+        .in_select       (sel_select),
+        .in_gain         (sel_gain),
+        .in_row_exp      (sel_row_exp),
+        .in_live         (sel_live),
+        .in_weight_mant  (sel_weight_mant),
+        .in_weight_shift (sel_weight_shift),
+        .pool_req_valid  (pool_req_valid[PoolSort+engine]),
+        .pool_req_ready  (pool_req_ready[PoolSort+engine]),
+        .pool_a_re       (pool_a_re[PoolSort+engine]),
+        .pool_a_im       (pool_a_im[PoolSort+engine]),
+        .pool_b_re       (pool_b_re[PoolSort+engine]),
+        .pool_b_im       (pool_b_im[PoolSort+engine]),
+        .pool_conj       (pool_conj[PoolSort+engine]),
+        .pool_tag        (pool_tag[PoolSort+engine]),
+        .pool_rsp_valid  (pool_rsp_valid[PoolSort+engine]),
+        .pool_rsp_tag    (pool_rsp_tag),
+        .pool_rsp_re     (pool_rsp_re),
+        .pool_rsp_im     (pool_rsp_im),
+        .rsqrt_req_valid (rs_req_valid[RsqrtSort+engine]),
+        .rsqrt_req_ready (rs_req_ready[RsqrtSort+engine]),
+        .rsqrt_req       (rs_req[RsqrtSort+engine]),
+        .rsqrt_rsp_valid (rs_rsp_valid[RsqrtSort+engine]),
+        .rsqrt_rsp       (rsqrt_rsp),
+        .out_valid       (srt_e_valid[engine]),
+        .out_ready       (srt_ready && srt_out_pick == SortPickW'(engine)),
+        .out_header      (srt_e_header[engine]),
+        .out_detect      (srt_e_detect[engine]),
+        .out_singular    (srt_e_singular[engine]),
+        .out_rows        (srt_e_rows[engine]),
+        .out_xi          (srt_e_xi[engine]),
+        .out_mse         (srt_e_mse[engine]),
+        .out_gain        (srt_e_gain[engine]),
+        .out_row_exp     (srt_e_row_exp[engine]),
+        .out_live        (srt_e_live[engine]),
+        .out_weight_mant (srt_e_weight_mant[engine]),
+        .out_weight_shift(srt_e_weight_shift[engine]),
+        .sat_inc         (srt_e_sat_inc[engine])
+    );
+  end
+
+  assign srt_valid = srt_e_valid[srt_out_pick];
+  assign srt_header = srt_e_header[srt_out_pick];
+  assign srt_detect = srt_e_detect[srt_out_pick];
+  assign srt_singular = srt_e_singular[srt_out_pick];
+  assign srt_rows = srt_e_rows[srt_out_pick];
+  assign srt_xi = srt_e_xi[srt_out_pick];
+  assign srt_mse = srt_e_mse[srt_out_pick];
+  assign srt_gain = srt_e_gain[srt_out_pick];
+  assign srt_row_exp = srt_e_row_exp[srt_out_pick];
+  assign srt_live = srt_e_live[srt_out_pick];
+  assign srt_weight_mant = srt_e_weight_mant[srt_out_pick];
+  assign srt_weight_shift = srt_e_weight_shift[srt_out_pick];
+
+  function automatic logic [SelectPickW-1:0] next_select(logic [SelectPickW-1:0] pick);
+    return (32'(pick) == SelectEngines - 1) ? '0 : pick + 1'b1;
+  endfunction
+
+  function automatic logic [SortPickW-1:0] next_sort(logic [SortPickW-1:0] pick);
+    return (32'(pick) == SortEngines - 1) ? '0 : pick + 1'b1;
+  endfunction
+
+  // jobs go to the engines in turn and leave them in the same turn, so job order holds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_in_pick  <= '0;
+      sel_out_pick <= '0;
+      srt_in_pick  <= '0;
+      srt_out_pick <= '0;
+    end else begin
+      if (cor_valid && cor_ready) begin
+        sel_in_pick <= next_select(sel_in_pick);
+      end
+      if (sel_valid && sel_ready) begin
+        sel_out_pick <= next_select(sel_out_pick);
+        srt_in_pick  <= next_sort(srt_in_pick);
+      end
+      if (srt_valid && srt_ready) begin
+        srt_out_pick <= next_sort(srt_out_pick);
+      end
+    end
+  end
+
+  logic [IncW-1:0] sel_sat_inc;
+  logic [IncW-1:0] srt_sat_inc;
+
+  always_comb begin
+    sel_sat_inc = '0;
+    srt_sat_inc = '0;
+    for (int engine = 0; engine < SelectEngines; engine++) begin
+      sel_sat_inc += sel_e_sat_inc[engine];
+    end
+    for (int engine = 0; engine < SortEngines; engine++) begin
+      srt_sat_inc += srt_e_sat_inc[engine];
+    end
+  end
 
   // stage weights, gains and feedback terms
 
@@ -506,22 +626,22 @@ module ilm_order
       .in_live           (srt_live),
       .in_weight_mant    (srt_weight_mant),
       .in_weight_shift   (srt_weight_shift),
-      .pool_req_valid    (pool_req_valid[1]),
-      .pool_req_ready    (pool_req_ready[1]),
-      .pool_a_re         (pool_a_re[1]),
-      .pool_a_im         (pool_a_im[1]),
-      .pool_b_re         (pool_b_re[1]),
-      .pool_b_im         (pool_b_im[1]),
-      .pool_conj         (pool_conj[1]),
-      .pool_tag          (pool_tag[1]),
-      .pool_rsp_valid    (pool_rsp_valid[1]),
+      .pool_req_valid    (pool_req_valid[PoolStage]),
+      .pool_req_ready    (pool_req_ready[PoolStage]),
+      .pool_a_re         (pool_a_re[PoolStage]),
+      .pool_a_im         (pool_a_im[PoolStage]),
+      .pool_b_re         (pool_b_re[PoolStage]),
+      .pool_b_im         (pool_b_im[PoolStage]),
+      .pool_conj         (pool_conj[PoolStage]),
+      .pool_tag          (pool_tag[PoolStage]),
+      .pool_rsp_valid    (pool_rsp_valid[PoolStage]),
       .pool_rsp_tag      (pool_rsp_tag),
       .pool_rsp_re       (pool_rsp_re),
       .pool_rsp_im       (pool_rsp_im),
-      .rsqrt_req_valid   (rs_req_valid[3:2]),
-      .rsqrt_req_ready   (rs_req_ready[3:2]),
-      .rsqrt_req         (rs_req[3:2]),
-      .rsqrt_rsp_valid   (rs_rsp_valid[3:2]),
+      .rsqrt_req_valid   (rs_req_valid[RsqrtStage+:2]),
+      .rsqrt_req_ready   (rs_req_ready[RsqrtStage+:2]),
+      .rsqrt_req         (rs_req[RsqrtStage+:2]),
+      .rsqrt_rsp_valid   (rs_rsp_valid[RsqrtStage+:2]),
       .rsqrt_rsp         (rsqrt_rsp),
       .out_valid         (stg_valid),
       .out_ready         (stg_ready),

@@ -6,11 +6,12 @@ module ilm_order_select
     localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1,
     localparam int unsigned GainW = 25,
     localparam int unsigned RowExpW = 12,
-    localparam int unsigned PoolLanes = 2 * Layers,
+    localparam int unsigned Slots = Cfg.order_macs / Layers,
+    localparam int unsigned PoolLanes = Slots * Layers,
     localparam int unsigned PoolAW = 32,
     localparam int unsigned PoolBW = 26,
     localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
-    localparam int unsigned PoolTagW = 12
+    localparam int unsigned PoolTagW = 24
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -69,7 +70,7 @@ module ilm_order_select
   localparam int unsigned ShiftW = 7;
   localparam int unsigned Pairs = Layers * (Layers + 1) / 2;
   localparam int unsigned PairW = $clog2(Pairs + 1);
-  localparam int unsigned SatW = $clog2(4 * Layers + 1);
+  localparam int unsigned SatW = $clog2(2 * Slots * Layers + 1);
   localparam int unsigned GainExpW = 3;
 
   typedef enum logic [2:0] {
@@ -242,18 +243,33 @@ module ilm_order_select
 
   // pool requests
 
-  logic [RowW-1:0] first_row;
-  logic [RowW-1:0] second_row;
-  logic second_valid;
-  logic [RowW-1:0] second_cand;
+  logic [RowW-1:0] slot_row[Slots];
+  logic [Slots-1:0] slot_used;
+  logic [Layers-1:0] slot_rest;
   logic issue_ok;
   logic issue;
   sel_op_e issue_op;
 
-  assign first_row = lowest(todo);
-  assign second_row = lowest(todo & ~(Layers'(1) << first_row));
-  assign second_valid = $countones(todo) > 1;
-  assign second_cand = cand + 1'b1;
+  always_comb begin
+    logic [Layers-1:0] rest;
+    rest = todo;
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_row[slot]  = lowest(rest);
+      slot_used[slot] = rest != '0;
+      if (slot_used[slot]) begin
+        rest = rest & ~(Layers'(1) << slot_row[slot]);
+      end
+    end
+    slot_rest = rest;
+  end
+
+  logic [Slots*RowW-1:0] slot_rows;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_rows[slot*RowW+:RowW] = slot_row[slot];
+    end
+  end
 
   always_comb begin
     issue_ok = 1'b0;
@@ -283,19 +299,19 @@ module ilm_order_select
   assign issue = pool_req_valid && pool_req_ready;
   assign pool_conj = issue_op == OP_PSI;
 
-  // tag: operation, second half used, then the candidate and rows of an update, the pair of an
-  // MSE entry, or the candidate
-  logic [3*RowW-1:0] tag_low;
+  // tag: operation, slots used, candidate, then the rows of an update or the first pair of an
+  // MSE request
+  logic [Slots*RowW-1:0] tag_low;
 
   always_comb begin
     case (issue_op)
-      OP_PSI: tag_low = (3 * RowW)'(pair);
-      OP_UPDATE: tag_low = {cand, second_row, first_row};
-      default: tag_low = (3 * RowW)'(cand);
+      OP_PSI: tag_low = (Slots * RowW)'(pair);
+      OP_UPDATE: tag_low = slot_rows;
+      default: tag_low = '0;
     endcase
   end
 
-  assign pool_tag = PoolTagW'({issue_op, second_valid, tag_low});
+  assign pool_tag = PoolTagW'({issue_op, slot_used, cand, tag_low});
 
   always_comb begin
     for (int lane = 0; lane < PoolLanes; lane++) begin
@@ -306,17 +322,17 @@ module ilm_order_select
     end
     case (issue_op)
       OP_PSI: begin
-        for (int half = 0; half < 2; half++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
           for (int col = 0; col < Layers; col++) begin
             logic [RowW-1:0] a_row;
             logic [RowW-1:0] b_row;
-            a_row = pair_row(int'(pair) + half);
-            b_row = pair_col(int'(pair) + half);
-            if (32'(pair) + 32'(half) < Pairs) begin
-              pool_a_re[half*Layers+col] = PoolAW'($signed(rows[a_row][col][QrW-1:0]));
-              pool_a_im[half*Layers+col] = PoolAW'($signed(rows[a_row][col][2*QrW-1:QrW]));
-              pool_b_re[half*Layers+col] = PoolBW'($signed(rows[b_row][col][QrW-1:0]));
-              pool_b_im[half*Layers+col] = PoolBW'($signed(rows[b_row][col][2*QrW-1:QrW]));
+            a_row = pair_row(int'(pair) + slot);
+            b_row = pair_col(int'(pair) + slot);
+            if (32'(pair) + 32'(slot) < Pairs) begin
+              pool_a_re[slot*Layers+col] = PoolAW'($signed(rows[a_row][col][QrW-1:0]));
+              pool_a_im[slot*Layers+col] = PoolAW'($signed(rows[a_row][col][2*QrW-1:QrW]));
+              pool_b_re[slot*Layers+col] = PoolBW'($signed(rows[b_row][col][QrW-1:0]));
+              pool_b_im[slot*Layers+col] = PoolBW'($signed(rows[b_row][col][2*QrW-1:QrW]));
             end
           end
         end
@@ -328,25 +344,25 @@ module ilm_order_select
         end
       end
       OP_COEF: begin
-        for (int half = 0; half < 2; half++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
           for (int col = 0; col < Layers; col++) begin
             logic [RowW-1:0] k;
-            k = (half == 0) ? cand : second_cand;
-            pool_a_re[half*Layers+col] = PoolAW'(work_re[k][pivot[k]][col]);
-            pool_a_im[half*Layers+col] = PoolAW'(work_im[k][pivot[k]][col]);
-            pool_b_re[half*Layers+col] = PoolBW'(iota[k]);
+            k = cand + RowW'(slot);
+            pool_a_re[slot*Layers+col] = PoolAW'(work_re[k][pivot[k]][col]);
+            pool_a_im[slot*Layers+col] = PoolAW'(work_im[k][pivot[k]][col]);
+            pool_b_re[slot*Layers+col] = PoolBW'(iota[k]);
           end
         end
       end
       default: begin
-        for (int half = 0; half < 2; half++) begin
+        for (int slot = 0; slot < Slots; slot++) begin
           for (int col = 0; col < Layers; col++) begin
             logic [RowW-1:0] i;
-            i = (half == 0) ? first_row : second_row;
-            pool_a_re[half*Layers+col] = PoolAW'(work_re[cand][i][pivot[cand]]);
-            pool_a_im[half*Layers+col] = PoolAW'(work_im[cand][i][pivot[cand]]);
-            pool_b_re[half*Layers+col] = PoolBW'(coef_re[cand][col]);
-            pool_b_im[half*Layers+col] = PoolBW'(coef_im[cand][col]);
+            i = slot_row[slot];
+            pool_a_re[slot*Layers+col] = PoolAW'(work_re[cand][i][pivot[cand]]);
+            pool_a_im[slot*Layers+col] = PoolAW'(work_im[cand][i][pivot[cand]]);
+            pool_b_re[slot*Layers+col] = PoolBW'(coef_re[cand][col]);
+            pool_b_im[slot*Layers+col] = PoolBW'(coef_im[cand][col]);
           end
         end
       end
@@ -355,21 +371,26 @@ module ilm_order_select
 
   // responses
 
-  sel_op_e rsp_op;
-  assign rsp_op = sel_op_e'(pool_rsp_tag[3*RowW+2:3*RowW+1]);
+  localparam int unsigned CandLsb = Slots * RowW;
+  localparam int unsigned UsedLsb = CandLsb + RowW;
+  localparam int unsigned OpLsb = UsedLsb + Slots;
 
+  sel_op_e rsp_op;
   logic [PairW-1:0] rsp_pair;
   logic [RowW-1:0] rsp_cand;
-  logic [RowW-1:0] rsp_first_row;
-  logic [RowW-1:0] rsp_second_row;
-  logic rsp_second;
+  logic [Slots-1:0] rsp_used;
+  logic [RowW-1:0] rsp_row[Slots];
 
+  assign rsp_op   = sel_op_e'(pool_rsp_tag[OpLsb+:2]);
   assign rsp_pair = pool_rsp_tag[PairW-1:0];
-  assign rsp_first_row = pool_rsp_tag[RowW-1:0];
-  assign rsp_second_row = pool_rsp_tag[2*RowW-1:RowW];
+  assign rsp_cand = pool_rsp_tag[CandLsb+:RowW];
+  assign rsp_used = pool_rsp_tag[UsedLsb+:Slots];
 
-  assign rsp_second = pool_rsp_tag[3*RowW];
-  assign rsp_cand = (rsp_op == OP_UPDATE) ? pool_rsp_tag[3*RowW-1:2*RowW] : pool_rsp_tag[RowW-1:0];
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      rsp_row[slot] = pool_rsp_tag[slot*RowW+:RowW];
+    end
+  end
 
   // first response stage: sums for the MSE matrix, rounding for coefficients and updates
 
@@ -377,11 +398,10 @@ module ilm_order_select
   sel_op_e r1_op;
   logic [PairW-1:0] r1_pair;
   logic [RowW-1:0] r1_cand;
-  logic [RowW-1:0] r1_first_row;
-  logic [RowW-1:0] r1_second_row;
-  logic r1_second;
-  logic signed [DotW-1:0] r1_sum_re[2];
-  logic signed [DotW-1:0] r1_sum_im[2];
+  logic [Slots-1:0] r1_used;
+  logic [RowW-1:0] r1_row[Slots];
+  logic signed [DotW-1:0] r1_sum_re[Slots];
+  logic signed [DotW-1:0] r1_sum_im[Slots];
   logic signed [PoolPW-1:0] r1_re[PoolLanes];
   logic signed [PoolPW-1:0] r1_im[PoolLanes];
 
@@ -394,23 +414,22 @@ module ilm_order_select
   end
 
   always_ff @(posedge clk) begin
-    r1_op <= rsp_op;
+    r1_op   <= rsp_op;
     r1_pair <= rsp_pair;
     r1_cand <= rsp_cand;
-    r1_first_row <= rsp_first_row;
-    r1_second_row <= rsp_second_row;
-    r1_second <= rsp_second;
-    for (int half = 0; half < 2; half++) begin
+    r1_used <= rsp_used;
+    for (int slot = 0; slot < Slots; slot++) begin
       logic signed [DotW-1:0] acc_re;
       logic signed [DotW-1:0] acc_im;
       acc_re = '0;
       acc_im = '0;
       for (int col = 0; col < Layers; col++) begin
-        acc_re += DotW'($signed(pool_rsp_re[half*Layers+col]));
-        acc_im += DotW'($signed(pool_rsp_im[half*Layers+col]));
+        acc_re += DotW'($signed(pool_rsp_re[slot*Layers+col]));
+        acc_im += DotW'($signed(pool_rsp_im[slot*Layers+col]));
       end
-      r1_sum_re[half] <= acc_re;
-      r1_sum_im[half] <= acc_im;
+      r1_sum_re[slot] <= acc_re;
+      r1_sum_im[slot] <= acc_im;
+      r1_row[slot] <= rsp_row[slot];
     end
     for (int lane = 0; lane < PoolLanes; lane++) begin
       logic [ShiftW-1:0] amount;
@@ -432,14 +451,14 @@ module ilm_order_select
 
   // second response stage: write back
 
-  logic [4*Layers-1:0] write_sat;
+  logic [2*Slots*Layers-1:0] write_sat;
 
   always_ff @(posedge clk) begin
     write_sat <= '0;
     if (r1_valid) begin
       case (r1_op)
         OP_PSI: begin
-          for (int half = 0; half < 2; half++) begin
+          for (int slot = 0; slot < Slots; slot++) begin
             logic [RowW-1:0] a_row;
             logic [RowW-1:0] b_row;
             logic signed [DotW:0] rounded_re;
@@ -448,17 +467,17 @@ module ilm_order_select
             psi_t value_im;
             logic sat_re;
             logic sat_im;
-            a_row = pair_row(int'(r1_pair) + half);
-            b_row = pair_col(int'(r1_pair) + half);
-            rounded_re = ((DotW + 1)'(r1_sum_re[half]) + (DotW + 1)'(1 << 13)) >>> 14;
-            rounded_im = ((DotW + 1)'(r1_sum_im[half]) + (DotW + 1)'(1 << 13)) >>> 14;
+            a_row = pair_row(int'(r1_pair) + slot);
+            b_row = pair_col(int'(r1_pair) + slot);
+            rounded_re = ((DotW + 1)'(r1_sum_re[slot]) + (DotW + 1)'(1 << 13)) >>> 14;
+            rounded_im = ((DotW + 1)'(r1_sum_im[slot]) + (DotW + 1)'(1 << 13)) >>> 14;
             value_re = sat_psi((PoolPW + 1)'(rounded_re), sat_re);
             value_im = sat_psi((PoolPW + 1)'(rounded_im), sat_im);
             if (a_row == b_row) begin
               value_im = '0;
               sat_im   = 1'b0;
             end
-            if (32'(r1_pair) + 32'(half) < Pairs) begin
+            if (32'(r1_pair) + 32'(slot) < Pairs) begin
               for (int k = 0; k < Layers; k++) begin
                 work_re[k][a_row][b_row] <= value_re;
                 work_im[k][a_row][b_row] <= value_im;
@@ -466,7 +485,7 @@ module ilm_order_select
                 work_im[k][b_row][a_row] <= -value_im;
               end
               if (LayerCntW'(b_row) < hdr.job.layers) begin
-                write_sat[2*half+:2] <= {sat_im, sat_re};
+                write_sat[2*slot+:2] <= {sat_im, sat_re};
               end
             end
           end
@@ -477,7 +496,7 @@ module ilm_order_select
           end
         end
         OP_COEF: begin
-          for (int half = 0; half < 2; half++) begin
+          for (int slot = 0; slot < Slots; slot++) begin
             for (int col = 0; col < Layers; col++) begin
               logic [RowW-1:0] k;
               logic [PoolPW-1:0] mag_re;
@@ -486,51 +505,51 @@ module ilm_order_select
               logic [6:0] drop;
               logic signed [9:0] shift;
               logic signed [PoolPW:0] round_half;
-              k = (half == 0) ? r1_cand : r1_cand + 1'b1;
-              mag_re = r1_re[half*Layers+col] < 0 ? PoolPW'(-r1_re[half*Layers+col])
-                  : PoolPW'(r1_re[half*Layers+col]);
-              mag_im = r1_im[half*Layers+col] < 0 ? PoolPW'(-r1_im[half*Layers+col])
-                  : PoolPW'(r1_im[half*Layers+col]);
+              k = r1_cand + RowW'(slot);
+              mag_re = r1_re[slot*Layers+col] < 0 ? PoolPW'(-r1_re[slot*Layers+col])
+                  : PoolPW'(r1_re[slot*Layers+col]);
+              mag_im = r1_im[slot*Layers+col] < 0 ? PoolPW'(-r1_im[slot*Layers+col])
+                  : PoolPW'(r1_im[slot*Layers+col]);
               length = bit_length((mag_re > mag_im) ? mag_re : mag_im);
               drop = (length > 7'd22) ? length - 7'd22 : '0;
               round_half = (drop == '0) ? '0 : (PoolPW + 1)'(1) <<< (drop - 1'b1);
               shift = 10'sd22 - 10'(2 * rsqrt_exp[k]) - 10'(drop);
-              coef_re[k][col] <= MantW'(((PoolPW + 1)'(r1_re[half*Layers+col]) + round_half)
+              coef_re[k][col] <= MantW'(((PoolPW + 1)'(r1_re[slot*Layers+col]) + round_half)
                   >>> drop);
-              coef_im[k][col] <= MantW'(((PoolPW + 1)'(r1_im[half*Layers+col]) + round_half)
+              coef_im[k][col] <= MantW'(((PoolPW + 1)'(r1_im[slot*Layers+col]) + round_half)
                   >>> drop);
               coef_shift[k][col] <= (shift < 0) ? '0 : ShiftW'(shift);
             end
           end
         end
         default: begin
-          for (int half = 0; half < 2; half++) begin
+          for (int slot = 0; slot < Slots; slot++) begin
             logic [RowW-1:0] i;
-            i = (half == 0) ? r1_first_row : r1_second_row;
-            if (half == 0 || r1_second) begin
+            i = r1_row[slot];
+            if (r1_used[slot]) begin
               for (int col = 0; col < Layers; col++) begin
                 logic sat_re;
                 logic sat_im;
                 psi_t next_re;
                 psi_t next_im;
                 next_re = sat_psi(
-                  (PoolPW + 1)'(work_re[r1_cand][i][col]) - (PoolPW + 1)'(r1_re[half*Layers+col]),
+                  (PoolPW + 1)'(work_re[r1_cand][i][col]) - (PoolPW + 1)'(r1_re[slot*Layers+col]),
                   sat_re
                 );
                 next_im = sat_psi(
-                  (PoolPW + 1)'(work_im[r1_cand][i][col]) - (PoolPW + 1)'(r1_im[half*Layers+col]),
+                  (PoolPW + 1)'(work_im[r1_cand][i][col]) - (PoolPW + 1)'(r1_im[slot*Layers+col]),
                   sat_im
                 );
                 if (left[r1_cand][col] && col >= int'(i) && candidates[r1_cand]) begin
                   if (col == int'(i)) begin
                     work_re[r1_cand][i][col] <= next_re;
-                    write_sat[4*col+2*half]  <= sat_re;
+                    write_sat[2*(slot*Layers+col)] <= sat_re;
                   end else begin
-                    work_re[r1_cand][i][col]   <= next_re;
-                    work_im[r1_cand][i][col]   <= next_im;
-                    work_re[r1_cand][col][i]   <= next_re;
-                    work_im[r1_cand][col][i]   <= -next_im;
-                    write_sat[4*col+2*half+:2] <= {sat_im, sat_re};
+                    work_re[r1_cand][i][col] <= next_re;
+                    work_im[r1_cand][i][col] <= next_im;
+                    work_re[r1_cand][col][i] <= next_re;
+                    work_im[r1_cand][col][i] <= -next_im;
+                    write_sat[2*(slot*Layers+col)+:2] <= {sat_im, sat_re};
                   end
                 end
               end
@@ -602,8 +621,6 @@ module ilm_order_select
     end
   end
 
-  logic [RowW-1:0] last_cand;
-  assign last_cand = RowW'(Layers - 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -653,7 +670,7 @@ module ilm_order_select
         end
         SEL_PSI: begin
           if (issue) begin
-            pair <= pair + PairW'(2);
+            pair <= pair + PairW'(Slots);
           end
           if (32'(pair) >= Pairs && outstanding == '0 && !r1_valid) begin
             state <= SEL_PIVOT;
@@ -705,8 +722,8 @@ module ilm_order_select
         end
         SEL_COEF: begin
           if (issue) begin
-            cand <= cand + RowW'(2);
-            if (cand >= last_cand) begin
+            cand <= cand + RowW'(Slots);
+            if (32'(cand) + Slots >= Layers) begin
               requests_done <= 1'b1;
             end
           end
@@ -720,13 +737,7 @@ module ilm_order_select
         SEL_UPDATE: begin
           if (issue || todo == '0) begin
             logic [Layers-1:0] rest;
-            rest = todo & ~(Layers'(1) << first_row);
-            if (second_valid) begin
-              rest = rest & ~(Layers'(1) << second_row);
-            end
-            if (todo == '0) begin
-              rest = '0;
-            end
+            rest = slot_rest;
             todo <= rest;
             if (rest == '0) begin
               if (cand == RowW'(Layers - 1)) begin
@@ -775,7 +786,7 @@ module ilm_order_select
 
   always_comb begin
     sat_count = '0;
-    for (int index = 0; index < 4 * Layers; index++) begin
+    for (int index = 0; index < 2 * Slots * Layers; index++) begin
       sat_count += SatW'(write_sat[index]);
     end
   end

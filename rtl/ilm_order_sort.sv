@@ -8,11 +8,12 @@ module ilm_order_sort
     localparam int unsigned RowExpW = 12,
     localparam int unsigned MseW = 33,
     localparam int unsigned XiW = 32,
-    localparam int unsigned PoolLanes = 2 * Layers,
+    localparam int unsigned Slots = Cfg.order_macs / Layers,
+    localparam int unsigned PoolLanes = Slots * Layers,
     localparam int unsigned PoolAW = 32,
     localparam int unsigned PoolBW = 26,
     localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
-    localparam int unsigned PoolTagW = 12
+    localparam int unsigned PoolTagW = 24
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -77,8 +78,8 @@ module ilm_order_sort
   localparam int unsigned XW = DotW + IotaW;
   localparam int unsigned MantW = 24;
   localparam int unsigned ShiftW = 7;
-  localparam int unsigned HalfLanes = Layers;
-  localparam int unsigned SatW = $clog2(4 * Layers + 2);
+  localparam int unsigned UpdateRows = Slots / 2;
+  localparam int unsigned SatW = $clog2(4 * UpdateRows * Layers + 2);
 
   typedef enum logic [2:0] {
     SRT_IDLE,
@@ -206,17 +207,13 @@ module ilm_order_sort
   logic [NormW-1:0] pick_rounded;
   assign pick_rounded = (pick_norm + NormW'(1 << 11)) >> 12;
 
-  // pool requests: norms and dots take two rows per request, updates one row
+  // pool requests: norms and dots take one row per slot, an update takes two slots per row,
+  // the row and its feedback row
 
-  logic [RowW-1:0] first_row;
-  logic [RowW-1:0] second_row;
-  logic second_valid;
-  logic issue_ok;
-  srt_op_e issue_op;
-
-  assign first_row = lowest(todo);
-  assign second_row = lowest(todo & ~(Layers'(1) << first_row));
-  assign second_valid = $countones(todo) > 1;
+  logic    [ RowW-1:0] slot_row  [Slots];
+  logic    [Slots-1:0] slot_used;
+  logic                issue_ok;
+  srt_op_e             issue_op;
 
   always_comb begin
     issue_op = OP_NORM;
@@ -238,9 +235,31 @@ module ilm_order_sort
     endcase
   end
 
+  always_comb begin
+    logic [Layers-1:0] rest;
+    int unsigned per_request;
+    rest = todo;
+    per_request = (issue_op == OP_UPDATE) ? UpdateRows : Slots;
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_row[slot]  = lowest(rest);
+      slot_used[slot] = 32'(slot) < per_request && rest != '0;
+      if (slot_used[slot]) begin
+        rest = rest & ~(Layers'(1) << slot_row[slot]);
+      end
+    end
+  end
+
+  logic [Slots*RowW-1:0] slot_rows;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      slot_rows[slot*RowW+:RowW] = slot_row[slot];
+    end
+  end
+
   assign pool_req_valid = issue_ok;
   assign pool_conj = issue_op != OP_UPDATE;
-  assign pool_tag = PoolTagW'({issue_op, second_valid, second_row, first_row});
+  assign pool_tag = PoolTagW'({issue_op, slot_used, slot_rows});
 
   always_comb begin
     for (int lane = 0; lane < PoolLanes; lane++) begin
@@ -249,39 +268,34 @@ module ilm_order_sort
       pool_b_re[lane] = '0;
       pool_b_im[lane] = '0;
     end
-    for (int col = 0; col < Layers; col++) begin
-      case (issue_op)
-        OP_UPDATE: begin
-          pool_a_re[col] = PoolAW'(om_re[current][col]);
-          pool_a_im[col] = PoolAW'(om_im[current][col]);
-          pool_a_re[HalfLanes+col] = PoolAW'(xi_re[current][col]);
-          pool_a_im[HalfLanes+col] = PoolAW'(xi_im[current][col]);
-          pool_b_re[col] = PoolBW'(coef_re[first_row]);
-          pool_b_im[col] = PoolBW'(coef_im[first_row]);
-          pool_b_re[HalfLanes+col] = PoolBW'(coef_re[first_row]);
-          pool_b_im[HalfLanes+col] = PoolBW'(coef_im[first_row]);
-        end
-        OP_DOT: begin
-          pool_a_re[col] = PoolAW'(om_re[first_row][col]);
-          pool_a_im[col] = PoolAW'(om_im[first_row][col]);
-          pool_a_re[HalfLanes+col] = PoolAW'(om_re[second_row][col]);
-          pool_a_im[HalfLanes+col] = PoolAW'(om_im[second_row][col]);
-          pool_b_re[col] = PoolBW'(om_re[current][col]);
-          pool_b_im[col] = PoolBW'(om_im[current][col]);
-          pool_b_re[HalfLanes+col] = PoolBW'(om_re[current][col]);
-          pool_b_im[HalfLanes+col] = PoolBW'(om_im[current][col]);
-        end
-        default: begin
-          pool_a_re[col] = PoolAW'(om_re[first_row][col]);
-          pool_a_im[col] = PoolAW'(om_im[first_row][col]);
-          pool_a_re[HalfLanes+col] = PoolAW'(om_re[second_row][col]);
-          pool_a_im[HalfLanes+col] = PoolAW'(om_im[second_row][col]);
-          pool_b_re[col] = PoolBW'(om_re[first_row][col]);
-          pool_b_im[col] = PoolBW'(om_im[first_row][col]);
-          pool_b_re[HalfLanes+col] = PoolBW'(om_re[second_row][col]);
-          pool_b_im[HalfLanes+col] = PoolBW'(om_im[second_row][col]);
-        end
-      endcase
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int col = 0; col < Layers; col++) begin
+        case (issue_op)
+          OP_UPDATE: begin
+            if (slot % 2 == 0) begin
+              pool_a_re[slot*Layers+col] = PoolAW'(om_re[current][col]);
+              pool_a_im[slot*Layers+col] = PoolAW'(om_im[current][col]);
+            end else begin
+              pool_a_re[slot*Layers+col] = PoolAW'(xi_re[current][col]);
+              pool_a_im[slot*Layers+col] = PoolAW'(xi_im[current][col]);
+            end
+            pool_b_re[slot*Layers+col] = PoolBW'(coef_re[slot_row[slot/2]]);
+            pool_b_im[slot*Layers+col] = PoolBW'(coef_im[slot_row[slot/2]]);
+          end
+          OP_DOT: begin
+            pool_a_re[slot*Layers+col] = PoolAW'(om_re[slot_row[slot]][col]);
+            pool_a_im[slot*Layers+col] = PoolAW'(om_im[slot_row[slot]][col]);
+            pool_b_re[slot*Layers+col] = PoolBW'(om_re[current][col]);
+            pool_b_im[slot*Layers+col] = PoolBW'(om_im[current][col]);
+          end
+          default: begin
+            pool_a_re[slot*Layers+col] = PoolAW'(om_re[slot_row[slot]][col]);
+            pool_a_im[slot*Layers+col] = PoolAW'(om_im[slot_row[slot]][col]);
+            pool_b_re[slot*Layers+col] = PoolBW'(om_re[slot_row[slot]][col]);
+            pool_b_im[slot*Layers+col] = PoolBW'(om_im[slot_row[slot]][col]);
+          end
+        endcase
+      end
     end
   end
 
@@ -291,70 +305,77 @@ module ilm_order_sort
   assign issue = pool_req_valid && pool_req_ready;
 
   always_comb begin
-    issued_rows = Layers'(1) << first_row;
-    if (issue_op != OP_UPDATE && second_valid) begin
-      issued_rows = issued_rows | (Layers'(1) << second_row);
+    issued_rows = '0;
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (slot_used[slot]) begin
+        issued_rows = issued_rows | (Layers'(1) << slot_row[slot]);
+      end
     end
   end
 
   // responses: sums for norms and dots, rounding for updates
 
   srt_op_e rsp_op;
-  logic rsp_second;
-  logic [RowW-1:0] rsp_first_row;
-  logic [RowW-1:0] rsp_second_row;
+  logic [Slots-1:0] rsp_used;
+  logic [RowW-1:0] rsp_row[Slots];
 
-  assign rsp_op = srt_op_e'(pool_rsp_tag[2*RowW+2:2*RowW+1]);
-  assign rsp_second = pool_rsp_tag[2*RowW];
-  assign rsp_first_row = pool_rsp_tag[RowW-1:0];
-  assign rsp_second_row = pool_rsp_tag[2*RowW-1:RowW];
+  assign rsp_op   = srt_op_e'(pool_rsp_tag[Slots*RowW+Slots+:2]);
+  assign rsp_used = pool_rsp_tag[Slots*RowW+:Slots];
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      rsp_row[slot] = pool_rsp_tag[slot*RowW+:RowW];
+    end
+  end
 
   logic sum_valid;
   srt_op_e sum_op;
-  logic sum_second;
-  logic [RowW-1:0] sum_first_row;
-  logic [RowW-1:0] sum_second_row;
-  logic signed [DotW-1:0] sum_re[2];
-  logic signed [DotW-1:0] sum_im[2];
+  logic [Slots-1:0] sum_used;
+  logic [RowW-1:0] sum_row[Slots];
+  logic signed [DotW-1:0] sum_re[Slots];
+  logic signed [DotW-1:0] sum_im[Slots];
 
   always_ff @(posedge clk) begin
-    sum_op <= rsp_op;
-    sum_second <= rsp_second;
-    sum_first_row <= rsp_first_row;
-    sum_second_row <= rsp_second_row;
-    for (int half = 0; half < 2; half++) begin
+    sum_op   <= rsp_op;
+    sum_used <= rsp_used;
+    for (int slot = 0; slot < Slots; slot++) begin
       logic signed [DotW-1:0] acc_re;
       logic signed [DotW-1:0] acc_im;
       acc_re = '0;
       acc_im = '0;
       for (int col = 0; col < Layers; col++) begin
-        acc_re += DotW'($signed(pool_rsp_re[half*HalfLanes+col]));
-        acc_im += DotW'($signed(pool_rsp_im[half*HalfLanes+col]));
+        acc_re += DotW'($signed(pool_rsp_re[slot*Layers+col]));
+        acc_im += DotW'($signed(pool_rsp_im[slot*Layers+col]));
       end
-      sum_re[half] <= acc_re;
-      sum_im[half] <= acc_im;
+      sum_re[slot]  <= acc_re;
+      sum_im[slot]  <= acc_im;
+      sum_row[slot] <= rsp_row[slot];
     end
   end
 
   // update rounding, first stage: add half and shift
 
   logic upd_valid;
-  logic [RowW-1:0] upd_row;
+  logic [UpdateRows-1:0] upd_used;
+  logic [RowW-1:0] upd_row[UpdateRows];
   logic signed [PoolPW-1:0] upd_re[PoolLanes];
   logic signed [PoolPW-1:0] upd_im[PoolLanes];
 
   always_ff @(posedge clk) begin
-    logic [ShiftW-1:0] amount;
-    logic signed [PoolPW:0] half;
-    upd_row <= rsp_first_row;
-    amount = coef_shift[rsp_first_row];
-    if (amount > ShiftW'(PoolPW)) begin
-      amount = ShiftW'(PoolPW);
-    end
-    half = (amount == '0) ? '0 : (PoolPW + 1)'(1) <<< (amount - 1'b1);
-    for (int lane = 0; lane < PoolLanes; lane++) begin
-      upd_re[lane] <= PoolPW'(((PoolPW + 1)'($signed(pool_rsp_re[lane])) + half) >>> amount);
-      upd_im[lane] <= PoolPW'(((PoolPW + 1)'($signed(pool_rsp_im[lane])) + half) >>> amount);
+    for (int row = 0; row < UpdateRows; row++) begin
+      logic [ShiftW-1:0] amount;
+      logic signed [PoolPW:0] half;
+      upd_row[row]  <= rsp_row[row];
+      upd_used[row] <= rsp_used[row];
+      amount = coef_shift[rsp_row[row]];
+      if (amount > ShiftW'(PoolPW)) begin
+        amount = ShiftW'(PoolPW);
+      end
+      half = (amount == '0) ? '0 : (PoolPW + 1)'(1) <<< (amount - 1'b1);
+      for (int lane = 2 * row * Layers; lane < 2 * (row + 1) * Layers; lane++) begin
+        upd_re[lane] <= PoolPW'(((PoolPW + 1)'($signed(pool_rsp_re[lane])) + half) >>> amount);
+        upd_im[lane] <= PoolPW'(((PoolPW + 1)'($signed(pool_rsp_im[lane])) + half) >>> amount);
+      end
     end
   end
 
@@ -386,26 +407,32 @@ module ilm_order_sort
     return XiW'(value);
   endfunction
 
-  logic [4*Layers-1:0] upd_sat;
+  logic [UpdateRows*4*Layers-1:0] upd_sat;
 
   always_ff @(posedge clk) begin
     upd_sat <= '0;
-    if (upd_valid) begin
-      for (int col = 0; col < Layers; col++) begin
-        logic [3:0] sat;
-        om_re[upd_row][col] <= sat_q(
-            (PoolPW + 1)'(om_re[upd_row][col]) - (PoolPW + 1)'(upd_re[col]), sat[0]
-        );
-        om_im[upd_row][col] <= sat_q(
-            (PoolPW + 1)'(om_im[upd_row][col]) - (PoolPW + 1)'(upd_im[col]), sat[1]
-        );
-        xi_re[upd_row][col] <= sat_x(
-            (PoolPW + 1)'(xi_re[upd_row][col]) - (PoolPW + 1)'(upd_re[HalfLanes+col]), sat[2]
-        );
-        xi_im[upd_row][col] <= sat_x(
-            (PoolPW + 1)'(xi_im[upd_row][col]) - (PoolPW + 1)'(upd_im[HalfLanes+col]), sat[3]
-        );
-        upd_sat[4*col+:4] <= sat;
+    for (int row = 0; row < UpdateRows; row++) begin
+      if (upd_valid && upd_used[row]) begin
+        for (int col = 0; col < Layers; col++) begin
+          logic [3:0] sat;
+          om_re[upd_row[row]][col] <= sat_q(
+              (PoolPW + 1)'(om_re[upd_row[row]][col]) - (PoolPW + 1)'(upd_re[2*row*Layers+col]),
+              sat[0]
+          );
+          om_im[upd_row[row]][col] <= sat_q(
+              (PoolPW + 1)'(om_im[upd_row[row]][col]) - (PoolPW + 1)'(upd_im[2*row*Layers+col]),
+              sat[1]
+          );
+          xi_re[upd_row[row]][col] <= sat_x(
+              (PoolPW + 1)'(xi_re[upd_row[row]][col]) - (PoolPW + 1)'(upd_re[(2*row+1)*Layers+col]),
+              sat[2]
+          );
+          xi_im[upd_row[row]][col] <= sat_x(
+              (PoolPW + 1)'(xi_im[upd_row[row]][col]) - (PoolPW + 1)'(upd_im[(2*row+1)*Layers+col]),
+              sat[3]
+          );
+          upd_sat[(row*Layers+col)*4+:4] <= sat;
+        end
       end
     end
     if (state == SRT_IDLE && in_valid) begin
@@ -424,17 +451,14 @@ module ilm_order_sort
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
-      if (sum_op == OP_NORM) begin
-        norm[sum_first_row] <= NormW'(sum_re[0]);
-        if (sum_second) begin
-          norm[sum_second_row] <= NormW'(sum_re[1]);
-        end
-      end else begin
-        dot_re[sum_first_row] <= sum_re[0];
-        dot_im[sum_first_row] <= sum_im[0];
-        if (sum_second) begin
-          dot_re[sum_second_row] <= sum_re[1];
-          dot_im[sum_second_row] <= sum_im[1];
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (sum_used[slot]) begin
+          if (sum_op == OP_NORM) begin
+            norm[sum_row[slot]] <= NormW'(sum_re[slot]);
+          end else begin
+            dot_re[sum_row[slot]] <= sum_re[slot];
+            dot_im[sum_row[slot]] <= sum_im[slot];
+          end
         end
       end
     end
@@ -690,7 +714,7 @@ module ilm_order_sort
 
   always_comb begin
     sat_count = SatW'(coef_sat);
-    for (int index = 0; index < 4 * Layers; index++) begin
+    for (int index = 0; index < 4 * UpdateRows * Layers; index++) begin
       sat_count += SatW'(upd_sat[index]);
     end
   end
