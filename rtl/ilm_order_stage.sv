@@ -109,6 +109,25 @@ module ilm_order_stage
     endcase
   endfunction
 
+  // 1/c_M as V_M * 2^-v_M
+  function automatic logic [23:0] recip_const(logic [3:0] code);
+    case (code)
+      ILM_MOD_QPSK: return 24'd8388608;
+      ILM_MOD_QAM16: return 24'd13421773;
+      ILM_MOD_QAM64: return 24'd12782641;
+      default: return 24'd12632257;
+    endcase
+  endfunction
+
+  function automatic logic [4:0] recip_exp(logic [3:0] code);
+    case (code)
+      ILM_MOD_QPSK: return 5'd24;
+      ILM_MOD_QAM16: return 5'd27;
+      ILM_MOD_QAM64: return 5'd29;
+      default: return 5'd31;
+    endcase
+  endfunction
+
   function automatic logic [BitW-1:0] msb_index(logic [EtaW-1:0] value);
     logic [BitW-1:0] index;
     index = '0;
@@ -223,6 +242,73 @@ module ilm_order_stage
     if (rsqrt_rsp_valid[1]) begin
       sigma_mant <= rsqrt_rsp.mant;
       sigma_exp  <= rsqrt_rsp.exponent;
+    end
+  end
+
+  // energy weights v = (1 - MSE) / c_M of the stages, formed while the stage weights are fed
+
+  localparam int unsigned EnergyW = MseW + 24;
+
+  logic [        2:0] energy_valid;
+  logic [   RowW-1:0] energy_row   [     3];
+  logic [   MseW-1:0] energy_a;
+  logic [       23:0] energy_b;
+  logic [EnergyW-1:0] energy_prod;
+  logic [       15:0] energy_mant  [Layers];
+  logic [        5:0] energy_shift [Layers];
+
+  always_ff @(posedge clk) begin
+    energy_a <= (LayerCntW'(feed_row) < hdr.job.layers) ? MseW'(64'h1_0000_0000) - mse[feed_row] : '0;
+    energy_b <= recip_const(hdr.job.layer_code[hdr.perm[feed_row]]);
+    energy_row[0] <= feed_row;
+    energy_row[1] <= energy_row[0];
+    energy_row[2] <= energy_row[1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      energy_valid <= '0;
+    end else begin
+      energy_valid <= {energy_valid[1:0], feed_valid};
+    end
+  end
+
+  ilm_order_mult #(
+      .AW     (MseW),
+      .BW     (24),
+      .ASigned(1'b0),
+      .BSigned(1'b0)
+  ) u_energy (
+      .clk(clk),
+      .a  (energy_a),
+      .b  (energy_b),
+      .p  (energy_prod)
+  );
+
+  // the mantissa takes the top 16 bits, rounded, and one bit less if rounding carries out
+  always_ff @(posedge clk) begin
+    logic [ 6:0] length;
+    logic [ 6:0] amount;
+    logic [16:0] rounded;
+    logic [ 6:0] shift;
+    length = '0;
+    for (int pos = 0; pos < EnergyW; pos++) begin
+      if (energy_prod[pos]) begin
+        length = 7'(pos + 1);
+      end
+    end
+    amount = (length > 7'd16) ? length - 7'd16 : '0;
+    rounded = 17'(((EnergyW + 1)'(energy_prod)
+        + ((amount == '0) ? '0 : (EnergyW + 1)'(1) << (amount - 1'b1))) >> amount);
+    shift = 7'd48 + 7'(recip_exp(hdr.job.layer_code[hdr.perm[energy_row[2]]])) - length;
+    if (energy_valid[2]) begin
+      if (rounded[16]) begin
+        energy_mant[energy_row[2]]  <= 16'h8000;
+        energy_shift[energy_row[2]] <= 6'(shift - 1'b1);
+      end else begin
+        energy_mant[energy_row[2]]  <= 16'(rounded);
+        energy_shift[energy_row[2]] <= 6'(shift);
+      end
     end
   end
 
@@ -412,6 +498,8 @@ module ilm_order_stage
         if (col < int'(round_stage) && stage_live[round_stage] && stage_live[col]) begin
           feedback[round_stage][col] <= {term_im, term_re};
           term_sat[2*col+:2] <= {sat_im, sat_re};
+        end else if (col == int'(round_stage) && stage_live[round_stage]) begin
+          feedback[round_stage][col] <= (2 * CoefW)'({energy_shift[col], energy_mant[col]});
         end else begin
           feedback[round_stage][col] <= '0;
         end

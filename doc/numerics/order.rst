@@ -224,7 +224,7 @@ A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``t``, ``τ``,
 Structure and timing
 ~~~~~~~~~~~~~~~~~~~~
 
-The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The Q1 rows are kept in a RAM with three job slots, so a job's rows stay readable from capture until its filter pass while the next two jobs are captured.
+The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The sections of the detection modes, described in the next section, sit between the correction and the filter. The Q1 rows are kept in a RAM with ten job slots, so a job's rows stay readable from capture until its filter pass while later jobs are captured.
 
 The Gram array has ``Lmax + 1`` complex MACs and covers the ``Lmax (Lmax + 1) / 2`` entries of ``G`` for one Q word in ``Lmax / 2`` cycles. Q words are therefore taken at most once every ``Lmax / 2`` cycles. The correction section has ``Lmax`` complex MACs, each pass multiplying one scalar by one row per cycle. It forms ``ζ`` in ``Lmax`` cycles, ``H`` in ``Lmax (Lmax + 1) / 2`` cycles and ``τ'`` in another ``Lmax (Lmax + 1) / 2`` cycles, and drains its pipeline after each pass. The filter array already spans every column, so the full rows of ``τ'`` cost it no cycles.
 

@@ -5,7 +5,7 @@ In decision-feedback and Chase modes ``ilm_order`` turns one QR result into the 
 
 The definitions of the LMMSE section hold here unless this section says otherwise: ``L``, ``P``, ``rnd``, ``rsqrt``, the inputs ``ρ``, ``u``, ``f``, ``κ``, ``σ̂``, ``E`` and ``perm``, the constants ``c_M``, ``K_M``, ``k_M``, ``V_M`` and ``v_M``, and the triangular inverse ``t``, its normalized rows ``τ`` with scales ``h_k``, the scaled rows ``ζ`` and the correction ``D``, all bit for bit. ``bitlen`` is defined in the QR lane section. Every sum is exact. ``sat`` and ``rnd`` act on each part of a complex value, and each part that a ``sat`` clamps counts one saturation.
 
-A job is singular when it is singular in LMMSE mode or when ``σ̂ = 0``. A singular job writes zero filter coefficients, zero feedback terms, ``s_F = 0``, ``s_B = 0`` and zero weights, takes ``perm`` as received for its stage order and counts nothing.
+The modes are those of the job's ``mode`` field: 1 is decision feedback and 2 is Chase. The value 3, which the scheduler never sends, is processed as LMMSE. A job is singular when it is singular in LMMSE mode or when ``σ̂ = 0``. A singular job writes zero filter coefficients, zero feedback terms, ``s_F = 0``, ``s_B = 0`` and zero weights, takes ``perm`` as received for its stage order and counts nothing.
 
 Scaled and corrected rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -48,6 +48,8 @@ Stages
 Stage ``s`` takes the modulation code ``job.layer_code[o[s]]`` and its constants. ``μ_s`` stands for ``σ^2 / d_ss^2``, the MSE of the stage, and ``d_s = 2^32 - μ_s`` for ``1 - σ^2 / d_ss^2``. A stage is dead when its code is not 1 to 4 or when ``d_s < 2^24``. The bound keeps the unbiasing factor ``d_ss^2 / (d_ss^2 - σ^2) = 2^32 / d_s`` at 256 or less. A dead stage gets a zero filter row, zero feedback terms in its own word and zero terms ``fb_us`` in the words of every later stage ``u``, and ``w_m = 0``, ``w_s = 0``. It still takes part in the post-sort.
 
 For each live stage, the LLR weight ``w = (d_ss^2 - σ^2) / (σ^2 c_M) = d_s / (μ_s c_M)`` and the stage gain ``g_s`` with exponent ``b_s``, which together stand for ``sqrt(c_M) d_ss^2 / (d_ss^2 - σ^2)``, are formed from ``μ_s`` and ``d_s`` by the steps of the LLR weight and unbiased row gain of the LMMSE section, with ``μ_s`` and ``d_s`` in place of ``μ_k`` and ``d_k``. A live ``w_m`` clamped to ``2^16 - 1`` counts once.
+
+The stage's energy weight ``v = (1 - σ^2 / d_ss^2) / c_M`` of the stage metric is ``v = v_m * 2^-v_sh``, formed from ``e_s = d_s * V_M`` (exact), which stands for ``v * 2^(32 + v_M)``. ``v_sh`` is the largest ``h`` in 0 to 63 for which ``v_m(h) = rnd(e_s, 32 + v_M - h)`` is below ``2^16``, and ``v_m = v_m(h)``. Since ``v`` is below 1, ``v_m(0)`` is always below ``2^16`` and nothing clamps. A dead stage has ``v_m = 0`` and ``v_sh = 0``.
 
 Filter
 ~~~~~~
@@ -102,7 +104,7 @@ so that ``b_st = fb_st * 2^(s_B - 16)``. Each saturated part counts once. Every 
 List-layer selection
 ~~~~~~~~~~~~~~~~~~~~
 
-In Chase mode with a list size ``q`` of 2 or more, the first stage is chosen by Selection Algorithm #1: the candidate row ``k`` that, when detected first with the other layers in BLAST order, maximizes the least of the stage SNRs ``γ_q^2 d_00^2 / σ^2``, ``d_11^2 / σ^2`` and so on, where ``γ_q^2`` is the SNR gain of a list of ``q`` symbols. In terms of stage MSEs this minimizes the largest of ``μ_0 / γ_q^2``, ``μ_1``, ``μ_2`` and so on. A list size above 8 is taken as 8. With a list size of 1 there is no selection, so Chase mode with ``q = 1`` gives exactly the stage order, filter, feedback terms and weights of decision-feedback mode.
+In Chase mode with a list size ``q`` of 2 or more, the first stage is chosen by Selection Algorithm #1: the candidate row ``k`` that, when detected first with the other layers in BLAST order, maximizes the least of the stage SNRs ``γ_q^2 d_00^2 / σ^2``, ``d_11^2 / σ^2`` and so on, where ``γ_q^2`` is the SNR gain of a list of ``q`` symbols. In terms of stage MSEs this minimizes the largest of ``μ_0 / γ_q^2``, ``μ_1``, ``μ_2`` and so on. A list size above 8 is taken as 8. With a list size of 0 or 1 there is no selection, so Chase mode with ``q = 1`` gives exactly the stage order, filter, feedback terms and weights of decision-feedback mode, and the selection is also skipped when ``L = 1``.
 
 The list gains are powers of two, ``γ_q^2 = 2^(g)``, with ``g`` from the table below. ``∞`` means a full QPSK list, which never misses the transmitted symbol, and then the first stage does not enter the maximum.
 
@@ -170,7 +172,7 @@ A job in decision-feedback or Chase mode writes its group's filter words, then f
    * - Filter word ``n * P/8 + b``
      - ``f`` of the stage ``s`` with ``o[s] = n``, ports ``8b`` to ``8b+7``, laid out as in LMMSE mode. Natural layers ``n >= L`` and dead stages have zero coefficients.
    * - Feedback word ``s``
-     - ``fb_st`` in field ``t`` (bits ``[36t+35:36t]``, real part in the low 18 bits) for ``t < s``, zero elsewhere. Words ``s >= L`` are zero.
+     - ``fb_st`` in field ``t`` (bits ``[36t+35:36t]``, real part in the low 18 bits) for ``t < s``. Field ``s`` holds the stage's energy weight, ``v_m`` in bits ``[36s+15:36s]`` and ``v_sh`` in bits ``[36s+21:36s+16]``. Every other bit is zero, and so are words ``s >= L``.
    * - Record word 0
      - ``ilm_layer_rec_t`` of natural layer ``n`` at bits ``[36n+35:36n]``: ``w_m`` and ``w_s`` of the stage ``s`` with ``o[s] = n``, ``ue = job.layer_ue[n]``, ``mod_code = job.layer_code[n]``, ``rsvd = 0``. Natural layers ``n >= L`` have a zero record.
    * - Record word 1
@@ -182,3 +184,34 @@ Saturation count
 ~~~~~~~~~~~~~~~~
 
 A job in decision-feedback or Chase mode adds to ``WEIGHT_SAT`` one count for each saturated part of ``t``, ``τ``, ``ζ`` and ``ω`` in rows below ``L``, one for each clamped part of ``D_ab`` with ``a <= b``, one for each saturated part in the post-sort updates of ``ω`` and ``ξ`` and each replaced ``s_j``, one for each saturated part of ``Ψ`` and ``W`` in the selection, one for each ``w_m`` of a live stage clamped to ``2^16 - 1``, one each for a clamped ``s_F`` and a clamped ``s_B``, and one for each saturated part of ``f`` and ``fb``. A singular job counts nothing. The ``μ`` clamp is not counted.
+
+Structure and timing
+~~~~~~~~~~~~~~~~~~~~
+
+The detection modes add three sections between the correction and the filter: the list-layer selection, the post-sort and the stage section, which forms the stage weights, filter gains and feedback terms. The correction section writes ``ω`` in place of ``τ'``, and the filter and output sections are shared with LMMSE mode. A job in LMMSE mode passes the new sections in a few cycles, and a decision-feedback job passes the selection likewise.
+
+The new sections draw their complex products from one pool of ``order_macs`` complex multipliers (32 in the reference and 16 in the implementation configuration), which takes one request per cycle, round robin, and returns the products 4 cycles later. A request covers ``order_macs / Lmax`` rows of ``Lmax`` products each. At ``L = 8`` a Chase job needs about 170 pool requests: about 110 for the selection (the MSE matrix, then per step the pivot reciprocals, coefficients and Schur updates of all candidates), about 40 for the post-sort (norms, dot products, and row updates that carry the feedback row beside the working row) and 17 for the stage section. The coefficient mantissas of the post-sort (``d_j * ι``, 54 by 26 bits) use two multipliers of their own in each post-sort engine, and the stage weights use the weight datapath of the LMMSE section.
+
+Each step of the post-sort and of the selection waits on the reciprocal square root of its pivot, so a section's time per job is set by the number of steps rather than by its products. At ``L = 8`` a Chase job holds a selection engine for about 500 cycles and a post-sort engine for about 310. Three selection engines and two post-sort engines therefore take jobs in turn, and leave them in the same turn, so job order holds. The Q1 row store keeps ten jobs, one for every job that can sit between capture and the filter pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Job interval at ``L = 8``, reference configuration, back to back, decision feedback
+     - 151.9 cycles
+     - ``make test-order``
+   * - Job interval at ``L = 8``, reference configuration, back to back, Chase with ``q = 8``
+     - 186.9 cycles
+     - ``make test-order``
+   * - Job interval at ``L = 4``, implementation configuration, back to back, decision feedback
+     - 80.9 cycles
+     - ``make test-order``
+   * - Job interval at ``L = 4``, implementation configuration, back to back, Chase with ``q = 8``
+     - 79.3 cycles
+     - ``make test-order``
+
+The specification's limit is 200 cycles per job in every mode.

@@ -125,6 +125,7 @@ struct Expected {
   int saturations = 0;
   int filter_shift = 0;
   int feedback_shift = 0;
+  bool energy_unchecked = false;
 
   int index_of(int offset) const {
     for (size_t n = 0; n < offsets.size(); ++n)
@@ -181,6 +182,17 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
   job.words.back().last = true;
 }
 
+// the stage energy weights v_m, v_sh of the feedback words, where the model gives them
+template <class R>
+auto energy_weight(const R& order, int stage, uint64_t* field) -> decltype(order.v_m[0], order.v_sh[0], bool()) {
+  *field = uint64_t(order.v_m[stage] & 0xffff) | (uint64_t(order.v_sh[stage] & 0x3f) << 16);
+  return true;
+}
+
+bool energy_weight(...) { return false; }
+
+bool energy_unchecked = false;
+
 // every word of the group's filter and record regions, from the model's order kernel
 Expected expected_of(const Job& job) {
   const int layers = job.in.layers;
@@ -224,6 +236,13 @@ Expected expected_of(const Job& job) {
         cint b = order.feedback[stage][t];
         put_bits(word.data(), 36 * t, 18, uint64_t(b.real()) & 0x3ffff);
         put_bits(word.data(), 36 * t + 18, 18, uint64_t(b.imag()) & 0x3ffff);
+      }
+      uint64_t field = 0;
+      if (stage < layers) {
+        if (energy_weight(order, stage, &field))
+          put_bits(word.data(), 36 * stage, 36, field);
+        else
+          out.energy_unchecked = energy_unchecked = true;
       }
       out.offsets.push_back(kFeedbackBase + stage);
       out.data.push_back(word);
@@ -549,6 +568,9 @@ class Bench {
       error(name + ": word offset " + std::to_string(offset) + " written twice");
     } else {
       seen_[size_t(index)] = true;
+      if (want.energy_unchecked && offset >= kFeedbackBase && offset < kRecordBase &&
+          offset - kFeedbackBase < want.layers)
+        put_bits(data.data(), 36 * (offset - kFeedbackBase), 36, 0);
       if (data != want.data[size_t(index)]) {
         std::string what = describe(want, index, data);
         error(name + ": word " + std::to_string(offset) + " " + what);
@@ -1120,6 +1142,13 @@ int main(int argc, char** argv) {
       bench.error("throughput run ended with " + std::to_string(lasts.size()) + " jobs");
     }
     report(name, bench.result());
+  }
+
+  // the energy field of each feedback word needs the model's v_m and v_sh
+  if (energy_unchecked) {
+    std::printf("FAIL energy-weights: the model gives no stage energy weights, so field s of "
+                "feedback word s was not checked\n");
+    ++failed;
   }
 
   std::printf("%d passed, %d failed\n", passed, failed);
