@@ -40,7 +40,7 @@ The post-sort runs ``L`` steps on the working rows ``ω_j`` (``L`` complex entri
 
 ``c_j * 2^-s_j`` approximates ``d_j / n_(p_s)``, exactly as the projection coefficient of the QR lane. Stage ``s`` detects natural layer ``o[s] = perm[p_s]``. Its residual row ``ω^s`` and feedback row ``ξ^s`` are row ``p_s`` of ``ω`` and ``ξ`` as they stand when it is taken, since no later step changes them.
 
-In exact arithmetic ``ω^s = ŝ * (row s of D^-1 Θ^H)``, so the filter row of stage ``s`` is ``ω^s Q̂1^H / ŝ``, and ``ξ^s`` holds row ``s`` of the feedback matrix ``M = D^-1 L`` at the columns ``p_t``, so ``M_st = ξ^s_(p_t) * 2^-16`` for ``t < s``. ``ξ^s`` is zero at the columns of later stages.
+Write the extended channel in stage order as ``Q' Λ``, with ``Λ`` lower triangular and ``Δ = diag(d_ss)`` its diagonal (the ``D`` of the reference document's ``F = D^-1 Θ^H Q1^H``, not the correction ``D`` above), and ``Θ`` the unitary matrix whose columns are the normalized residual rows. In exact arithmetic ``ω^s = ŝ * (row s of Δ^-1 Θ^H)``, so the filter row of stage ``s`` is ``ω^s Q̂1^H / ŝ``, and ``ξ^s`` holds row ``s`` of the unit lower-triangular feedback matrix ``M = Δ^-1 Λ`` at the columns ``p_t``, so ``M_st = ξ^s_(p_t) * 2^-16`` for ``t < s``. ``ξ^s`` is zero at the columns of later stages.
 
 Stages
 ~~~~~~
@@ -61,7 +61,7 @@ The job's reciprocal noise level is ``(β_σ, b_σ) = rsqrt(σ̂^2)``, so that `
 * ``v_sp = rnd(acc_sp, 23)``.
 * ``φ_sp = rnd(v_sp * G_s, 20)``, which fits in 33 bits.
 
-``F_sp = φ_sp * 2^(c_s)`` in grid units per unit of ``y``, with ``c_s = 2 b_s + 56 - k_M - E + b_σ``, where ``k_M`` is that of the stage's own modulation. This is ``sqrt(c_M) d_ss^2 / (d_ss^2 - σ^2) * (D^-1 Θ^H Q̂1^H)_sp * 2^-E``, the unbiased front-end output of stage ``s`` in its grid units.
+``F_sp = φ_sp * 2^(c_s)`` in grid units per unit of ``y``, with ``c_s = 2 b_s + 56 - k_M - E + b_σ``, where ``k_M`` is that of the stage's own modulation. This is ``sqrt(c_M) d_ss^2 / (d_ss^2 - σ^2) * (Δ^-1 Θ^H Q̂1^H)_sp * 2^-E``, the unbiased front-end output of stage ``s`` in its grid units.
 
 The filter shift ``s_F`` and the coefficients ``f`` follow from ``φ`` and ``c_s`` by the rule of the LMMSE section, with live stages in place of live rows. The row of stage ``s`` is stored as the filter of natural layer ``o[s]``.
 
