@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -357,6 +358,7 @@ struct CaseResult {
   std::vector<long> last_cycles;
   long jobs_checked = 0;
   long saturations = 0;
+  std::map<int, std::map<int, Word288>> written;  // by seq, then word offset, as the unit wrote it
 };
 
 class Bench {
@@ -568,6 +570,7 @@ class Bench {
       error(name + ": word offset " + std::to_string(offset) + " written twice");
     } else {
       seen_[size_t(index)] = true;
+      result_.written[seq][offset] = data;
       if (want.energy_unchecked && offset >= kFeedbackBase && offset < kRecordBase &&
           offset - kFeedbackBase < want.layers)
         put_bits(data.data(), 36 * (offset - kFeedbackBase), 36, 0);
@@ -977,6 +980,51 @@ void expect_dead(const std::vector<Job>& jobs, const CaseResult& result, Bench& 
   }
 }
 
+// Chase with a list of one is decision feedback exactly: each decision-feedback job is followed
+// by the same job in Chase mode, and the unit must write the same words apart from the mode
+std::vector<Job> list_one_jobs(ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int n = 0; n < 6; ++n) {
+    Job job;
+    if (n < 2) {
+      job = random_job(rng);
+    } else {
+      job = channel_job(kLayers, kronecker(kLayers, 4.0, rng), in_range_ratio(rng), rng);
+      finish(job, rng);
+    }
+    job.mode = kDf;
+    job.list_size = 1;
+    jobs.push_back(job);
+    job.mode = kChase;
+    jobs.push_back(job);
+  }
+  return jobs;
+}
+
+void expect_list_one(const std::vector<Job>& jobs, const CaseResult& result, Bench& bench) {
+  for (size_t n = 0; n + 1 < jobs.size(); n += 2) {
+    auto df = result.written.find(jobs[n].seq);
+    auto chase = result.written.find(jobs[n + 1].seq);
+    if (df == result.written.end() || chase == result.written.end() ||
+        df->second.size() != chase->second.size()) {
+      bench.error("a decision-feedback job and its Chase twin did not write the same words");
+      continue;
+    }
+    for (const auto& [offset, word] : df->second) {
+      Word288 a = word;
+      Word288 b = chase->second.count(offset) ? chase->second.at(offset) : Word288{};
+      if (offset == kRecordBase + 1) {
+        put_bits(a.data(), 9, 2, 0);
+        put_bits(b.data(), 9, 2, 0);
+      }
+      if (a != b)
+        bench.error("seq " + std::to_string(jobs[n + 1].seq) +
+                    ": Chase with a list of one differs from decision feedback at word " +
+                    std::to_string(offset));
+    }
+  }
+}
+
 void expect_saturation(const std::vector<Job>& jobs, const CaseResult& result, Bench& bench) {
   (void)jobs;
   if (result.saturations == 0) bench.error("no saturation counted in a case built to saturate");
@@ -1033,6 +1081,7 @@ int main(int argc, char** argv) {
                      },
                      nullptr});
   }
+  cases.push_back({"chase-list-one-is-df", 0.3, 0.3, list_one_jobs, expect_list_one});
   for (int code = 1; code <= 4; ++code)
     for (int list_size = 1; list_size <= 8; ++list_size)
       cases.push_back({std::string("list-") + mod_names[code] + "-q" + std::to_string(list_size),
