@@ -40,7 +40,7 @@ The post-sort runs ``L`` steps on the working rows ``ω_j`` (``L`` complex entri
 
 ``c_j * 2^-s_j`` approximates ``d_j / n_(p_s)``, exactly as the projection coefficient of the QR lane. Stage ``s`` detects natural layer ``o[s] = perm[p_s]``. Its residual row ``ω^s`` and feedback row ``ξ^s`` are row ``p_s`` of ``ω`` and ``ξ`` as they stand when it is taken, since no later step changes them.
 
-Write the extended channel in stage order as ``Q' Λ``, with ``Λ`` lower triangular and ``Δ = diag(d_ss)`` its diagonal (the ``D`` of the reference document's ``F = D^-1 Θ^H Q1^H``, not the correction ``D`` above), and ``Θ`` the unitary matrix whose columns are the normalized residual rows. In exact arithmetic ``ω^s = ŝ * (row s of Δ^-1 Θ^H)``, so the filter row of stage ``s`` is ``ω^s Q̂1^H / ŝ``, and ``ξ^s`` holds row ``s`` of the unit lower-triangular feedback matrix ``M = Δ^-1 Λ`` at the columns ``p_t``, so ``M_st = ξ^s_(p_t) * 2^-16`` for ``t < s``. ``ξ^s`` is zero at the columns of later stages.
+Write the extended channel in stage order as ``Q' Λ``, with ``Λ`` lower triangular and ``Δ = diag(d_ss)`` its diagonal (the ``D`` of the reference document's ``F = D^-1 Θ^H Q1^H``, not the correction ``D`` above), and ``Θ`` the unitary matrix whose column ``s`` is the conjugate of the normalized residual row of stage ``s``. In exact arithmetic ``ω^s = ŝ * (row s of Δ^-1 Θ^H)``, so the filter row of stage ``s`` is ``ω^s Q̂1^H / ŝ``, and ``ξ^s`` holds row ``s`` of the unit lower-triangular feedback matrix ``M = Δ^-1 Λ`` at the columns ``p_t``, so ``M_st = ξ^s_(p_t) * 2^-16`` for ``t < s``. ``ξ^s`` is zero at the columns of later stages.
 
 Stages
 ~~~~~~
