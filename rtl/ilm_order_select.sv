@@ -591,9 +591,36 @@ module ilm_order_select
     end
   end
 
-  // reciprocal square roots of the pivots, one candidate per request
+  // pivot and metric of each candidate at a step: the metric takes the first pivot over the list
+  // gain and every later pivot as it is
 
+  logic [RowW-1:0] chosen_pivot[Layers];
+  logic [PsiW-1:0] pivot_term  [Layers];
   logic [PsiW-1:0] metric_pivot[Layers];
+
+  always_comb begin
+    for (int k = 0; k < Layers; k++) begin
+      chosen_pivot[k] = (step == '0) ? RowW'(k) : least_row[k];
+      pivot_term[k]   = pivot_value[k];
+      if (step == '0) begin
+        pivot_term[k] = (cand_gain[k] == 3'd7) ? '0 : pivot_value[k] >> cand_gain[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == SEL_PIVOT) begin
+      for (int k = 0; k < Layers; k++) begin
+        pivot[k] <= chosen_pivot[k];
+        metric_pivot[k] <= pivot_value[k];
+        if (step == '0 || pivot_term[k] > metric[k]) begin
+          metric[k] <= pivot_term[k];
+        end
+      end
+    end
+  end
+
+  // reciprocal square roots of the pivots, one candidate per request
 
   assign rsqrt_req_valid = state == SEL_RSQRT && !requests_done;
   assign rsqrt_req.value = RsqrtInW'(metric_pivot[request]);
@@ -677,21 +704,8 @@ module ilm_order_select
           end
         end
         SEL_PIVOT: begin
-          // the metric takes the first pivot over the list gain and every later pivot as it is
           for (int k = 0; k < Layers; k++) begin
-            logic [RowW-1:0] chosen;
-            logic [PsiW-1:0] term;
-            chosen = (step == '0) ? RowW'(k) : least_row[k];
-            pivot[k] <= chosen;
-            left[k] <= left[k] & ~(Layers'(1) << chosen);
-            metric_pivot[k] <= pivot_value[k];
-            term = pivot_value[k];
-            if (step == '0) begin
-              term = (cand_gain[k] == 3'd7) ? '0 : pivot_value[k] >> cand_gain[k];
-              metric[k] <= term;
-            end else if (term > metric[k]) begin
-              metric[k] <= term;
-            end
+            left[k] <= left[k] & ~(Layers'(1) << chosen_pivot[k]);
           end
           request <= '0;
           requests_done <= 1'b0;
@@ -736,10 +750,8 @@ module ilm_order_select
         end
         SEL_UPDATE: begin
           if (issue || todo == '0) begin
-            logic [Layers-1:0] rest;
-            rest = slot_rest;
-            todo <= rest;
-            if (rest == '0) begin
+            todo <= slot_rest;
+            if (slot_rest == '0) begin
               if (cand == RowW'(Layers - 1)) begin
                 requests_done <= 1'b1;
               end else begin
