@@ -70,7 +70,7 @@ module ilm_order_select
   localparam int unsigned ShiftW = 7;
   localparam int unsigned Pairs = Layers * (Layers + 1) / 2;
   localparam int unsigned PairW = $clog2(Pairs + 1);
-  localparam int unsigned SatW = $clog2(2 * Slots * Layers + 1);
+  localparam int unsigned SatW = $clog2(2 * Layers * Layers + 1);
   localparam int unsigned GainExpW = 3;
 
   typedef enum logic [2:0] {
@@ -451,112 +451,158 @@ module ilm_order_select
 
   // second response stage: write back
 
-  logic [2*Slots*Layers-1:0] write_sat;
+  // The candidate matrices are written entry by entry with constant indices, so that each entry
+  // has one small select in front of it instead of a decoder per write.
+
+  psi_t               psi_re    [Slots];
+  psi_t               psi_im    [Slots];
+  logic [   RowW-1:0] psi_row   [Slots];
+  logic [   RowW-1:0] psi_col   [Slots];
+  logic [  Slots-1:0] psi_valid;
+  logic [2*Slots-1:0] psi_sat;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      logic signed [DotW:0] rounded_re;
+      logic signed [DotW:0] rounded_im;
+      logic sat_re;
+      logic sat_im;
+      psi_row[slot] = pair_row(int'(r1_pair) + slot);
+      psi_col[slot] = pair_col(int'(r1_pair) + slot);
+      rounded_re = ((DotW + 1)'(r1_sum_re[slot]) + (DotW + 1)'(1 << 13)) >>> 14;
+      rounded_im = ((DotW + 1)'(r1_sum_im[slot]) + (DotW + 1)'(1 << 13)) >>> 14;
+      psi_re[slot] = sat_psi((PoolPW + 1)'(rounded_re), sat_re);
+      psi_im[slot] = sat_psi((PoolPW + 1)'(rounded_im), sat_im);
+      if (psi_row[slot] == psi_col[slot]) begin
+        psi_im[slot] = '0;
+        sat_im = 1'b0;
+      end
+      psi_valid[slot] = 32'(r1_pair) + 32'(slot) < Pairs;
+      psi_sat[2*slot+:2] = (psi_valid[slot] && LayerCntW'(psi_col[slot]) < hdr.job.layers)
+          ? {sat_im, sat_re} : 2'b00;
+    end
+  end
+
+  // updated entries of every slot's row, against the candidate's current values
+  psi_t       slot_next_re[Slots][Layers];
+  psi_t       slot_next_im[Slots][Layers];
+  logic [1:0] slot_sat    [Slots][Layers];
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      for (int col = 0; col < Layers; col++) begin
+        slot_next_re[slot][col] = sat_psi(
+          (PoolPW + 1)'(work_re[r1_cand][r1_row[slot]][col])
+            - (PoolPW + 1)'(r1_re[slot*Layers+col]),
+          slot_sat[slot][col][0]
+        );
+        slot_next_im[slot][col] = sat_psi(
+          (PoolPW + 1)'(work_im[r1_cand][r1_row[slot]][col])
+            - (PoolPW + 1)'(r1_im[slot*Layers+col]),
+          slot_sat[slot][col][1]
+        );
+      end
+    end
+  end
+
+  // entry (i, j) of a request comes from the slot that carries row min(i, j), conjugated below
+  // the diagonal
+  logic [Layers-1:0] entry_hit[Layers];
+  psi_t              entry_re [Layers] [Layers];
+  psi_t              entry_im [Layers] [Layers];
+  logic [       1:0] entry_sat[Layers] [Layers];
+
+  always_comb begin
+    for (int row = 0; row < Layers; row++) begin
+      for (int col = 0; col < Layers; col++) begin
+        entry_hit[row][col] = 1'b0;
+        entry_re[row][col]  = '0;
+        entry_im[row][col]  = '0;
+        entry_sat[row][col] = '0;
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (r1_op == OP_PSI && psi_valid[slot]
+              && int'(psi_row[slot]) == ((row < col) ? row : col)
+              && int'(psi_col[slot]) == ((row < col) ? col : row)) begin
+            entry_hit[row][col] = 1'b1;
+            entry_re[row][col]  = psi_re[slot];
+            entry_im[row][col]  = (row <= col) ? psi_im[slot] : -psi_im[slot];
+          end
+          if (r1_op == OP_UPDATE && r1_used[slot]
+              && int'(r1_row[slot]) == ((row < col) ? row : col)) begin
+            entry_hit[row][col] = left[r1_cand][(row<col)?col : row] && candidates[r1_cand];
+            entry_re[row][col] = slot_next_re[slot][(row<col)?col : row];
+            entry_im[row][col] = (row == col) ? '0 : ((row < col) ?
+                slot_next_im[slot][col] : -slot_next_im[slot][row]);
+            if (row == col) begin
+              entry_sat[row][col] = {1'b0, slot_sat[slot][col][0]};
+            end else if (row < col) begin
+              entry_sat[row][col] = slot_sat[slot][col];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < Layers; k++) begin
+      for (int row = 0; row < Layers; row++) begin
+        for (int col = 0; col < Layers; col++) begin
+          if (r1_valid && entry_hit[row][col]
+              && (r1_op == OP_PSI || (r1_op == OP_UPDATE && r1_cand == RowW'(k)))) begin
+            work_re[k][row][col] <= entry_re[row][col];
+            work_im[k][row][col] <= entry_im[row][col];
+          end
+        end
+      end
+    end
+  end
+
+  logic [2*Layers*Layers-1:0] write_sat;
 
   always_ff @(posedge clk) begin
     write_sat <= '0;
-    if (r1_valid) begin
-      case (r1_op)
-        OP_PSI: begin
-          for (int slot = 0; slot < Slots; slot++) begin
-            logic [RowW-1:0] a_row;
-            logic [RowW-1:0] b_row;
-            logic signed [DotW:0] rounded_re;
-            logic signed [DotW:0] rounded_im;
-            psi_t value_re;
-            psi_t value_im;
-            logic sat_re;
-            logic sat_im;
-            a_row = pair_row(int'(r1_pair) + slot);
-            b_row = pair_col(int'(r1_pair) + slot);
-            rounded_re = ((DotW + 1)'(r1_sum_re[slot]) + (DotW + 1)'(1 << 13)) >>> 14;
-            rounded_im = ((DotW + 1)'(r1_sum_im[slot]) + (DotW + 1)'(1 << 13)) >>> 14;
-            value_re = sat_psi((PoolPW + 1)'(rounded_re), sat_re);
-            value_im = sat_psi((PoolPW + 1)'(rounded_im), sat_im);
-            if (a_row == b_row) begin
-              value_im = '0;
-              sat_im   = 1'b0;
-            end
-            if (32'(r1_pair) + 32'(slot) < Pairs) begin
-              for (int k = 0; k < Layers; k++) begin
-                work_re[k][a_row][b_row] <= value_re;
-                work_im[k][a_row][b_row] <= value_im;
-                work_re[k][b_row][a_row] <= value_re;
-                work_im[k][b_row][a_row] <= -value_im;
-              end
-              if (LayerCntW'(b_row) < hdr.job.layers) begin
-                write_sat[2*slot+:2] <= {sat_im, sat_re};
-              end
-            end
+    if (r1_valid && r1_op == OP_PSI) begin
+      write_sat[2*Slots-1:0] <= psi_sat;
+    end
+    if (r1_valid && r1_op == OP_UPDATE) begin
+      for (int row = 0; row < Layers; row++) begin
+        for (int col = 0; col < Layers; col++) begin
+          if (entry_hit[row][col]) begin
+            write_sat[2*(row*Layers+col)+:2] <= entry_sat[row][col];
           end
         end
-        OP_IOTA: begin
-          for (int k = 0; k < Layers; k++) begin
-            iota[k] <= IotaW'(($unsigned(r1_re[k]) + PoolPW'(1 << 23)) >> 24);
-          end
+      end
+    end
+    if (r1_valid && r1_op == OP_IOTA) begin
+      for (int k = 0; k < Layers; k++) begin
+        iota[k] <= IotaW'(($unsigned(r1_re[k]) + PoolPW'(1 << 23)) >> 24);
+      end
+    end
+    if (r1_valid && r1_op == OP_COEF) begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int col = 0; col < Layers; col++) begin
+          logic [RowW-1:0] k;
+          logic [PoolPW-1:0] mag_re;
+          logic [PoolPW-1:0] mag_im;
+          logic [6:0] length;
+          logic [6:0] drop;
+          logic signed [9:0] shift;
+          logic signed [PoolPW:0] round_half;
+          k = r1_cand + RowW'(slot);
+          mag_re = r1_re[slot*Layers+col] < 0 ? PoolPW'(-r1_re[slot*Layers+col])
+              : PoolPW'(r1_re[slot*Layers+col]);
+          mag_im = r1_im[slot*Layers+col] < 0 ? PoolPW'(-r1_im[slot*Layers+col])
+              : PoolPW'(r1_im[slot*Layers+col]);
+          length = bit_length((mag_re > mag_im) ? mag_re : mag_im);
+          drop = (length > 7'd22) ? length - 7'd22 : '0;
+          round_half = (drop == '0) ? '0 : (PoolPW + 1)'(1) <<< (drop - 1'b1);
+          shift = 10'sd22 - 10'(2 * rsqrt_exp[k]) - 10'(drop);
+          coef_re[k][col] <= MantW'(((PoolPW + 1)'(r1_re[slot*Layers+col]) + round_half) >>> drop);
+          coef_im[k][col] <= MantW'(((PoolPW + 1)'(r1_im[slot*Layers+col]) + round_half) >>> drop);
+          coef_shift[k][col] <= (shift < 0) ? '0 : ShiftW'(shift);
         end
-        OP_COEF: begin
-          for (int slot = 0; slot < Slots; slot++) begin
-            for (int col = 0; col < Layers; col++) begin
-              logic [RowW-1:0] k;
-              logic [PoolPW-1:0] mag_re;
-              logic [PoolPW-1:0] mag_im;
-              logic [6:0] length;
-              logic [6:0] drop;
-              logic signed [9:0] shift;
-              logic signed [PoolPW:0] round_half;
-              k = r1_cand + RowW'(slot);
-              mag_re = r1_re[slot*Layers+col] < 0 ? PoolPW'(-r1_re[slot*Layers+col])
-                  : PoolPW'(r1_re[slot*Layers+col]);
-              mag_im = r1_im[slot*Layers+col] < 0 ? PoolPW'(-r1_im[slot*Layers+col])
-                  : PoolPW'(r1_im[slot*Layers+col]);
-              length = bit_length((mag_re > mag_im) ? mag_re : mag_im);
-              drop = (length > 7'd22) ? length - 7'd22 : '0;
-              round_half = (drop == '0) ? '0 : (PoolPW + 1)'(1) <<< (drop - 1'b1);
-              shift = 10'sd22 - 10'(2 * rsqrt_exp[k]) - 10'(drop);
-              coef_re[k][col] <= MantW'(((PoolPW + 1)'(r1_re[slot*Layers+col]) + round_half)
-                  >>> drop);
-              coef_im[k][col] <= MantW'(((PoolPW + 1)'(r1_im[slot*Layers+col]) + round_half)
-                  >>> drop);
-              coef_shift[k][col] <= (shift < 0) ? '0 : ShiftW'(shift);
-            end
-          end
-        end
-        default: begin
-          for (int slot = 0; slot < Slots; slot++) begin
-            logic [RowW-1:0] i;
-            i = r1_row[slot];
-            if (r1_used[slot]) begin
-              for (int col = 0; col < Layers; col++) begin
-                logic sat_re;
-                logic sat_im;
-                psi_t next_re;
-                psi_t next_im;
-                next_re = sat_psi(
-                  (PoolPW + 1)'(work_re[r1_cand][i][col]) - (PoolPW + 1)'(r1_re[slot*Layers+col]),
-                  sat_re
-                );
-                next_im = sat_psi(
-                  (PoolPW + 1)'(work_im[r1_cand][i][col]) - (PoolPW + 1)'(r1_im[slot*Layers+col]),
-                  sat_im
-                );
-                if (left[r1_cand][col] && col >= int'(i) && candidates[r1_cand]) begin
-                  if (col == int'(i)) begin
-                    work_re[r1_cand][i][col] <= next_re;
-                    write_sat[2*(slot*Layers+col)] <= sat_re;
-                  end else begin
-                    work_re[r1_cand][i][col] <= next_re;
-                    work_im[r1_cand][i][col] <= next_im;
-                    work_re[r1_cand][col][i] <= next_re;
-                    work_im[r1_cand][col][i] <= -next_im;
-                    write_sat[2*(slot*Layers+col)+:2] <= {sat_im, sat_re};
-                  end
-                end
-              end
-            end
-          end
-        end
-      endcase
+      end
     end
   end
 
@@ -798,7 +844,7 @@ module ilm_order_select
 
   always_comb begin
     sat_count = '0;
-    for (int index = 0; index < 2 * Slots * Layers; index++) begin
+    for (int index = 0; index < 2 * Layers * Layers; index++) begin
       sat_count += SatW'(write_sat[index]);
     end
   end
