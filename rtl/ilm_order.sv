@@ -33,8 +33,8 @@ module ilm_order
   localparam int unsigned FWordW = 2 * PortsPerBeat * 2 * PhiW;
   localparam int unsigned QWordW = Layers * 2 * QrW;
   localparam int unsigned RowW = $clog2(Layers);
-  localparam int unsigned Slots = 3;
-  localparam int unsigned SlotW = 2;
+  localparam int unsigned Slots = 10;
+  localparam int unsigned SlotW = 4;
   localparam int unsigned Entries = Layers * (Layers + 1) / 2;
   localparam int unsigned GramW = 2 * QrW + 1 + PortW;
 
@@ -132,10 +132,11 @@ module ilm_order
     end
   end
 
-  // Q1 rows, three jobs in flight
+  // Q1 rows, ten jobs in flight
 
-  // The third slot lets the next job be captured while one job is in the correction section and
-  // another is still in its filter pass.
+  // A job keeps its Q1 rows from capture until its filter pass, and up to ten jobs sit between
+  // the two in the detection modes (the job being captured, inverse, correction, three selection
+  // and two post-sort engines, stage and filter).
 
   logic              q_read;
   logic [ PortW-1:0] q_read_port;
@@ -234,15 +235,31 @@ module ilm_order
       .sat_inc         (inv_sat_inc)
   );
 
+  // requesters: inverse, stage weights, noise level, then the selection and post-sort engines
+  localparam int unsigned RsqrtStage = 1;
+  localparam int unsigned RsqrtSelect = 3;
+  localparam int unsigned RsqrtSort = 6;
+  localparam int unsigned RsqrtUsers = 8;
+
+  logic           [RsqrtUsers-1:0] rs_req_valid;
+  logic           [RsqrtUsers-1:0] rs_req_ready;
+  ilm_rsqrt_req_t [RsqrtUsers-1:0] rs_req;
+  logic           [RsqrtUsers-1:0] rs_rsp_valid;
+
+  assign rs_req_valid[0] = rsqrt_req_valid;
+  assign rsqrt_req_ready = rs_req_ready[0];
+  assign rs_req[0] = rsqrt_req;
+  assign rsqrt_rsp_valid = rs_rsp_valid[0];
+
   ilm_rsqrt #(
-      .Requesters(1)
+      .Requesters(RsqrtUsers)
   ) u_rsqrt (
       .clk      (clk),
       .rst_n    (rst_n),
-      .req_valid(rsqrt_req_valid),
-      .req_ready(rsqrt_req_ready),
-      .req      (rsqrt_req),
-      .rsp_valid(rsqrt_rsp_valid),
+      .req_valid(rs_req_valid),
+      .req_ready(rs_req_ready),
+      .req      (rs_req),
+      .rsp_valid(rs_rsp_valid),
       .rsp      (rsqrt_rsp)
   );
 
@@ -289,56 +306,413 @@ module ilm_order
       .sat_inc         (cor_sat_inc)
   );
 
+  // multiplier pool of the detection sections
+
+  localparam int unsigned PoolLanes = (Cfg.order_macs / Layers) * Layers;
+  localparam int unsigned PoolAW = 32;
+  localparam int unsigned PoolBW = 26;
+  localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
+  localparam int unsigned PoolTagW = 24;
+  localparam int unsigned PoolStage = 0;
+  localparam int unsigned PoolSelect = 1;
+  localparam int unsigned PoolSort = 4;
+  localparam int unsigned PoolUsers = 6;
+  localparam int unsigned XiW = 32;
+  localparam int unsigned MseW = 33;
+
+  logic [PoolUsers-1:0]                            pool_req_valid;
+  logic [PoolUsers-1:0]                            pool_req_ready;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolAW-1:0] pool_a_re;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolAW-1:0] pool_a_im;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolBW-1:0] pool_b_re;
+  logic [PoolUsers-1:0][PoolLanes-1:0][PoolBW-1:0] pool_b_im;
+  logic [PoolUsers-1:0]                            pool_conj;
+  logic [PoolUsers-1:0][ PoolTagW-1:0]             pool_tag;
+  logic [PoolUsers-1:0]                            pool_rsp_valid;
+  logic [ PoolTagW-1:0]                            pool_rsp_tag;
+  logic [PoolLanes-1:0][   PoolPW-1:0]             pool_rsp_re;
+  logic [PoolLanes-1:0][   PoolPW-1:0]             pool_rsp_im;
+
+  ilm_order_pool #(
+      .Requesters(PoolUsers),
+      .Lanes     (PoolLanes),
+      .AW        (PoolAW),
+      .BW        (PoolBW),
+      .TagBits   (PoolTagW)
+  ) u_pool (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(pool_req_valid),
+      .req_ready(pool_req_ready),
+      .req_a_re (pool_a_re),
+      .req_a_im (pool_a_im),
+      .req_b_re (pool_b_re),
+      .req_b_im (pool_b_im),
+      .req_conj (pool_conj),
+      .req_tag  (pool_tag),
+      .rsp_valid(pool_rsp_valid),
+      .rsp_tag  (pool_rsp_tag),
+      .rsp_re   (pool_rsp_re),
+      .rsp_im   (pool_rsp_im)
+  );
+
+  // list-layer selection and post-sort, two engines each taking every other job
+
+  // At eight layers a Chase job holds a selection engine for about 500 cycles and a post-sort
+  // engine for about 310, so three selection and two post-sort engines take jobs in turn to keep
+  // one job every 200 cycles.
+  localparam int unsigned SelectEngines = 3;
+  localparam int unsigned SortEngines = 2;
+  localparam int unsigned SelectPickW = $clog2(SelectEngines);
+  localparam int unsigned SortPickW = $clog2(SortEngines);
+
+  logic           [SelectEngines-1:0]                                      sel_e_in_ready;
+  logic           [SelectEngines-1:0]                                      sel_e_valid;
+  ilm_qr_header_t [SelectEngines-1:0]                                      sel_e_header;
+  logic           [SelectEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] sel_e_rows;
+  logic           [SelectEngines-1:0]                                      sel_e_select_valid;
+  logic           [SelectEngines-1:0][   RowW-1:0]                         sel_e_select;
+  logic           [SelectEngines-1:0][ Layers-1:0][  GainW-1:0]            sel_e_gain;
+  logic           [SelectEngines-1:0][ Layers-1:0][RowExpW-1:0]            sel_e_row_exp;
+  logic           [SelectEngines-1:0][ Layers-1:0]                         sel_e_live;
+  logic           [SelectEngines-1:0][ Layers-1:0][       15:0]            sel_e_weight_mant;
+  logic           [SelectEngines-1:0][ Layers-1:0][        5:0]            sel_e_weight_shift;
+  logic           [SelectEngines-1:0][   IncW-1:0]                         sel_e_sat_inc;
+  logic           [  SelectPickW-1:0]                                      sel_in_pick;
+  logic           [  SelectPickW-1:0]                                      sel_out_pick;
+
+  logic                                                                    sel_valid;
+  logic                                                                    sel_ready;
+  ilm_qr_header_t                                                          sel_header;
+  logic           [       Layers-1:0][ Layers-1:0][  2*QrW-1:0]            sel_rows;
+  logic                                                                    sel_select_valid;
+  logic           [         RowW-1:0]                                      sel_select;
+  logic           [       Layers-1:0][  GainW-1:0]                         sel_gain;
+  logic           [       Layers-1:0][RowExpW-1:0]                         sel_row_exp;
+  logic           [       Layers-1:0]                                      sel_live;
+  logic           [       Layers-1:0][       15:0]                         sel_weight_mant;
+  logic           [       Layers-1:0][        5:0]                         sel_weight_shift;
+
+  assign cor_ready = sel_e_in_ready[sel_in_pick];
+
+  for (genvar engine = 0; engine < SelectEngines; engine++) begin : g_select
+    ilm_order_select #(
+        .Cfg(Cfg)
+    ) u_select (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (cor_valid && sel_in_pick == SelectPickW'(engine)),
+        .in_ready        (sel_e_in_ready[engine]),
+        .in_header       (cor_header),
+        .in_rows         (cor_tau),
+        .in_gain         (cor_gain),
+        .in_row_exp      (cor_row_exp),
+        .in_live         (cor_live),
+        .in_weight_mant  (cor_weight_mant),
+        .in_weight_shift (cor_weight_shift),
+        .pool_req_valid  (pool_req_valid[PoolSelect+engine]),
+        .pool_req_ready  (pool_req_ready[PoolSelect+engine]),
+        .pool_a_re       (pool_a_re[PoolSelect+engine]),
+        .pool_a_im       (pool_a_im[PoolSelect+engine]),
+        .pool_b_re       (pool_b_re[PoolSelect+engine]),
+        .pool_b_im       (pool_b_im[PoolSelect+engine]),
+        .pool_conj       (pool_conj[PoolSelect+engine]),
+        .pool_tag        (pool_tag[PoolSelect+engine]),
+        .pool_rsp_valid  (pool_rsp_valid[PoolSelect+engine]),
+        .pool_rsp_tag    (pool_rsp_tag),
+        .pool_rsp_re     (pool_rsp_re),
+        .pool_rsp_im     (pool_rsp_im),
+        .rsqrt_req_valid (rs_req_valid[RsqrtSelect+engine]),
+        .rsqrt_req_ready (rs_req_ready[RsqrtSelect+engine]),
+        .rsqrt_req       (rs_req[RsqrtSelect+engine]),
+        .rsqrt_rsp_valid (rs_rsp_valid[RsqrtSelect+engine]),
+        .rsqrt_rsp       (rsqrt_rsp),
+        .out_valid       (sel_e_valid[engine]),
+        .out_ready       (sel_ready && sel_out_pick == SelectPickW'(engine)),
+        .out_header      (sel_e_header[engine]),
+        .out_rows        (sel_e_rows[engine]),
+        .out_select_valid(sel_e_select_valid[engine]),
+        .out_select      (sel_e_select[engine]),
+        .out_gain        (sel_e_gain[engine]),
+        .out_row_exp     (sel_e_row_exp[engine]),
+        .out_live        (sel_e_live[engine]),
+        .out_weight_mant (sel_e_weight_mant[engine]),
+        .out_weight_shift(sel_e_weight_shift[engine]),
+        .sat_inc         (sel_e_sat_inc[engine])
+    );
+  end
+
+  assign sel_valid = sel_e_valid[sel_out_pick];
+  assign sel_header = sel_e_header[sel_out_pick];
+  assign sel_rows = sel_e_rows[sel_out_pick];
+  assign sel_select_valid = sel_e_select_valid[sel_out_pick];
+  assign sel_select = sel_e_select[sel_out_pick];
+  assign sel_gain = sel_e_gain[sel_out_pick];
+  assign sel_row_exp = sel_e_row_exp[sel_out_pick];
+  assign sel_live = sel_e_live[sel_out_pick];
+  assign sel_weight_mant = sel_e_weight_mant[sel_out_pick];
+  assign sel_weight_shift = sel_e_weight_shift[sel_out_pick];
+
+  logic           [SortEngines-1:0]                                      srt_e_in_ready;
+  logic           [SortEngines-1:0]                                      srt_e_valid;
+  ilm_qr_header_t [SortEngines-1:0]                                      srt_e_header;
+  logic           [SortEngines-1:0]                                      srt_e_detect;
+  logic           [SortEngines-1:0]                                      srt_e_singular;
+  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] srt_e_rows;
+  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*XiW-1:0] srt_e_xi;
+  logic           [SortEngines-1:0][ Layers-1:0][   MseW-1:0]            srt_e_mse;
+  logic           [SortEngines-1:0][ Layers-1:0][  GainW-1:0]            srt_e_gain;
+  logic           [SortEngines-1:0][ Layers-1:0][RowExpW-1:0]            srt_e_row_exp;
+  logic           [SortEngines-1:0][ Layers-1:0]                         srt_e_live;
+  logic           [SortEngines-1:0][ Layers-1:0][       15:0]            srt_e_weight_mant;
+  logic           [SortEngines-1:0][ Layers-1:0][        5:0]            srt_e_weight_shift;
+  logic           [SortEngines-1:0][   IncW-1:0]                         srt_e_sat_inc;
+  logic           [  SortPickW-1:0]                                      srt_in_pick;
+  logic           [  SortPickW-1:0]                                      srt_out_pick;
+
+  logic                                                                  srt_valid;
+  logic                                                                  srt_ready;
+  ilm_qr_header_t                                                        srt_header;
+  logic                                                                  srt_detect;
+  logic                                                                  srt_singular;
+  logic           [     Layers-1:0][ Layers-1:0][  2*QrW-1:0]            srt_rows;
+  logic           [     Layers-1:0][ Layers-1:0][  2*XiW-1:0]            srt_xi;
+  logic           [     Layers-1:0][   MseW-1:0]                         srt_mse;
+  logic           [     Layers-1:0][  GainW-1:0]                         srt_gain;
+  logic           [     Layers-1:0][RowExpW-1:0]                         srt_row_exp;
+  logic           [     Layers-1:0]                                      srt_live;
+  logic           [     Layers-1:0][       15:0]                         srt_weight_mant;
+  logic           [     Layers-1:0][        5:0]                         srt_weight_shift;
+
+  assign sel_ready = srt_e_in_ready[srt_in_pick];
+
+  for (genvar engine = 0; engine < SortEngines; engine++) begin : g_sort
+    ilm_order_sort #(
+        .Cfg(Cfg)
+    ) u_sort (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .in_valid        (sel_valid && srt_in_pick == SortPickW'(engine)),
+        .in_ready        (srt_e_in_ready[engine]),
+        .in_header       (sel_header),
+        .in_rows         (sel_rows),
+        .in_select_valid (sel_select_valid),
+        .in_select       (sel_select),
+        .in_gain         (sel_gain),
+        .in_row_exp      (sel_row_exp),
+        .in_live         (sel_live),
+        .in_weight_mant  (sel_weight_mant),
+        .in_weight_shift (sel_weight_shift),
+        .pool_req_valid  (pool_req_valid[PoolSort+engine]),
+        .pool_req_ready  (pool_req_ready[PoolSort+engine]),
+        .pool_a_re       (pool_a_re[PoolSort+engine]),
+        .pool_a_im       (pool_a_im[PoolSort+engine]),
+        .pool_b_re       (pool_b_re[PoolSort+engine]),
+        .pool_b_im       (pool_b_im[PoolSort+engine]),
+        .pool_conj       (pool_conj[PoolSort+engine]),
+        .pool_tag        (pool_tag[PoolSort+engine]),
+        .pool_rsp_valid  (pool_rsp_valid[PoolSort+engine]),
+        .pool_rsp_tag    (pool_rsp_tag),
+        .pool_rsp_re     (pool_rsp_re),
+        .pool_rsp_im     (pool_rsp_im),
+        .rsqrt_req_valid (rs_req_valid[RsqrtSort+engine]),
+        .rsqrt_req_ready (rs_req_ready[RsqrtSort+engine]),
+        .rsqrt_req       (rs_req[RsqrtSort+engine]),
+        .rsqrt_rsp_valid (rs_rsp_valid[RsqrtSort+engine]),
+        .rsqrt_rsp       (rsqrt_rsp),
+        .out_valid       (srt_e_valid[engine]),
+        .out_ready       (srt_ready && srt_out_pick == SortPickW'(engine)),
+        .out_header      (srt_e_header[engine]),
+        .out_detect      (srt_e_detect[engine]),
+        .out_singular    (srt_e_singular[engine]),
+        .out_rows        (srt_e_rows[engine]),
+        .out_xi          (srt_e_xi[engine]),
+        .out_mse         (srt_e_mse[engine]),
+        .out_gain        (srt_e_gain[engine]),
+        .out_row_exp     (srt_e_row_exp[engine]),
+        .out_live        (srt_e_live[engine]),
+        .out_weight_mant (srt_e_weight_mant[engine]),
+        .out_weight_shift(srt_e_weight_shift[engine]),
+        .sat_inc         (srt_e_sat_inc[engine])
+    );
+  end
+
+  assign srt_valid = srt_e_valid[srt_out_pick];
+  assign srt_header = srt_e_header[srt_out_pick];
+  assign srt_detect = srt_e_detect[srt_out_pick];
+  assign srt_singular = srt_e_singular[srt_out_pick];
+  assign srt_rows = srt_e_rows[srt_out_pick];
+  assign srt_xi = srt_e_xi[srt_out_pick];
+  assign srt_mse = srt_e_mse[srt_out_pick];
+  assign srt_gain = srt_e_gain[srt_out_pick];
+  assign srt_row_exp = srt_e_row_exp[srt_out_pick];
+  assign srt_live = srt_e_live[srt_out_pick];
+  assign srt_weight_mant = srt_e_weight_mant[srt_out_pick];
+  assign srt_weight_shift = srt_e_weight_shift[srt_out_pick];
+
+  function automatic logic [SelectPickW-1:0] next_select(logic [SelectPickW-1:0] pick);
+    return (32'(pick) == SelectEngines - 1) ? '0 : pick + 1'b1;
+  endfunction
+
+  function automatic logic [SortPickW-1:0] next_sort(logic [SortPickW-1:0] pick);
+    return (32'(pick) == SortEngines - 1) ? '0 : pick + 1'b1;
+  endfunction
+
+  // jobs go to the engines in turn and leave them in the same turn, so job order holds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_in_pick  <= '0;
+      sel_out_pick <= '0;
+      srt_in_pick  <= '0;
+      srt_out_pick <= '0;
+    end else begin
+      if (cor_valid && cor_ready) begin
+        sel_in_pick <= next_select(sel_in_pick);
+      end
+      if (sel_valid && sel_ready) begin
+        sel_out_pick <= next_select(sel_out_pick);
+        srt_in_pick  <= next_sort(srt_in_pick);
+      end
+      if (srt_valid && srt_ready) begin
+        srt_out_pick <= next_sort(srt_out_pick);
+      end
+    end
+  end
+
+  logic [IncW-1:0] sel_sat_inc;
+  logic [IncW-1:0] srt_sat_inc;
+
+  always_comb begin
+    sel_sat_inc = '0;
+    srt_sat_inc = '0;
+    for (int engine = 0; engine < SelectEngines; engine++) begin
+      sel_sat_inc += sel_e_sat_inc[engine];
+    end
+    for (int engine = 0; engine < SortEngines; engine++) begin
+      srt_sat_inc += srt_e_sat_inc[engine];
+    end
+  end
+
+  // stage weights, gains and feedback terms
+
+  logic                                                  stg_valid;
+  logic                                                  stg_ready;
+  ilm_qr_header_t                                        stg_header;
+  logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] stg_rows;
+  logic           [Layers-1:0][  GainW-1:0]              stg_gain;
+  logic           [Layers-1:0][RowExpW-1:0]              stg_row_exp;
+  logic           [Layers-1:0]                           stg_live;
+  logic           [Layers-1:0][       15:0]              stg_weight_mant;
+  logic           [Layers-1:0][        5:0]              stg_weight_shift;
+  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] stg_feedback;
+  logic signed    [  ExpW-1:0]                           stg_feedback_shift;
+  logic           [  IncW-1:0]                           stg_sat_inc;
+
+  ilm_order_stage #(
+      .Cfg(Cfg)
+  ) u_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (srt_valid),
+      .in_ready          (srt_ready),
+      .in_header         (srt_header),
+      .in_detect         (srt_detect),
+      .in_singular       (srt_singular),
+      .in_rows           (srt_rows),
+      .in_xi             (srt_xi),
+      .in_mse            (srt_mse),
+      .in_gain           (srt_gain),
+      .in_row_exp        (srt_row_exp),
+      .in_live           (srt_live),
+      .in_weight_mant    (srt_weight_mant),
+      .in_weight_shift   (srt_weight_shift),
+      .pool_req_valid    (pool_req_valid[PoolStage]),
+      .pool_req_ready    (pool_req_ready[PoolStage]),
+      .pool_a_re         (pool_a_re[PoolStage]),
+      .pool_a_im         (pool_a_im[PoolStage]),
+      .pool_b_re         (pool_b_re[PoolStage]),
+      .pool_b_im         (pool_b_im[PoolStage]),
+      .pool_conj         (pool_conj[PoolStage]),
+      .pool_tag          (pool_tag[PoolStage]),
+      .pool_rsp_valid    (pool_rsp_valid[PoolStage]),
+      .pool_rsp_tag      (pool_rsp_tag),
+      .pool_rsp_re       (pool_rsp_re),
+      .pool_rsp_im       (pool_rsp_im),
+      .rsqrt_req_valid   (rs_req_valid[RsqrtStage+:2]),
+      .rsqrt_req_ready   (rs_req_ready[RsqrtStage+:2]),
+      .rsqrt_req         (rs_req[RsqrtStage+:2]),
+      .rsqrt_rsp_valid   (rs_rsp_valid[RsqrtStage+:2]),
+      .rsqrt_rsp         (rsqrt_rsp),
+      .out_valid         (stg_valid),
+      .out_ready         (stg_ready),
+      .out_header        (stg_header),
+      .out_rows          (stg_rows),
+      .out_gain          (stg_gain),
+      .out_row_exp       (stg_row_exp),
+      .out_live          (stg_live),
+      .out_weight_mant   (stg_weight_mant),
+      .out_weight_shift  (stg_weight_shift),
+      .out_feedback      (stg_feedback),
+      .out_feedback_shift(stg_feedback_shift),
+      .sat_inc           (stg_sat_inc)
+  );
+
   // filter
 
-  logic                                           flt_in_valid;
-  logic                                           flt_in_ready;
-  logic                                           f_write;
-  logic           [PairW+BlockW-1:0]              f_write_addr;
-  logic           [      FWordW-1:0]              f_write_data;
-  logic                                           f_half;
-  logic                                           flt_valid;
-  logic                                           flt_ready;
-  ilm_qr_header_t                                 flt_header;
-  logic           [      Layers-1:0][RowExpW-1:0] flt_row_exp;
-  logic           [      Layers-1:0][   PhiW-1:0] flt_row_bits;
-  logic           [      Layers-1:0]              flt_live;
-  logic           [      Layers-1:0][       15:0] flt_weight_mant;
-  logic           [      Layers-1:0][        5:0] flt_weight_shift;
+  logic                                                        flt_in_valid;
+  logic                                                        flt_in_ready;
+  logic                                                        f_write;
+  logic           [PairW+BlockW-1:0]                           f_write_addr;
+  logic           [      FWordW-1:0]                           f_write_data;
+  logic                                                        f_half;
+  logic                                                        flt_valid;
+  logic                                                        flt_ready;
+  ilm_qr_header_t                                              flt_header;
+  logic           [      Layers-1:0][RowExpW-1:0]              flt_row_exp;
+  logic           [      Layers-1:0][   PhiW-1:0]              flt_row_bits;
+  logic           [      Layers-1:0]                           flt_live;
+  logic           [      Layers-1:0][       15:0]              flt_weight_mant;
+  logic           [      Layers-1:0][        5:0]              flt_weight_shift;
+  logic           [      Layers-1:0][ Layers-1:0][2*CoefW-1:0] flt_feedback;
+  logic signed    [        ExpW-1:0]                           flt_feedback_shift;
 
   // a job enters the filter only once its Q1 rows are all written
-  assign flt_in_valid = cor_valid && q_full[q_read_slot];
-  assign cor_ready = flt_in_ready && q_full[q_read_slot];
+  assign flt_in_valid = stg_valid && q_full[q_read_slot];
+  assign stg_ready = flt_in_ready && q_full[q_read_slot];
 
   ilm_order_filter #(
       .Cfg(Cfg)
   ) u_filter (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (flt_in_valid),
-      .in_ready        (flt_in_ready),
-      .in_header       (cor_header),
-      .in_tau          (cor_tau),
-      .in_gain         (cor_gain),
-      .in_row_exp      (cor_row_exp),
-      .in_live         (cor_live),
-      .in_weight_mant  (cor_weight_mant),
-      .in_weight_shift (cor_weight_shift),
-      .q_read          (q_read),
-      .q_read_port     (q_read_port),
-      .q_read_data     (q_read_data),
-      .q_release       (q_release),
-      .f_write         (f_write),
-      .f_write_addr    (f_write_addr),
-      .f_write_data    (f_write_data),
-      .out_valid       (flt_valid),
-      .out_ready       (flt_ready),
-      .out_header      (flt_header),
-      .out_row_exp     (flt_row_exp),
-      .out_row_bits    (flt_row_bits),
-      .out_live        (flt_live),
-      .out_weight_mant (flt_weight_mant),
-      .out_weight_shift(flt_weight_shift)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_valid          (flt_in_valid),
+      .in_ready          (flt_in_ready),
+      .in_header         (stg_header),
+      .in_tau            (stg_rows),
+      .in_gain           (stg_gain),
+      .in_row_exp        (stg_row_exp),
+      .in_live           (stg_live),
+      .in_weight_mant    (stg_weight_mant),
+      .in_weight_shift   (stg_weight_shift),
+      .in_feedback       (stg_feedback),
+      .in_feedback_shift (stg_feedback_shift),
+      .q_read            (q_read),
+      .q_read_port       (q_read_port),
+      .q_read_data       (q_read_data),
+      .q_release         (q_release),
+      .f_write           (f_write),
+      .f_write_addr      (f_write_addr),
+      .f_write_data      (f_write_data),
+      .out_valid         (flt_valid),
+      .out_ready         (flt_ready),
+      .out_header        (flt_header),
+      .out_row_exp       (flt_row_exp),
+      .out_row_bits      (flt_row_bits),
+      .out_live          (flt_live),
+      .out_weight_mant   (flt_weight_mant),
+      .out_weight_shift  (flt_weight_shift),
+      .out_feedback      (flt_feedback),
+      .out_feedback_shift(flt_feedback_shift)
   );
 
   // filter words, one half per job
@@ -375,30 +749,32 @@ module ilm_order
   ilm_order_output #(
       .Cfg(Cfg)
   ) u_output (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .in_valid       (flt_valid),
-      .in_ready       (flt_ready),
-      .in_header      (flt_header),
-      .in_row_exp     (flt_row_exp),
-      .in_row_bits    (flt_row_bits),
-      .in_live        (flt_live),
-      .in_weight_mant (flt_weight_mant),
-      .in_weight_shift(flt_weight_shift),
-      .f_read         (f_read),
-      .f_read_addr    (f_read_addr),
-      .f_read_data    (f_read_data),
-      .ws_write_valid (ws_write_valid),
-      .ws_write_ready (ws_write_ready),
-      .ws_write       (ws_write),
-      .sat_inc        (out_sat_inc)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (flt_valid),
+      .in_ready         (flt_ready),
+      .in_header        (flt_header),
+      .in_row_exp       (flt_row_exp),
+      .in_row_bits      (flt_row_bits),
+      .in_live          (flt_live),
+      .in_weight_mant   (flt_weight_mant),
+      .in_weight_shift  (flt_weight_shift),
+      .in_feedback      (flt_feedback),
+      .in_feedback_shift(flt_feedback_shift),
+      .f_read           (f_read),
+      .f_read_addr      (f_read_addr),
+      .f_read_data      (f_read_data),
+      .ws_write_valid   (ws_write_valid),
+      .ws_write_ready   (ws_write_ready),
+      .ws_write         (ws_write),
+      .sat_inc          (out_sat_inc)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= inv_sat_inc + cor_sat_inc + out_sat_inc;
+      sat_inc <= inv_sat_inc + cor_sat_inc + sel_sat_inc + srt_sat_inc + stg_sat_inc + out_sat_inc;
     end
   end
 
