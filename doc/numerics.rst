@@ -84,3 +84,5 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 .. include:: numerics/order.rst
 
 .. include:: numerics/store.rst
+
+.. include:: numerics/detect.rst

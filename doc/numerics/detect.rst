@@ -1,0 +1,89 @@
+Decision feedback and list detection
+------------------------------------
+
+In decision-feedback and Chase modes each vector is detected as a list of candidates, following the B-Chase detector of the first reference document (Chapter 5, Section 5.2). The first detection stage lists the ``q`` points of its layer's constellation nearest to the combiner output. Each candidate then runs decision feedback through the remaining stages, slicing every layer on its own constellation and adding that layer's stage metric to its cost. The LLRs are max-log differences over the list. Decision-feedback mode is the case ``q = 1``. Every rule below is defined on integers, so a bit-accurate model and the datapath agree exactly. LMMSE vectors are not affected and keep the LLRs of the LMMSE section.
+
+Inputs
+~~~~~~
+
+A vector is detected with the record of its group. ``L`` is the group record's ``layers``, taken as ``Lmax`` if larger, and stage ``s`` runs for ``s < L``. Stage ``s`` detects natural layer ``n_s = perm[s]``, whose layer record gives its modulation code, ``w_m`` and ``w_s``. The mode is the group record's ``mode``. Mode 1 is decision feedback, mode 2 is Chase, and any other value is treated as LMMSE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Symbol
+     - Integer and value
+   * - ``z_n``
+     - Combiner output of natural layer ``n``, complex with 16-bit parts, 9 fraction bits.
+   * - ``fb_st``
+     - Field ``t`` of feedback word ``s``, complex with 18-bit parts, for ``t < s``. Fields ``t >= s`` are ignored.
+   * - ``s_B``
+     - ``feedback_shift`` of the group record, 8-bit signed.
+   * - ``p_s``
+     - Bits per dimension of stage ``s``: 1, 2, 3 or 4 for codes 1 to 4. A stage whose code is not 1 to 4 is detected as QPSK (``p_s = 1``) and its layer carries no bits.
+   * - ``S``
+     - ``LLR_SCALE``, 12-bit unsigned.
+
+The levels of stage ``s`` are the odd integers from ``-(2^p_s - 1)`` to ``2^p_s - 1``, and a point ``x`` has a level as its real part ``x_I`` and as its imaginary part ``x_Q``. The value of bit ``j`` (0 to ``p - 1``) of a dimension with level ``a`` follows TS 38.211 Section 5.1. ``β_0(a)`` is 1 when ``a < 0``. With ``t_1 = |a|``, for ``j >= 1`` ``β_j(a)`` is 1 when ``t_j > 2^(p-j)``, and ``t_(j+1) = |t_j - 2^(p-j)|``. Bit ``i`` of a layer's symbol is bit ``j = i div 2`` of its real part for even ``i`` and of its imaginary part for odd ``i``.
+
+Listing
+~~~~~~~
+
+Stage 0 takes ``u_0 = z_(n_0)`` without cancellation. The squared distance of a point ``x`` is
+
+``δ(x) = (Re u_0 - 512 x_I)^2 + (Im u_0 - 512 x_Q)^2``
+
+in units of ``2^-18``, exactly. The list size is ``q = 1`` in decision-feedback mode. In Chase mode ``q`` is the group record's ``list_size``, taken as 1 when it is 0 and as 8 when it is larger, and capped at the constellation size ``2^(2 p_0)`` of stage 0. The list holds the ``q`` points with the least ``δ``, nearest first. Points of equal ``δ`` are ordered by the smaller ``x_I``, then by the smaller ``x_Q``. Candidate ``k`` (0 to ``q - 1``) starts from the ``k``-th point of the list as its stage-0 decision ``x̂_(k,0)``.
+
+Cancellation and slicing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+For ``s = 1 .. L-1``, candidate ``k`` cancels its own earlier decisions. The sum is exact and complex:
+
+``P = sum over t < s of fb_st * x̂_(k,t)``
+
+It is brought to the 9 fraction bits of ``z`` with ``h = 7 - s_B``: ``c = rnd(P, h)`` for ``h >= 0`` and ``c = P * 2^-h`` for ``h < 0``. Then
+
+``u_s = sat_16(z_(n_s) - c)``
+
+part by part, with ``c`` exact before the subtraction. Each part of ``u_s`` is sliced to the nearest level, ties to the smaller level, and clamped to the constellation:
+
+``x̂ = min(2^p - 1, max(-(2^p - 1), 2 * ceil(v / 1024) - 1))``
+
+for a part ``v`` of ``u_s``. Since ``2 * ceil(v / 1024) - 1`` is ``2 * floor((v + 1023) / 1024) - 1``, a value on a decision boundary goes to the lower level, which matches the listing rule, so a list of one point equals the sliced stage-0 decision.
+
+Stage metric and cost
+~~~~~~~~~~~~~~~~~~~~~
+
+Stage ``s`` adds to the cost of candidate ``k`` its metric
+
+``m = rnd(w_m * E, w_s + 8)``
+
+with ``E = (Re u_s - 512 x̂_I)^2 + (Im u_s - 512 x̂_Q)^2`` exactly, in units of ``2^-18``, and ``w_m``, ``w_s`` of layer ``n_s``. At stage 0, ``E = δ(x̂_(k,0))``. ``m`` is the stage metric ``w |u - x̂|^2`` in units of ``2^-10``, and no part of ``E`` needs more than 17 bits because ``u`` is saturated to 16.
+
+The cost is 26-bit unsigned with 10 fraction bits, in natural-log LLR units. It starts at 0 before stage 0, and each stage sets ``C = min(C + m, 2^26 - 1)``. A candidate counts once in ``DETECT_SAT`` when any part of its ``u_s`` saturated or ``C + m`` exceeded ``2^26 - 1`` at any stage. Only candidates ``k < q`` of vectors that are not erased count, so a vector adds at most 8.
+
+LLRs
+~~~~
+
+The best candidate has the least cost, and among equal costs the lowest ``k``. Each bit of natural layer ``n < L`` is taken from the stage ``s`` of the layer, the lowest ``s < L`` with ``n_s = n``. A layer with no such stage, a layer at or above ``L`` and a layer whose code is not 1 to 4 carry no bits. For bit ``i`` of the layer, ``C0`` and ``C1`` are the least costs over candidates ``k < q`` whose decision ``x̂_(k,s)`` has the bit at 0 and at 1. When both exist,
+
+``LLR = sat_8(rnd((C1 - C0) * S, 18))``
+
+which is positive for bit value 0 like the LMMSE LLRs. When one of them does not exist, the bit has no counter-hypothesis in the list and takes the fallback. Let ``x̂`` be the decision of the best candidate at stage ``s``, ``a`` its level in the bit's dimension, ``v`` the same part of the best candidate's ``u_s``, and ``β = β_j(a)``. The counter level ``a'`` is the level of the dimension with ``β_j(a') ≠ β`` that is nearest to ``v``. Replacing ``a`` by ``a'`` changes the stage metric by ``w Δ``, where
+
+``Δ = (v - 512 a')^2 - (v - 512 a)^2``
+
+exactly, in units of ``2^-18``. The counter cost is the best candidate's cost plus ``w Δ``, carried without rounding or saturation, so the LLR is ``±w Δ`` and is rounded once:
+
+``LLR = sat_8(rnd(σ * Δ * w_m * S, 26 + w_s))``
+
+with ``σ = 1`` for ``β = 0`` and ``σ = -1`` for ``β = 1``. ``Δ`` is never negative. For stages that slice, ``a`` is the nearest level to ``v``, so the fallback equals the LMMSE LLR of ``v`` with the weight of the layer. In decision-feedback mode every bit takes the fallback.
+
+Each LLR that saturates counts once in ``LLR_CLIP``. Bits that a layer does not carry are 0 and count nothing. An erased vector gives ``LLR = 0`` for every bit and counts nothing in ``LLR_CLIP`` or ``DETECT_SAT``.
+
+Datapath
+~~~~~~~~
+
+``ilm_chase`` sits between the combiner and ``ilm_llr``. Its stage 0 lists the candidates once per vector and issues them two per cycle. Each of the ``Lmax - 1`` further stages cancels, slices and weighs two candidates per cycle, so eight candidates pass every stage in the four-cycle vector period. Every candidate slot runs whatever ``q`` is, and the work per vector does not depend on the data. LMMSE vectors pass with the same latency. Each stage holds its own feedback row and layer terms for two groups and selects them by the group marker that travels with the vector. A group's terms are read once through the weight store port and handed to each stage a fixed number of cycles later, when no earlier vector can still need the buffer they replace.
