@@ -430,6 +430,35 @@ package ilm_pkg;
     logic [MaxLayers-1:0][UeW-1:0]                 ue;
   } ilm_llr_vec_t;
 
+  // list detection: candidates in stage order, levels as 5-bit odd integers, real part low
+
+  localparam int unsigned LevelW = 5;
+  localparam int unsigned CostW = 26;
+  localparam int unsigned ListMax = 8;
+  localparam int unsigned CandLanes = 2;
+
+  typedef struct packed {
+    logic                                active;
+    logic                                sat;
+    logic [CostW-1:0]                    cost;
+    logic [MaxLayers-1:0][2*LevelW-1:0]  x;
+    logic [MaxLayers-1:0][2*SampleW-1:0] u;
+  } ilm_cand_t;
+
+  // group terms that ilm_llr needs, handed over with each vector
+  typedef struct packed {
+    logic [1:0]                       mode;
+    logic [LayerCntW-1:0]             layers;
+    logic [MaxLayers-1:0][LayerW-1:0] perm;
+    ilm_layer_rec_t [MaxLayers-1:0]   layer;
+  } ilm_det_rec_t;
+
+  typedef struct packed {
+    ilm_vec_tag_t                        tag;
+    logic [MaxLayers-1:0][2*SampleW-1:0] z;
+    ilm_det_rec_t                        rec;
+  } ilm_det_vec_t;
+
   typedef struct packed {
     logic              valid;
     logic [GroupW-1:0] group;

@@ -1,0 +1,481 @@
+module ilm_chase_stage
+  import ilm_pkg::*;
+#(
+    parameter int unsigned Stage = 1,
+    parameter int unsigned Layers = MaxLayers,
+    localparam int unsigned Lanes = CandLanes,
+    localparam int unsigned XW = 2 * LevelW,
+    localparam int unsigned ZW = 2 * SampleW
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    // terms of this stage, copied into the buffer of one group marker
+    input logic                                 copy_valid,
+    input logic                                 copy_entry,
+    input logic        [Layers-1:0][2*CoefW-1:0] copy_feedback,
+    input logic        [             3:0]        copy_code,
+    input logic        [            15:0]        copy_mant,
+    input logic        [             5:0]        copy_shift,
+    input logic        [      LayerW-1:0]        copy_select,
+    input logic signed [        ExpW-1:0]        copy_feedback_shift,
+    input logic                                 copy_live,
+
+    // decisions, one pair of candidates per cycle
+    input  logic                              in_valid,
+    input  logic [           1:0]             in_pair,
+    input  logic                              in_entry,
+    input  logic [     Lanes-1:0]             in_active,
+    input  logic [     Lanes-1:0][Layers-1:0][XW-1:0] in_x,
+    output logic                              out_valid,
+    output logic [           1:0]             out_pair,
+    output logic                              out_entry,
+    output logic [     Lanes-1:0]             out_active,
+    output logic [     Lanes-1:0][Layers-1:0][XW-1:0] out_x,
+
+    // costs, ten cycles behind the decisions
+    input  logic [Lanes-1:0][     CostW-1:0]           tail_cost_in,
+    input  logic [Lanes-1:0]                           tail_sat_in,
+    input  logic [Lanes-1:0][    Layers-1:0][  ZW-1:0] tail_u_in,
+    output logic [Lanes-1:0][     CostW-1:0]           tail_cost_out,
+    output logic [Lanes-1:0]                           tail_sat_out,
+    output logic [Lanes-1:0][    Layers-1:0][  ZW-1:0] tail_u_out,
+
+    // combiner outputs of the vector, held for its four pairs
+    input  logic [Layers-1:0][ZW-1:0] hold_in,
+    output logic [Layers-1:0][ZW-1:0] hold_out
+);
+
+  localparam int unsigned ProdW = CoefW + LevelW;
+  localparam int unsigned TermW = ProdW + 1;
+  localparam int unsigned SumW = TermW + $clog2(MaxLayers) + 1;
+  localparam int unsigned RightMax = 27;
+  localparam int unsigned LeftMax = SampleW + 1;
+  localparam int unsigned CancelW = SampleW + 3;
+  localparam int unsigned AmountW = 6;
+  localparam int unsigned ErrW = SampleW + 1;
+  localparam int unsigned SquareW = 2 * SampleW;
+  localparam int unsigned DistW = SquareW + 1;
+  localparam int unsigned MetricW = CostW + 1;
+  localparam int unsigned TailDelay = 3;
+  localparam int unsigned UDelay = 7;
+  localparam int unsigned Terms = (Stage == 0) ? 1 : Stage;
+  localparam logic [CostW-1:0] CostMax = '1;
+
+  if (Stage == 0 || Stage >= Layers) begin : g_bad_stage
+    $error("ilm_chase_stage: stage must be 1 to Layers - 1");
+  end
+
+  typedef struct packed {
+    logic [Layers-1:0][2*CoefW-1:0] feedback;
+    logic [3:0]                     code;
+    logic [15:0]                    mant;
+    logic [5:0]                     shift;
+    logic [LayerW-1:0]              select;
+    logic signed [ExpW-1:0]         feedback_shift;
+    logic                           live;
+  } row_t;
+
+  function automatic logic [LevelW-1:0] top_level(logic [3:0] code);
+    case (code)
+      ILM_MOD_QAM16: return LevelW'(3);
+      ILM_MOD_QAM64: return LevelW'(7);
+      ILM_MOD_QAM256: return LevelW'(15);
+      default: return LevelW'(1);
+    endcase
+  endfunction
+
+  // nearest level, ties to the lower one, clamped to the constellation
+  function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
+                                                    logic [LevelW-1:0] top);
+    logic signed [SampleW+1:0] up;
+    logic signed [SampleW+1:0] level;
+    up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
+    level = 2 * up - 1;
+    if (level > $signed((SampleW + 2)'(top))) begin
+      return top;
+    end else if (level < -$signed((SampleW + 2)'(top))) begin
+      return -top;
+    end
+    return LevelW'(level);
+  endfunction
+
+  // group buffers
+
+  row_t row[2];
+
+  always_ff @(posedge clk) begin
+    if (copy_valid) begin
+      row[copy_entry].feedback <= copy_feedback;
+      row[copy_entry].code <= copy_code;
+      row[copy_entry].mant <= copy_mant;
+      row[copy_entry].shift <= copy_shift;
+      row[copy_entry].select <= copy_select;
+      row[copy_entry].feedback_shift <= copy_feedback_shift;
+      row[copy_entry].live <= copy_live;
+    end
+  end
+
+  row_t use_row;
+
+  assign use_row = row[in_entry];
+
+  // products of the feedback terms and the earlier decisions
+
+  logic                                             valid_1;
+  logic        [      1:0]                          pair_1;
+  logic                                             entry_1;
+  logic        [Lanes-1:0]                          active_1;
+  logic        [Lanes-1:0][Layers-1:0][     XW-1:0] x_1;
+  logic signed [  TermW-1:0]                        prod_re       [Lanes][Terms];
+  logic signed [  TermW-1:0]                        prod_im       [Lanes][Terms];
+  logic signed [   SumW-1:0]                        half_1;
+  logic        [AmountW-1:0]                        right_1;
+  logic        [AmountW-1:0]                        left_1;
+  logic        [ LayerW-1:0]                        select_1;
+  logic        [LevelW-1:0]                         top_1;
+  logic        [     15:0]                          mant_1;
+  logic        [      5:0]                          shift_1;
+  logic                                             live_1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1 <= 1'b0;
+    end else begin
+      valid_1 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic signed [ExpW:0] amount;
+    pair_1   <= in_pair;
+    entry_1  <= in_entry;
+    active_1 <= in_active;
+    x_1      <= in_x;
+    for (int m = 0; m < Lanes; m++) begin
+      for (int t = 0; t < Terms; t++) begin
+        logic signed [TermW-1:0] fb_re;
+        logic signed [TermW-1:0] fb_im;
+        logic signed [TermW-1:0] x_re;
+        logic signed [TermW-1:0] x_im;
+        fb_re = TermW'($signed(use_row.feedback[t][CoefW-1:0]));
+        fb_im = TermW'($signed(use_row.feedback[t][2*CoefW-1:CoefW]));
+        x_re = TermW'($signed(in_x[m][t][LevelW-1:0]));
+        x_im = TermW'($signed(in_x[m][t][XW-1:LevelW]));
+        prod_re[m][t] <= fb_re * x_re - fb_im * x_im;
+        prod_im[m][t] <= fb_re * x_im + fb_im * x_re;
+      end
+    end
+
+    // the cancellation is rnd(P, 7 - s_B), a left shift when that is negative
+    amount = (ExpW + 1)'(7) - (ExpW + 1)'(use_row.feedback_shift);
+    half_1  <= '0;
+    right_1 <= '0;
+    left_1  <= '0;
+    if (amount > 0) begin
+      // past RightMax every sum rounds to zero, as it does at RightMax
+      if (amount >= (ExpW + 1)'(RightMax)) begin
+        right_1 <= AmountW'(RightMax);
+        half_1  <= SumW'(1) << (RightMax - 1);
+      end else begin
+        right_1 <= AmountW'(amount);
+        half_1  <= SumW'(1) << (amount - 1);
+      end
+    end else begin
+      left_1 <= (-amount > (ExpW + 1)'(LeftMax)) ? AmountW'(LeftMax) : AmountW'(-amount);
+    end
+    select_1 <= use_row.select;
+    top_1    <= top_level(use_row.code);
+    mant_1   <= use_row.mant;
+    shift_1  <= use_row.shift;
+    live_1   <= use_row.live;
+  end
+
+  // exact sum plus the rounding half
+
+  logic                                             valid_2;
+  logic        [      1:0]                          pair_2;
+  logic                                             entry_2;
+  logic        [Lanes-1:0]                          active_2;
+  logic        [Lanes-1:0][Layers-1:0][     XW-1:0] x_2;
+  logic signed [   SumW-1:0]                        sum_re_2      [Lanes];
+  logic signed [   SumW-1:0]                        sum_im_2      [Lanes];
+  logic        [AmountW-1:0]                        right_2;
+  logic        [AmountW-1:0]                        left_2;
+  logic        [ LayerW-1:0]                        select_2;
+  logic        [LevelW-1:0]                         top_2;
+  logic        [     15:0]                          mant_2;
+  logic        [      5:0]                          shift_2;
+  logic                                             live_2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_2 <= 1'b0;
+    end else begin
+      valid_2 <= valid_1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_2   <= pair_1;
+    entry_2  <= entry_1;
+    active_2 <= active_1;
+    x_2      <= x_1;
+    for (int m = 0; m < Lanes; m++) begin
+      logic signed [SumW-1:0] acc_re;
+      logic signed [SumW-1:0] acc_im;
+      acc_re = half_1;
+      acc_im = half_1;
+      for (int t = 0; t < Terms; t++) begin
+        acc_re = acc_re + SumW'(prod_re[m][t]);
+        acc_im = acc_im + SumW'(prod_im[m][t]);
+      end
+      sum_re_2[m] <= acc_re;
+      sum_im_2[m] <= acc_im;
+    end
+    right_2  <= right_1;
+    left_2   <= left_1;
+    select_2 <= select_1;
+    top_2    <= top_1;
+    mant_2   <= mant_1;
+    shift_2  <= shift_1;
+    live_2   <= live_1;
+  end
+
+  // vector holder, loaded as the first pair reaches the cancellation
+
+  always_ff @(posedge clk) begin
+    if (valid_1 && pair_1 == 2'd0) begin
+      hold_out <= hold_in;
+    end
+  end
+
+  // cancellation and saturation
+
+  function automatic logic signed [CancelW-1:0] align(logic signed [SumW-1:0] sum,
+                                                      logic [AmountW-1:0] right,
+                                                      logic [AmountW-1:0] left);
+    logic signed [SumW+LeftMax-1:0] wide;
+    logic signed [SumW+LeftMax-1:0] limit;
+    wide  = $signed((SumW + LeftMax)'(sum >>> right)) <<< left;
+    limit = (SumW + LeftMax)'(1) <<< (CancelW - 1);
+    if (wide >= limit) begin
+      return {1'b0, {(CancelW - 1) {1'b1}}};
+    end else if (wide < -limit) begin
+      return {1'b1, {(CancelW - 1) {1'b0}}};
+    end
+    return CancelW'(wide);
+  endfunction
+
+  function automatic logic [SampleW:0] subtract(logic signed [SampleW-1:0] z,
+                                                logic signed [CancelW-1:0] cancel);
+    logic signed [CancelW:0] diff;
+    diff = $signed((CancelW + 1)'(z)) - $signed((CancelW + 1)'(cancel));
+    if (diff > $signed((CancelW + 1)'(2 ** (SampleW - 1) - 1))) begin
+      return {1'b1, 1'b0, {(SampleW - 1) {1'b1}}};
+    end else if (diff < -$signed((CancelW + 1)'(2 ** (SampleW - 1)))) begin
+      return {1'b1, 1'b1, {(SampleW - 1) {1'b0}}};
+    end
+    return {1'b0, diff[SampleW-1:0]};
+  endfunction
+
+  logic                                             valid_3;
+  logic        [      1:0]                          pair_3;
+  logic                                             entry_3;
+  logic        [Lanes-1:0]                          active_3;
+  logic        [Lanes-1:0][Layers-1:0][     XW-1:0] x_3;
+  logic signed [SampleW-1:0]                        u_re_3        [Lanes];
+  logic signed [SampleW-1:0]                        u_im_3        [Lanes];
+  logic        [Lanes-1:0]                          u_sat_3;
+  logic        [LevelW-1:0]                         top_3;
+  logic        [     15:0]                          mant_3;
+  logic        [      5:0]                          shift_3;
+  logic                                             live_3;
+  logic        [   ZW-1:0]                          z_3;
+
+  assign z_3 = (32'(select_2) < Layers) ? hold_out[select_2] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_3 <= 1'b0;
+    end else begin
+      valid_3 <= valid_2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_3   <= pair_2;
+    entry_3  <= entry_2;
+    active_3 <= active_2;
+    x_3      <= x_2;
+    for (int m = 0; m < Lanes; m++) begin
+      logic [SampleW:0] re;
+      logic [SampleW:0] im;
+      re = subtract(z_3[SampleW-1:0], align(sum_re_2[m], right_2, left_2));
+      im = subtract(z_3[ZW-1:SampleW], align(sum_im_2[m], right_2, left_2));
+      u_re_3[m]  <= re[SampleW-1:0];
+      u_im_3[m]  <= im[SampleW-1:0];
+      u_sat_3[m] <= re[SampleW] || im[SampleW];
+    end
+    top_3   <= top_2;
+    mant_3  <= mant_2;
+    shift_3 <= shift_2;
+    live_3  <= live_2;
+  end
+
+  // slicing
+
+  logic signed [LevelW-1:0] x_re_4[Lanes];
+  logic signed [LevelW-1:0] x_im_4[Lanes];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= valid_3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_pair   <= pair_3;
+    out_entry  <= entry_3;
+    out_active <= active_3;
+    for (int m = 0; m < Lanes; m++) begin
+      logic signed [LevelW-1:0] re;
+      logic signed [LevelW-1:0] im;
+      re = live_3 ? slice(u_re_3[m], top_3) : '0;
+      im = live_3 ? slice(u_im_3[m], top_3) : '0;
+      x_re_4[m] <= re;
+      x_im_4[m] <= im;
+      for (int t = 0; t < Layers; t++) begin
+        out_x[m][t] <= (t == Stage) ? {im, re} : x_3[m][t];
+      end
+    end
+  end
+
+  // stage metric
+
+  function automatic logic [SquareW-1:0] square(logic signed [ErrW-1:0] value);
+    logic signed [SquareW:0] wide;
+    wide = (SquareW + 1)'(value);
+    return SquareW'(wide * wide);
+  endfunction
+
+  logic signed [    ErrW-1:0] err_re_5   [Lanes];
+  logic signed [    ErrW-1:0] err_im_5   [Lanes];
+  logic        [ SquareW-1:0] square_re_6[Lanes];
+  logic        [ SquareW-1:0] square_im_6[Lanes];
+  logic        [   DistW-1:0] dist_7     [Lanes];
+  logic        [    15:0]     mant_d     [4];
+  logic        [     5:0]     shift_d    [4];
+  logic        [       3:0]   live_d;
+  logic signed [SampleW-1:0]  u_re_4     [Lanes];
+  logic signed [SampleW-1:0]  u_im_4     [Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < Lanes; m++) begin
+      u_re_4[m] <= u_re_3[m];
+      u_im_4[m] <= u_im_3[m];
+      err_re_5[m] <= ErrW'(u_re_4[m]) - (ErrW'(x_re_4[m]) <<< 9);
+      err_im_5[m] <= ErrW'(u_im_4[m]) - (ErrW'(x_im_4[m]) <<< 9);
+      square_re_6[m] <= square(err_re_5[m]);
+      square_im_6[m] <= square(err_im_5[m]);
+      dist_7[m] <= DistW'(square_re_6[m]) + DistW'(square_im_6[m]);
+    end
+    mant_d[0]  <= mant_3;
+    shift_d[0] <= shift_3;
+    live_d[0]  <= live_3;
+    for (int j = 1; j < 4; j++) begin
+      mant_d[j]  <= mant_d[j-1];
+      shift_d[j] <= shift_d[j-1];
+      live_d[j]  <= live_d[j-1];
+    end
+  end
+
+  logic [MetricW-1:0] metric[Lanes];
+
+  for (genvar m = 0; m < Lanes; m++) begin : g_metric
+    ilm_chase_metric u_metric (
+        .clk         (clk),
+        .distance    (dist_7[m]),
+        .weight_mant (mant_d[3]),
+        .weight_shift(shift_d[3]),
+        .metric      (metric[m])
+    );
+  end
+
+  // live flag and u in step with the metric
+
+  logic [UDelay-1:0]                         live_u;
+  logic [UDelay-1:0][Lanes-1:0][     ZW-1:0] u_delay;
+  logic [UDelay-1:0][Lanes-1:0]              sat_delay;
+
+  always_ff @(posedge clk) begin
+    live_u[0] <= live_3;
+    for (int m = 0; m < Lanes; m++) begin
+      u_delay[0][m]   <= {u_im_3[m], u_re_3[m]};
+      sat_delay[0][m] <= u_sat_3[m];
+    end
+    for (int j = 1; j < UDelay; j++) begin
+      live_u[j]    <= live_u[j-1];
+      u_delay[j]   <= u_delay[j-1];
+      sat_delay[j] <= sat_delay[j-1];
+    end
+  end
+
+  // cost
+
+  logic [TailDelay:0][Lanes-1:0][     CostW-1:0]           cost_q;
+  logic [TailDelay:0][Lanes-1:0]                           sat_q;
+  logic [TailDelay:0][Lanes-1:0][    Layers-1:0][  ZW-1:0] u_q;
+
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < Lanes; m++) begin
+      logic [MetricW:0] total;
+      logic live;
+      live  = live_u[UDelay-1];
+      total = (MetricW + 1)'(tail_cost_in[m]) + (MetricW + 1)'(live ? metric[m] : '0);
+      cost_q[0][m] <= (total > (MetricW + 1)'(CostMax)) ? CostMax : CostW'(total);
+      sat_q[0][m] <= tail_sat_in[m] ||
+          (live && (sat_delay[UDelay-1][m] || total > (MetricW + 1)'(CostMax)));
+      for (int t = 0; t < Layers; t++) begin
+        u_q[0][m][t] <= (t == Stage) ? (live ? u_delay[UDelay-1][m] : '0) : tail_u_in[m][t];
+      end
+    end
+    for (int j = 1; j <= TailDelay; j++) begin
+      cost_q[j] <= cost_q[j-1];
+      sat_q[j]  <= sat_q[j-1];
+      u_q[j]    <= u_q[j-1];
+    end
+  end
+
+  assign tail_cost_out = cost_q[TailDelay];
+  assign tail_sat_out  = sat_q[TailDelay];
+  assign tail_u_out    = u_q[TailDelay];
+
+`ifndef SYNTHESIS
+  logic [1:0] pair_expect;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_expect <= '0;
+    end else if (in_valid) begin
+      pair_expect <= in_pair + 1'b1;
+    end
+  end
+
+  ilm_chase_stage_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_pair != 2'd0 |-> in_pair == pair_expect && $past(in_valid));
+  ilm_chase_stage_pair_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_pair != 2'd3 |=> in_valid);
+  ilm_chase_stage_entry_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_pair != 2'd0 |-> in_entry == $past(in_entry));
+`endif
+
+endmodule
