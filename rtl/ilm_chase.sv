@@ -41,7 +41,7 @@ module ilm_chase
   localparam int unsigned TailLag = 10;
   localparam int unsigned OutFront = ListLatency + StageLatency * (Stages - 1);
   localparam int unsigned RecordTap = OutFront + TailLag - 2;
-  localparam int unsigned PublishDepth = RecordTap + 1;
+  localparam int unsigned PublishDepth = RecordTap;
 
   if (Layers == 0 || Layers > MaxLayers) begin : g_bad_layers
     $error("ilm_chase: 1 to 8 layers");
@@ -83,7 +83,8 @@ module ilm_chase
   );
 
   // each stage copies its terms a fixed time after they arrive, which is after the last vector
-  // of the group they replace has passed it and before the first vector of their own group
+  // of the group they replace has passed it and before the first vector of their own group;
+  // publish_line[k] is the publish pulse k + 1 cycles late
 
   logic [PublishDepth-1:0] publish_line;
   logic [PublishDepth-1:0] publish_entry_line;
@@ -114,7 +115,10 @@ module ilm_chase
 
   logic [Stages-1:0]                                     front_valid;
   logic [Stages-1:0][      1:0]                          front_pair;
+  // the last stage's marker goes unused, as the vector holder carries it to the output
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [Stages-1:0]                                     front_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [Stages-1:0][Lanes-1:0]                          front_active;
   logic [Stages-1:0][Lanes-1:0][Layers-1:0][     XW-1:0] front_x;
   logic [Stages-1:0][Lanes-1:0][ CostW-1:0]              tail_cost;
@@ -159,10 +163,13 @@ module ilm_chase
   // stages 1 and up: cancel, slice and weigh
 
   for (genvar s = 1; s < Stages; s++) begin : g_stage
-    localparam int unsigned Tap = ListLatency + StageLatency * (s - 1) - 1;
+    localparam int unsigned Tap = ListLatency + StageLatency * (s - 1) - 2;
 
     logic                            copy_entry;
+    // a stage uses only a few fields of the group record
+    /* verilator lint_off UNUSEDSIGNAL */
     ilm_group_rec_t                  copy_group;
+    /* verilator lint_on UNUSEDSIGNAL */
     ilm_layer_rec_t [MaxLayers-1:0]  copy_layers;
     logic           [   LayerW-1:0]  copy_select;
     logic           [LayerCntW-1:0]  copy_count;
@@ -258,14 +265,17 @@ module ilm_chase
   ilm_det_rec_t rec_buffer[2];
 
   always_ff @(posedge clk) begin
-    if (publish_line[RecordTap]) begin
+    if (publish_line[RecordTap-1]) begin
+      // ilm_llr takes the mode, layer count and detection order of the group record
+      /* verilator lint_off UNUSEDSIGNAL */
       ilm_group_rec_t group;
-      group = ilm_group_rec_t'(record[publish_entry_line[RecordTap]][1]);
-      rec_buffer[publish_entry_line[RecordTap]].mode <= group.mode;
-      rec_buffer[publish_entry_line[RecordTap]].layers <=
+      /* verilator lint_on UNUSEDSIGNAL */
+      group = ilm_group_rec_t'(record[publish_entry_line[RecordTap-1]][1]);
+      rec_buffer[publish_entry_line[RecordTap-1]].mode <= group.mode;
+      rec_buffer[publish_entry_line[RecordTap-1]].layers <=
           (32'(group.layers) > Layers) ? LayerCntW'(Layers) : group.layers;
-      rec_buffer[publish_entry_line[RecordTap]].perm <= group.perm;
-      rec_buffer[publish_entry_line[RecordTap]].layer <= record[publish_entry_line[RecordTap]][0];
+      rec_buffer[publish_entry_line[RecordTap-1]].perm <= group.perm;
+      rec_buffer[publish_entry_line[RecordTap-1]].layer <= record[publish_entry_line[RecordTap-1]][0];
     end
   end
 

@@ -35,7 +35,7 @@ module ilm_chase_list
     output logic [HoldW-1:0] hold_out
 );
 
-  localparam int unsigned Ranks = ListMax;
+  localparam int unsigned Ranks = MaxCands;
   localparam int unsigned Points = 20;
   localparam int unsigned IndexW = $clog2(Points);
   localparam int unsigned RankW = $clog2(Points);
@@ -149,7 +149,7 @@ module ilm_chase_list
   // arrival
 
   logic [8:0] arrive_d;
-  logic [8:0] entry_d;
+  logic entry_1;
   logic [HoldW-1:0] hold_a;
   logic [HoldW-1:0] hold_b;
   logic erased_1;
@@ -157,10 +157,10 @@ module ilm_chase_list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_d <= '0;
-      entry_d  <= '0;
+      entry_1  <= 1'b0;
     end else begin
       arrive_d <= {arrive_d[7:0], in_valid};
-      entry_d  <= {entry_d[7:0], in_entry};
+      entry_1  <= in_entry;
     end
   end
 
@@ -184,13 +184,16 @@ module ilm_chase_list
       busy[in_entry] = 1'b1;
     end
     if (arrive_d[0]) begin
-      busy[entry_d[0]] = 1'b1;
+      busy[entry_1] = 1'b1;
     end
   end
 
   // list layer terms
 
+  // the list stage uses only a few fields of the group record
+  /* verilator lint_off UNUSEDSIGNAL */
   ilm_group_rec_t                 group_1;
+  /* verilator lint_on UNUSEDSIGNAL */
   ilm_layer_rec_t [MaxLayers-1:0] layer_1;
   logic           [   LayerW-1:0] list_layer_1;
   logic           [LayerCntW-1:0] layers_1;
@@ -198,8 +201,8 @@ module ilm_chase_list
   logic           [          3:0] size_1;
   logic           [          3:0] code_1;
 
-  assign group_1 = ilm_group_rec_t'(record[entry_d[0]][1]);
-  assign layer_1 = record[entry_d[0]][0];
+  assign group_1 = ilm_group_rec_t'(record[entry_1][1]);
+  assign layer_1 = record[entry_1][0];
   assign list_layer_1 = group_1.perm[0];
   assign layers_1 = (32'(group_1.layers) > Layers) ? LayerCntW'(Layers) : group_1.layers;
   assign live_1 = (group_1.mode == ILM_MODE_DF || group_1.mode == ILM_MODE_CHASE) &&
@@ -212,8 +215,8 @@ module ilm_chase_list
       size_1 = group_1.list_size;
       if (size_1 == '0) begin
         size_1 = 4'd1;
-      end else if (size_1 > 4'(ListMax)) begin
-        size_1 = 4'(ListMax);
+      end else if (size_1 > 4'(MaxCands)) begin
+        size_1 = 4'(MaxCands);
       end
       if (top_level(code_1) == LevelW'(1) && size_1 > 4'd4) begin
         size_1 = 4'd4;
@@ -221,7 +224,6 @@ module ilm_chase_list
     end
   end
 
-  logic                      valid_2;
   logic signed [SampleW-1:0] u_re_2;
   logic signed [SampleW-1:0] u_im_2;
   logic        [ LevelW-1:0] top_2;
@@ -230,14 +232,6 @@ module ilm_chase_list
   logic        [        3:0] size_2;
   logic                      live_2;
   logic                      entry_2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_2 <= 1'b0;
-    end else begin
-      valid_2 <= arrive_d[0];
-    end
-  end
 
   always_ff @(posedge clk) begin
     logic [ZW-1:0] z;
@@ -249,7 +243,7 @@ module ilm_chase_list
     shift_2 <= layer_1[list_layer_1].weight_shift;
     size_2  <= size_1;
     live_2  <= live_1 && !erased_1;
-    entry_2 <= entry_d[0];
+    entry_2 <= entry_1;
   end
 
   // ranked levels of each dimension

@@ -52,7 +52,7 @@ module ilm_chase_metric
   always_comb begin
     half = '0;
     if (amount_2 != '0 && 32'(amount_2) <= ProductW + 1) begin
-      half[amount_2-1'b1] = 1'b1;
+      half = (ProductW + 1)'(1) << (amount_2 - 1'b1);
     end
     rounded  = (ProductW + 1)'(product) + half;
     quotient = (32'(amount_2) > ProductW) ? '0 : rounded >> amount_2;

@@ -3,6 +3,7 @@ module ilm_chase_stage
 #(
     parameter int unsigned Stage = 1,
     parameter int unsigned Layers = MaxLayers,
+    parameter int unsigned HoldW = Layers * 2 * SampleW,
     localparam int unsigned Lanes = CandLanes,
     localparam int unsigned XW = 2 * LevelW,
     localparam int unsigned ZW = 2 * SampleW
@@ -45,8 +46,8 @@ module ilm_chase_stage
     output logic [Lanes-1:0][    Layers-1:0][  ZW-1:0] tail_u_out,
 
     // combiner outputs of the vector, held for its four pairs
-    input  logic [Layers-1:0][ZW-1:0] hold_in,
-    output logic [Layers-1:0][ZW-1:0] hold_out
+    input  logic [HoldW-1:0] hold_in,
+    output logic [HoldW-1:0] hold_out
 );
 
   localparam int unsigned ProdW = CoefW + LevelW;
@@ -296,7 +297,7 @@ module ilm_chase_stage
   logic                                             live_3;
   logic        [   ZW-1:0]                          z_3;
 
-  assign z_3 = (32'(select_2) < Layers) ? hold_out[select_2] : '0;
+  assign z_3 = (32'(select_2) < Layers) ? hold_out[select_2*ZW+:ZW] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,20 +10,12 @@ module ilm_llr
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic             swap,
-    input  ilm_prefetch_t    prefetch,
-    output ilm_cache_state_t cache_state,
-
-    output logic        ws_req_valid,
-    input  logic        ws_req_ready,
-    output ilm_ws_req_t ws_req,
-    input  logic        ws_rsp_valid,
-    input  ilm_ws_rsp_t ws_rsp,
-
     input logic [ScaleW-1:0] llr_scale,
 
-    input logic           in_valid,
-    input ilm_layer_vec_t in_vec,
+    input logic                           in_valid,
+    input logic         [          1:0]   in_pair,
+    input ilm_det_vec_t                   in_vec,
+    input ilm_cand_t    [CandLanes-1:0]   in_cand,
 
     output logic                    out_valid,
     output ilm_llr_vec_t            out,
@@ -32,19 +24,23 @@ module ilm_llr
 
   localparam int unsigned Layers = Cfg.layers;
   localparam int unsigned Lanes = (Layers + VectorPeriod - 1) / VectorPeriod;
-  localparam int unsigned Entries = 2;
-  localparam int unsigned WordIndexW = 7;
+  localparam int unsigned Cands = MaxCands;
   localparam int unsigned PhaseW = $clog2(VectorPeriod);
   localparam int unsigned LayerIndexW = $clog2(MaxLayers + 1);
+  localparam int unsigned RankW = $clog2(Cands);
   localparam int unsigned Folds = MaxBitsPerSymbol / 2;
   localparam int unsigned DimBitsW = $clog2(Folds + 1);
   localparam int unsigned MantW = 16;
   localparam int unsigned WeightW = MantW + ScaleW;
   localparam int unsigned AmountW = 6;
   localparam int unsigned RecordShift = 14;
-  localparam int unsigned AmountMax = 47;
+  localparam int unsigned AmountMax = 63;
+  localparam int unsigned CostShift = 17;
+  localparam int unsigned TermW = CostW;
+  localparam int unsigned XW = 2 * LevelW;
+  localparam int unsigned ZW = 2 * SampleW;
   localparam int unsigned Delay = 6;
-  localparam int unsigned InfoDepth = 4;
+  localparam int unsigned InfoDepth = 6;
   localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
 
   if (Layers == 0 || Layers > MaxLayers) begin : g_bad_layers
@@ -55,111 +51,320 @@ module ilm_llr
     return DimBitsW'(mod_bits(code) / 2);
   endfunction
 
-  // coefficient cache
+  function automatic logic [LevelW-1:0] top_level(logic [3:0] code);
+    case (code)
+      ILM_MOD_QAM16: return LevelW'(3);
+      ILM_MOD_QAM64: return LevelW'(7);
+      ILM_MOD_QAM256: return LevelW'(15);
+      default: return LevelW'(1);
+    endcase
+  endfunction
 
-  logic                  arrive_entry;
-  logic [   Entries-1:0] busy;
-  logic                  write_valid;
-  logic                  write_entry;
-  logic                  write_record;
-  logic [WordIndexW-1:0] write_word;
-  logic [     WordW-1:0] write_data;
-
-  ilm_coef_cache #(
-      .FilterWords(0)
-  ) u_cache (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .swap             (swap),
-      .prefetch         (prefetch),
-      .cache_state      (cache_state),
-      .ws_req_valid     (ws_req_valid),
-      .ws_req_ready     (ws_req_ready),
-      .ws_req           (ws_req),
-      .ws_rsp_valid     (ws_rsp_valid),
-      .ws_rsp           (ws_rsp),
-      .arrive           (in_valid),
-      .arrive_group     (in_vec.tag.group),
-      .arrive_next_valid(in_vec.tag.next_valid),
-      .arrive_next_group(in_vec.tag.next_group),
-      .arrive_entry     (arrive_entry),
-      .busy             (busy),
-      .write_valid      (write_valid),
-      .write_entry      (write_entry),
-      .write_record     (write_record),
-      .write_word       (write_word),
-      .write_data       (write_data)
-  );
-
-  ilm_layer_rec_t [MaxLayers-1:0] entry_rec   [Entries];
-  logic           [LayerCntW-1:0] entry_layers[Entries];
-  // the layer count is the only field of the group record used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  ilm_group_rec_t                 write_group;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign write_group = ilm_group_rec_t'(write_data);
-
-  always_ff @(posedge clk) begin
-    if (write_valid && write_record && write_word == WordIndexW'(0)) begin
-      entry_rec[write_entry] <= write_data;
+  function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
+                                                    logic [LevelW-1:0] top);
+    logic signed [SampleW+1:0] up;
+    logic signed [SampleW+1:0] level;
+    up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
+    level = 2 * up - 1;
+    if (level > $signed((SampleW + 2)'(top))) begin
+      return top;
+    end else if (level < -$signed((SampleW + 2)'(top))) begin
+      return -top;
     end
-    if (write_valid && write_record && write_word == WordIndexW'(1)) begin
-      entry_layers[write_entry] <= write_group.layers;
+    return LevelW'(level);
+  endfunction
+
+  // bit values of one dimension's level, bit j at position j
+  function automatic logic [Folds-1:0] level_bits(logic signed [LevelW-1:0] level,
+                                                  logic [DimBitsW-1:0] bits);
+    logic [LevelW-1:0] folded;
+    logic [LevelW-1:0] boundary;
+    logic [Folds-1:0] result;
+    result = '0;
+    result[0] = level < 0;
+    folded = (level < 0) ? LevelW'(-level) : LevelW'(level);
+    for (int j = 1; j < Folds; j++) begin
+      if (32'(bits) > j) begin
+        boundary = LevelW'(1) << (bits - DimBitsW'(j));
+        result[j] = folded > boundary;
+        folded = (folded > boundary) ? folded - boundary : boundary - folded;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [MaxBitsPerSymbol-1:0] symbol_bits(logic [XW-1:0] x,
+                                                              logic [3:0] code);
+    logic [Folds-1:0] re;
+    logic [Folds-1:0] im;
+    logic [MaxBitsPerSymbol-1:0] result;
+    re = level_bits(x[LevelW-1:0], dim_bits(code));
+    im = level_bits(x[XW-1:LevelW], dim_bits(code));
+    for (int j = 0; j < Folds; j++) begin
+      result[2*j]   = re[j];
+      result[2*j+1] = im[j];
+    end
+    return result;
+  endfunction
+
+  // gather the four pairs, keeping the u of the best candidate so far
+
+  ilm_det_vec_t                                         gather_vec;
+  logic         [Cands-1:0][ CostW-1:0]                 gather_cost;
+  logic         [Cands-1:0]                             gather_active;
+  logic         [Cands-1:0][Layers-1:0][     XW-1:0]    gather_x;
+  logic                                                 best_found;
+  logic         [ CostW-1:0]                            best_cost;
+  logic         [Layers-1:0][ZW-1:0]                    best_u;
+  logic         [     XW-1:0]                           best_x0;
+
+  ilm_det_vec_t                                         pair_vec;
+  logic                                                 pair_found    [CandLanes+1];
+  logic         [ CostW-1:0]                            pair_cost     [CandLanes+1];
+  logic         [Layers-1:0][ZW-1:0]                    pair_u        [CandLanes+1];
+  logic         [     XW-1:0]                           pair_x0       [CandLanes+1];
+
+  always_comb begin
+    pair_vec = (in_pair == 2'd0) ? in_vec : gather_vec;
+    pair_found[0] = (in_pair == 2'd0) ? 1'b0 : best_found;
+    pair_cost[0] = best_cost;
+    pair_u[0] = best_u;
+    pair_x0[0] = best_x0;
+    for (int m = 0; m < CandLanes; m++) begin
+      logic better;
+      better = in_cand[m].active && (!pair_found[m] || in_cand[m].cost < pair_cost[m]);
+      pair_found[m+1] = pair_found[m] || in_cand[m].active;
+      pair_cost[m+1] = better ? in_cand[m].cost : pair_cost[m];
+      pair_x0[m+1] = better ? in_cand[m].x[0] : pair_x0[m];
+      for (int s = 0; s < Layers; s++) begin
+        pair_u[m+1][s] = better ? in_cand[m].u[s] : pair_u[m][s];
+      end
     end
   end
 
-  // input vector, held for the four phases
-
-  logic                                held_valid;
-  logic [MaxLayers-1:0][2*SampleW-1:0] held_z;
-  logic                                held_entry;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_valid <= 1'b0;
-      held_entry <= 1'b0;
-    end else begin
-      held_valid <= in_valid;
-      if (in_valid) begin
-        held_entry <= arrive_entry;
-      end
+      best_found <= 1'b0;
+    end else if (in_valid) begin
+      best_found <= pair_found[CandLanes];
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      held_z <= in_vec.z;
+      gather_vec <= pair_vec;
+      best_cost  <= pair_cost[CandLanes];
+      best_u     <= pair_u[CandLanes];
+      best_x0    <= pair_x0[CandLanes];
+      for (int m = 0; m < CandLanes; m++) begin
+        gather_cost[{in_pair, 1'(m)}]   <= in_cand[m].cost;
+        gather_active[{in_pair, 1'(m)}] <= in_cand[m].active;
+        for (int s = 0; s < Layers; s++) begin
+          gather_x[{in_pair, 1'(m)}][s] <= in_cand[m].x[s];
+        end
+      end
+    end
+  end
+
+  // the whole list, one cycle after its last pair
+
+  logic                                         held_valid;
+  ilm_det_rec_t                                 held_rec;
+  logic         [Layers-1:0][ZW-1:0]            held_z;
+  logic         [Cands-1:0][ CostW-1:0]         held_cost;
+  logic         [Cands-1:0]                     held_active;
+  logic         [Cands-1:0][Layers-1:0][XW-1:0] held_x;
+  logic         [Layers-1:0][ZW-1:0]            held_u;
+  logic         [     XW-1:0]                   held_x0;
+  logic                                         complete;
+
+  assign complete = in_valid && in_pair == 2'd3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= complete;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      held_rec    <= pair_vec.rec;
+      for (int n = 0; n < Layers; n++) begin
+        held_z[n] <= pair_vec.z[n];
+      end
+      held_cost   <= gather_cost;
+      held_active <= gather_active;
+      held_x      <= gather_x;
+      held_u      <= pair_u[CandLanes];
+      held_x0     <= pair_x0[CandLanes];
+      for (int m = 0; m < CandLanes; m++) begin
+        held_cost[6+m]   <= in_cand[m].cost;
+        held_active[6+m] <= in_cand[m].active;
+        for (int t = 0; t < Layers; t++) begin
+          held_x[6+m][t] <= in_cand[m].x[t];
+        end
+      end
+    end
+  end
+
+  // order by cost, ties to the earlier candidate, inactive ones last; bit values; list-layer term
+
+  logic                                                      ranked_valid;
+  ilm_det_rec_t                                              ranked_rec;
+  logic         [Layers-1:0][ZW-1:0]                         ranked_z;
+  logic         [Cands-1:0][Cands-1:0]                       ranked_before;
+  logic         [Cands-1:0][ CostW-1:0]                      ranked_cost;
+  logic         [Cands-1:0]                                  ranked_active;
+  logic         [Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] ranked_bits;
+  logic         [Layers-1:0][ZW-1:0]                         ranked_u;
+  logic         [     1:0][  TermW-1:0]                      ranked_offset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ranked_valid <= 1'b0;
+    end else begin
+      ranked_valid <= held_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ranked_rec <= held_rec;
+    for (int n = 0; n < Layers; n++) begin
+      ranked_z[n] <= held_z[n];
+    end
+    ranked_cost <= held_cost;
+    ranked_active <= held_active;
+    ranked_u <= held_u;
+    for (int k = 0; k < Cands; k++) begin
+      for (int j = 0; j < Cands; j++) begin
+        logic earlier;
+        earlier = j < k;
+        if (j == k) begin
+          ranked_before[k][j] <= 1'b0;
+        end else if (held_active[j] && held_active[k]) begin
+          ranked_before[k][j] <= held_cost[j] < held_cost[k] ||
+              (held_cost[j] == held_cost[k] && earlier);
+        end else begin
+          ranked_before[k][j] <= held_active[j] || (!held_active[k] && earlier);
+        end
+      end
+      for (int s = 0; s < Layers; s++) begin
+        ranked_bits[k][s] <= symbol_bits(held_x[k][s],
+                                         held_rec.layer[held_rec.perm[s]].mod_code);
+      end
+    end
+
+    // the best candidate's list level may not be the nearest one, which the fallback corrects by
+    // ((n - a) / 2) (v - 256 (n + a)), with n the nearest level, a the decision and v the value
+    for (int d = 0; d < 2; d++) begin
+      logic signed [SampleW-1:0] value;
+      logic signed [LevelW-1:0] nearest;
+      logic signed [LevelW-1:0] decision;
+      logic signed [LevelW:0] half_gap;
+      logic signed [SampleW+1:0] middle;
+      logic signed [TermW-1:0] product;
+      value = held_u[0][d*SampleW+:SampleW];
+      decision = held_x0[d*LevelW+:LevelW];
+      nearest = slice(value, top_level(held_rec.layer[held_rec.perm[0]].mod_code));
+      half_gap = ((LevelW + 1)'(nearest) - (LevelW + 1)'(decision)) >>> 1;
+      middle = (SampleW + 2)'(value) - (((SampleW + 2)'(nearest) + (SampleW + 2)'(decision)) <<< 8);
+      product = TermW'(half_gap) * TermW'(middle);
+      ranked_offset[d] <= (held_rec.mode == ILM_MODE_CHASE) ? TermW'(product) : '0;
+    end
+  end
+
+  // candidates in rank order, and the terms of each natural layer
+
+  logic                                                      issue_load;
+  ilm_layer_rec_t [MaxLayers-1:0]                            issue_layer;
+  logic           [1:0]                                      issue_mode;
+  logic         [Cands-1:0][ CostW-1:0]                      issue_cost;
+  logic         [Cands-1:0]                                  issue_active;
+  logic         [Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] issue_bits;
+  logic         [Layers-1:0][ZW-1:0]                         issue_value;
+  logic         [Layers-1:0][LayerW-1:0]                     issue_stage;
+  logic         [MaxLayers-1:0]                              issue_carry;
+  logic         [     1:0][  TermW-1:0]                      issue_offset;
+  logic                                                      issue_list;
+
+  assign issue_load = ranked_valid;
+
+  always_ff @(posedge clk) begin
+    if (issue_load) begin
+      logic [LayerCntW-1:0] count;
+      logic listed;
+      count = ranked_rec.layers;
+      listed = ranked_rec.mode == ILM_MODE_DF || ranked_rec.mode == ILM_MODE_CHASE;
+      issue_layer <= ranked_rec.layer;
+      issue_mode <= ranked_rec.mode;
+      issue_offset <= ranked_offset;
+      issue_list <= listed;
+      for (int k = 0; k < Cands; k++) begin
+        logic [RankW:0] rank;
+        rank = '0;
+        for (int j = 0; j < Cands; j++) begin
+          rank = rank + (RankW + 1)'(ranked_before[k][j]);
+        end
+        for (int r = 0; r < Cands; r++) begin
+          if (rank == (RankW + 1)'(r)) begin
+            issue_cost[r]   <= ranked_cost[k];
+            issue_active[r] <= ranked_active[k];
+            issue_bits[r]   <= ranked_bits[k];
+          end
+        end
+      end
+      issue_carry <= '0;
+      for (int n = 0; n < Layers; n++) begin
+        logic found;
+        logic [LayerW-1:0] stage;
+        found = 1'b0;
+        stage = '0;
+        for (int s = Layers - 1; s >= 0; s--) begin
+          if (LayerCntW'(s) < count && 32'(ranked_rec.perm[s]) == n) begin
+            found = 1'b1;
+            stage = LayerW'(s);
+          end
+        end
+        issue_stage[n] <= stage;
+        issue_carry[n] <= (found || !listed) && LayerCntW'(n) < count;
+        issue_value[n] <= listed ? ranked_u[stage] : ranked_z[n];
+      end
     end
   end
 
   // phase sequence, Lanes layers per phase
 
-  logic              issue_active;
+  logic              issue_active_q;
   logic [PhaseW-1:0] issue_next;
-  logic              issue_entry_q;
   logic              issue_valid;
   logic [PhaseW-1:0] issue_phase;
-  logic              issue_entry;
-
-  assign issue_valid = held_valid || issue_active;
-  assign issue_phase = held_valid ? '0 : issue_next;
-  assign issue_entry = held_valid ? held_entry : issue_entry_q;
+  logic              issue_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issue_active <= 1'b0;
-      issue_next <= '0;
-      issue_entry_q <= 1'b0;
+      issue_start <= 1'b0;
     end else begin
-      if (held_valid) begin
-        issue_active <= 1'b1;
+      issue_start <= issue_load;
+    end
+  end
+
+  assign issue_valid = issue_start || issue_active_q;
+  assign issue_phase = issue_start ? '0 : issue_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_active_q <= 1'b0;
+      issue_next <= '0;
+    end else begin
+      if (issue_start) begin
+        issue_active_q <= 1'b1;
         issue_next <= PhaseW'(1);
-        issue_entry_q <= held_entry;
-      end else if (issue_active) begin
+      end else if (issue_active_q) begin
         issue_next <= issue_next + 1'b1;
         if (issue_next == PhaseW'(VectorPeriod - 1)) begin
-          issue_active <= 1'b0;
+          issue_active_q <= 1'b0;
         end
       end
     end
@@ -167,37 +372,27 @@ module ilm_llr
 
   logic [Delay-1:0]             ctl_valid;
   logic [Delay-1:0][PhaseW-1:0] ctl_phase;
-  logic [Delay-1:0]             ctl_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctl_valid <= '0;
       ctl_phase <= '0;
-      ctl_entry <= '0;
     end else begin
       ctl_valid <= {ctl_valid[Delay-2:0], issue_valid};
       ctl_phase <= {ctl_phase[Delay-2:0], issue_phase};
-      ctl_entry <= {ctl_entry[Delay-2:0], issue_entry};
-    end
-  end
-
-  always_comb begin
-    busy = '0;
-    busy[issue_entry] = issue_valid;
-    for (int j = 0; j < Delay; j++) begin
-      if (ctl_valid[j]) begin
-        busy[ctl_entry[j]] = 1'b1;
-      end
     end
   end
 
   // vector information, from the input to the output
 
+  logic                          info_push;
   logic                          info_push_ready;
   logic                          info_valid;
   ilm_vec_tag_t                  info;
   logic                          info_pop;
   logic         [InfoCountW-1:0] info_count;
+
+  assign info_push = in_valid && in_pair == 2'd0;
 
   ilm_fifo #(
       .T    (ilm_vec_tag_t),
@@ -205,7 +400,7 @@ module ilm_llr
   ) u_info (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(in_valid),
+      .push_valid(info_push),
       .push_ready(info_push_ready),
       .push_data (in_vec.tag),
       .pop_valid (info_valid),
@@ -218,17 +413,23 @@ module ilm_llr
 
   logic              write_phase;
   logic [PhaseW-1:0] write_phase_index;
-  logic              write_entry_marker;
 
   assign write_phase = ctl_valid[Delay-1];
   assign write_phase_index = ctl_phase[Delay-1];
-  assign write_entry_marker = ctl_entry[Delay-1];
 
   logic signed [LlrW-1:0] lane_llr [Lanes][MaxBitsPerSymbol];
   logic                   lane_clip[Lanes][MaxBitsPerSymbol];
+  logic [Delay-1:0][Lanes-1:0][3:0] lane_bits_d;
+  logic [Delay-1:0][Lanes-1:0][UeW-1:0] lane_ue_d;
 
   for (genvar m = 0; m < Lanes; m++) begin : g_lane
     logic [LayerIndexW-1:0]                         layer;
+    logic [     LayerW-1:0]                         index;
+    logic                                           present;
+    // the reserved bits of the layer record go unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    ilm_layer_rec_t                                 rec;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [      MantW-1:0]                         mant;
     logic [    AmountW-1:0]                         shift;
     logic [  2*SampleW-1:0]                         z;
@@ -243,18 +444,47 @@ module ilm_llr
     logic [            1:0][Folds-1:0]              negative;
     logic [            1:0]                         fold_valid;
 
+    // counter-hypothesis of each bit: the first candidate in rank order whose bit differs
+    logic [MaxBitsPerSymbol-1:0]                 counter_found;
+    logic [MaxBitsPerSymbol-1:0][   TermW-1:0]   counter_term;
+    logic [MaxBitsPerSymbol-1:0]                 best_bit;
+    logic [1:0][MaxBitsPerSymbol-1:0]            direct_d;
+    logic [1:0][MaxBitsPerSymbol-1:0][TermW-1:0] term_d;
+    logic [1:0][MaxBitsPerSymbol-1:0]            sign_d;
+    logic [1:0][MaxBitsPerSymbol-1:0]            list_d;
+    logic [1:0][1:0][TermW-1:0]                  offset_d;
+
     assign layer = LayerIndexW'(issue_phase) * LayerIndexW'(Lanes) + LayerIndexW'(m);
+    assign index = layer[LayerW-1:0];
+    assign present = 32'(layer) < Layers;
+    assign rec = issue_layer[index];
 
     always_comb begin
       mant = '0;
       shift = '0;
       z = '0;
       bits = '0;
-      if (32'(layer) < Layers) begin
-        mant = entry_rec[issue_entry][layer[LayerW-1:0]].weight_mant;
-        shift = entry_rec[issue_entry][layer[LayerW-1:0]].weight_shift;
-        z = held_z[layer[LayerW-1:0]];
-        bits = dim_bits(entry_rec[issue_entry][layer[LayerW-1:0]].mod_code);
+      if (present) begin
+        mant = rec.weight_mant;
+        shift = rec.weight_shift;
+        z = issue_value[index];
+        bits = dim_bits(rec.mod_code);
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < MaxBitsPerSymbol; i++) begin
+        logic [LayerW-1:0] stage;
+        stage = issue_stage[index];
+        best_bit[i] = issue_bits[0][stage][i];
+        counter_found[i] = 1'b0;
+        counter_term[i] = '0;
+        for (int r = Cands - 1; r >= 1; r--) begin
+          if (issue_active[r] && issue_bits[r][stage][i] != best_bit[i]) begin
+            counter_found[i] = 1'b1;
+            counter_term[i] = issue_cost[r] - issue_cost[0];
+          end
+        end
       end
     end
 
@@ -264,6 +494,34 @@ module ilm_llr
           shift + AmountW'(RecordShift);
       weight_2 <= weight_1;
       amount_2 <= amount_1;
+      direct_d[0] <= issue_list ? counter_found : '0;
+      term_d[0] <= counter_term;
+      sign_d[0] <= best_bit;
+      for (int i = 0; i < MaxBitsPerSymbol; i++) begin
+        list_d[0][i] <= present && issue_carry[index] && issue_active[0] &&
+            issue_stage[index] == '0 &&
+            issue_mode == ILM_MODE_CHASE &&
+            !counter_found[i] && i / 2 < 32'(bits);
+      end
+      offset_d[0] <= issue_offset;
+      direct_d[1] <= direct_d[0];
+      term_d[1] <= term_d[0];
+      sign_d[1] <= sign_d[0];
+      list_d[1] <= list_d[0];
+      offset_d[1] <= offset_d[0];
+    end
+
+    // issue_list is steady over the four phases of a vector
+    logic list_2;
+
+    always_ff @(posedge clk) begin
+      list_2 <= issue_list;
+    end
+
+    logic list_3;
+
+    always_ff @(posedge clk) begin
+      list_3 <= list_2;
     end
 
     for (genvar d = 0; d < 2; d++) begin : g_dim
@@ -280,18 +538,51 @@ module ilm_llr
       );
 
       for (genvar i = 0; i < Folds; i++) begin : g_fold
+        localparam int unsigned Bit = 2 * i + d;
+
+        logic direct;
+        logic sign;
+
+        assign direct = direct_d[1][Bit];
+        assign sign = list_3 ? sign_d[1][Bit] : negative[d][i];
+
         ilm_llr_scale u_scale (
-            .clk     (clk),
-            .rst_n   (rst_n),
-            .valid_in(fold_valid[d]),
-            .mag     (mag[d][i]),
-            .distance(distance[d][i]),
-            .negative(negative[d][i]),
-            .weight  (weight_2),
-            .amount  (amount_2),
-            .llr     (lane_llr[m][2*i+d]),
-            .clip    (lane_clip[m][2*i+d])
+            .clk        (clk),
+            .rst_n      (rst_n),
+            .valid_in   (fold_valid[d]),
+            .mag        (mag[d][i]),
+            .distance   (distance[d][i]),
+            .offset     (list_d[1][Bit] ? offset_d[1][d] : '0),
+            .direct     (direct),
+            .direct_term(term_d[1][Bit]),
+            .negative   (sign),
+            .weight     (direct ? WeightW'(llr_scale) : weight_2),
+            .amount     (direct ? AmountW'(CostShift) : amount_2),
+            .llr        (lane_llr[m][Bit]),
+            .clip       (lane_clip[m][Bit])
         );
+      end
+    end
+
+    // bit count and UE of the lane's layer, in step with the results
+    logic [3:0] lane_bits;
+    logic [UeW-1:0] lane_ue;
+
+    always_comb begin
+      lane_bits = '0;
+      lane_ue = '0;
+      if (present && issue_carry[index]) begin
+        lane_bits = 4'(mod_bits(rec.mod_code));
+        lane_ue = rec.ue;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      lane_bits_d[0][m] <= lane_bits;
+      lane_ue_d[0][m] <= lane_ue;
+      for (int j = 1; j < Delay; j++) begin
+        lane_bits_d[j][m] <= lane_bits_d[j-1][m];
+        lane_ue_d[j][m] <= lane_ue_d[j-1][m];
       end
     end
   end
@@ -306,7 +597,6 @@ module ilm_llr
   logic         [Lanes-1:0][MaxBitsPerSymbol-1:0] clip_q;
 
   logic         [Lanes-1:0][     LayerIndexW-1:0] write_layer;
-  logic         [Lanes-1:0]                       write_active;
   logic         [Lanes-1:0][                 3:0] write_bits;
   logic         [Lanes-1:0][             UeW-1:0] write_ue;
   logic         [Lanes-1:0][MaxBitsPerSymbol-1:0] write_keep;
@@ -315,15 +605,8 @@ module ilm_llr
     clip_flags = '0;
     for (int m = 0; m < Lanes; m++) begin
       write_layer[m] = LayerIndexW'(write_phase_index) * LayerIndexW'(Lanes) + LayerIndexW'(m);
-      write_active[m] = 32'(write_layer[m]) < Layers &&
-          LayerCntW'(write_layer[m]) < entry_layers[write_entry_marker];
-      write_bits[m] = '0;
-      write_ue[m] = '0;
-      if (write_active[m]) begin
-        write_bits[m] =
-            4'(mod_bits(entry_rec[write_entry_marker][write_layer[m][LayerW-1:0]].mod_code));
-        write_ue[m] = entry_rec[write_entry_marker][write_layer[m][LayerW-1:0]].ue;
-      end
+      write_bits[m] = lane_bits_d[Delay-1][m];
+      write_ue[m] = lane_ue_d[Delay-1][m];
       for (int j = 0; j < MaxBitsPerSymbol; j++) begin
         write_keep[m][j] = !info.erased && 4'(j) < write_bits[m];
         clip_flags[m][j] = write_phase && write_keep[m][j] && lane_clip[m][j];
@@ -377,35 +660,31 @@ module ilm_llr
   end
 
 `ifndef SYNTHESIS
-  logic [PhaseW-1:0] arrival_gap;
+  logic [1:0] pair_expect;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arrival_gap <= PhaseW'(VectorPeriod - 1);
+      pair_expect <= '0;
     end else if (in_valid) begin
-      arrival_gap <= '0;
-    end else if (arrival_gap != PhaseW'(VectorPeriod - 1)) begin
-      arrival_gap <= arrival_gap + 1'b1;
+      pair_expect <= in_pair + 1'b1;
     end
   end
 
-  ilm_llr_vector_period :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> arrival_gap == PhaseW'(VectorPeriod - 1));
-  ilm_llr_group_cached :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> (cache_state.valid[0] && cache_state.group[0] == in_vec.tag.group) ||
-      (cache_state.valid[1] && cache_state.group[1] == in_vec.tag.group));
+  ilm_llr_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_pair == pair_expect);
+  ilm_llr_pair_whole :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_pair != 2'd3 |=> in_valid);
   ilm_llr_uplink :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_vec.tag.dir == ILM_DIR_UL);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      info_push |-> in_vec.tag.dir == ILM_DIR_UL);
   ilm_llr_info_room :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> info_push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_push_ready);
   ilm_llr_info_present :
   assert property (@(posedge clk) disable iff (!rst_n) write_phase |-> info_valid);
   ilm_llr_info_depth :
   assert property (@(posedge clk) disable iff (!rst_n) info_count < InfoCountW'(InfoDepth));
   ilm_llr_issue_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> !issue_active);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_start |-> !issue_active_q);
   ilm_llr_clip_bound :
   assert property (@(posedge clk) disable iff (!rst_n) clip_inc <= IncW'(Lanes * MaxBitsPerSymbol));
 `endif

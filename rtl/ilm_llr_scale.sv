@@ -3,6 +3,7 @@ module ilm_llr_scale
 #(
     localparam int unsigned MagW = MaxBitsPerSymbol / 2,
     localparam int unsigned DistW = SampleW,
+    localparam int unsigned TermW = CostW,
     localparam int unsigned WeightW = 28,
     localparam int unsigned AmountW = 6
 ) (
@@ -12,6 +13,9 @@ module ilm_llr_scale
     input logic               valid_in,
     input logic [   MagW-1:0] mag,
     input logic [  DistW-1:0] distance,
+    input logic [  TermW-1:0] offset,
+    input logic               direct,
+    input logic [  TermW-1:0] direct_term,
     input logic               negative,
     input logic [WeightW-1:0] weight,
     input logic [AmountW-1:0] amount,
@@ -20,7 +24,6 @@ module ilm_llr_scale
     output logic                   clip
 );
 
-  localparam int unsigned TermW = MagW + DistW - 1;
   localparam int unsigned HalfW = WeightW / 2;
   localparam int unsigned PartW = TermW + HalfW;
   localparam int unsigned ProductW = TermW + WeightW;
@@ -30,7 +33,7 @@ module ilm_llr_scale
   localparam logic signed [RoundW-1:0] LlrMin = -RoundW'(2 ** (LlrW - 1));
   localparam logic signed [RoundW-1:0] Half = RoundW'(1);
 
-  // magnitude times distance, at most 8 x 2^15
+  // magnitude times distance less the offset, or a cost difference taken as it is
 
   logic [  TermW-1:0] term;
   logic               negative_1;
@@ -38,7 +41,7 @@ module ilm_llr_scale
   logic [AmountW-1:0] amount_1;
 
   always_ff @(posedge clk) begin
-    term <= TermW'(mag) * TermW'(distance);
+    term <= direct ? direct_term : TermW'(mag) * TermW'(distance) - offset;
     negative_1 <= negative;
     weight_1 <= weight;
     amount_1 <= amount;
@@ -126,6 +129,9 @@ module ilm_llr_scale
   end
 
 `ifndef SYNTHESIS
+  ilm_llr_scale_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_in && !direct |-> TermW'(mag) * TermW'(distance) >= offset);
   ilm_llr_scale_product_range :
   assert property (@(posedge clk) disable iff (!rst_n) valid_3 |-> !product[ProductW-1]);
 `endif

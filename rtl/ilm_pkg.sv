@@ -434,7 +434,7 @@ package ilm_pkg;
 
   localparam int unsigned LevelW = 5;
   localparam int unsigned CostW = 26;
-  localparam int unsigned ListMax = 8;
+  localparam int unsigned MaxCands = 8;
   localparam int unsigned CandLanes = 2;
 
   typedef struct packed {

@@ -10,6 +10,11 @@ rtl/ilm_io_llr.sv
 rtl/ilm_io_admit.sv
 rtl/ilm_io_rx.sv
 rtl/ilm_io.sv
+rtl/ilm_chase_metric.sv
+rtl/ilm_chase_fill.sv
+rtl/ilm_chase_list.sv
+rtl/ilm_chase_stage.sv
+rtl/ilm_chase.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv

@@ -300,30 +300,52 @@ module ilm_top
       .sat_inc     (sfa_sat_inc)
   );
 
-  ilm_llr #(
+  logic                           det_valid;
+  logic           [          1:0] det_pair;
+  ilm_det_vec_t                   det_vec;
+  ilm_cand_t      [CandLanes-1:0] det_cand;
+  logic           [     IncW-1:0] detect_sat_inc;
+
+  // the list detector holds the terms ilm_llr needs, so its fill state gates admission
+  ilm_chase #(
       .Cfg(Cfg)
-  ) u_llr (
+  ) u_chase (
       .clk         (clk),
       .rst_n       (rst_n_sync),
       .swap        (swap),
       .prefetch    (prefetch),
       .cache_state (llr_cache),
-      .ws_req_valid(ws_req_valid[WsReadLlr]),
-      .ws_req_ready(ws_req_ready[WsReadLlr]),
-      .ws_req      (ws_req[WsReadLlr]),
-      .ws_rsp_valid(ws_rsp_valid[WsReadLlr]),
+      .ws_req_valid(ws_req_valid[WsReadChase]),
+      .ws_req_ready(ws_req_ready[WsReadChase]),
+      .ws_req      (ws_req[WsReadChase]),
+      .ws_rsp_valid(ws_rsp_valid[WsReadChase]),
       .ws_rsp      (ws_rsp),
-      .llr_scale   (active_cfg.llr_scale),
       .in_valid    (layer_valid),
       .in_vec      (layer_vec),
-      .out_valid   (llr_valid),
-      .out         (llr_vec),
-      .clip_inc    (llr_clip_inc)
+      .out_valid   (det_valid),
+      .out_pair    (det_pair),
+      .out_vec     (det_vec),
+      .out_cand    (det_cand),
+      .sat_inc     (detect_sat_inc)
   );
 
-  // the list detector joins between ilm_sfa and ilm_llr
-  assign ws_req_valid[WsReadChase] = 1'b0;
-  assign ws_req[WsReadChase] = '0;
+  ilm_llr #(
+      .Cfg(Cfg)
+  ) u_llr (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .llr_scale(active_cfg.llr_scale),
+      .in_valid (det_valid),
+      .in_pair  (det_pair),
+      .in_vec   (det_vec),
+      .in_cand  (det_cand),
+      .out_valid(llr_valid),
+      .out      (llr_vec),
+      .clip_inc (llr_clip_inc)
+  );
+
+  assign ws_req_valid[WsReadLlr] = 1'b0;
+  assign ws_req[WsReadLlr] = '0;
 
   ilm_io #(
       .Cfg(Cfg)
@@ -389,6 +411,7 @@ module ilm_top
     count_inc = '0;
     count_inc.sfa_sat = sfa_sat_inc;
     count_inc.llr_clip = llr_clip_inc;
+    count_inc.detect_sat = detect_sat_inc;
     count_inc.weight_sat = qr_sat_inc + order_sat_inc;
   end
 

@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# run.sh BUILD_DIR CASES
+set -u
+
+build=$1
+cases=$2
+limit=${CHASE_TIMEOUT:-1800}
+passed=0
+failed=0
+declare -A configs=()
+
+while read -r config seed rest; do
+  case "$config" in ''|'#'*) continue ;; esac
+  if [[ ! "$config" =~ ^(ref|impl)$ || ! "$seed" =~ ^[0-9]+$ || -n "$rest" ]]; then
+    echo "FAIL $cases: cannot parse line '$config $seed $rest'"
+    failed=$((failed + 1))
+    continue
+  fi
+  configs[$config]=1
+  log=$build/$config/seed_$seed.log
+  timeout "$limit" "$build/$config/Vilm_chase_tb" "--seed=$seed" >"$log" 2>&1
+  status=$?
+  grep -E "^(PASS|FAIL|figure) |^  error: " "$log" | sed "s/^/$config $seed: /"
+  case_passes=$(grep -c "^PASS " "$log")
+  case_fails=$(grep -c "^FAIL " "$log")
+  passed=$((passed + case_passes))
+  failed=$((failed + case_fails))
+
+  # a run that ends without its summary line, or exits non-zero with no failed case, is a failure
+  if ! grep -qE "^$case_passes passed, $case_fails failed$" "$log" ||
+    { [ "$status" -ne 0 ] && [ "$case_fails" -eq 0 ]; }; then
+    if [ "$status" -eq 124 ]; then
+      echo "FAIL $config seed $seed: wall-clock limit of $limit s reached (see $log)"
+    else
+      echo "FAIL $config seed $seed: exited with status $status without a complete summary (see $log)"
+    fi
+    failed=$((failed + 1))
+  fi
+done <"$cases"
+
+for config in ref impl; do
+  if [ -z "${configs[$config]:-}" ]; then
+    echo "FAIL $cases: no seed for the $config configuration"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
