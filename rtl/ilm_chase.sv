@@ -22,11 +22,11 @@ module ilm_chase
     input logic           in_valid,
     input ilm_layer_vec_t in_vec,
 
-    output logic                           out_valid,
-    output logic           [          1:0] out_pair,
-    output ilm_det_vec_t                   out_vec,
-    output ilm_cand_t      [CandLanes-1:0] out_cand,
-    output logic           [     IncW-1:0] sat_inc
+    output logic                         out_valid,
+    output logic         [          1:0] out_pair,
+    output ilm_det_vec_t                 out_vec,
+    output ilm_cand_t    [CandLanes-1:0] out_cand,
+    output logic         [     IncW-1:0] sat_inc
 );
 
   localparam int unsigned Layers = Cfg.layers;
@@ -49,13 +49,13 @@ module ilm_chase
 
   // group terms
 
-  logic [1:0]                                busy;
-  logic [1:0]                                pending;
-  logic                                      arrive_entry;
-  logic [1:0][    Layers-1:0][  WordW-1:0]   feedback;
-  logic [1:0][WsRecordWords-1:0][WordW-1:0]  record;
-  logic                                      publish;
-  logic                                      publish_entry;
+  logic [1:0]                               busy;
+  logic [1:0]                               pending;
+  logic                                     arrive_entry;
+  logic [1:0][       Layers-1:0][WordW-1:0] feedback;
+  logic [1:0][WsRecordWords-1:0][WordW-1:0] record;
+  logic                                     publish;
+  logic                                     publish_entry;
 
   ilm_chase_fill #(
       .FeedbackWords(Layers)
@@ -113,20 +113,20 @@ module ilm_chase
 
   // stage 0: the list
 
-  logic [Stages-1:0]                                     front_valid;
-  logic [Stages-1:0][      1:0]                          front_pair;
+  logic [Stages-1:0]                                front_valid;
+  logic [Stages-1:0][      1:0]                     front_pair;
   // the last stage's marker goes unused, as the vector holder carries it to the output
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Stages-1:0]                                     front_entry;
+  logic [Stages-1:0]                                front_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Stages-1:0][Lanes-1:0]                          front_active;
-  logic [Stages-1:0][Lanes-1:0][Layers-1:0][     XW-1:0] front_x;
-  logic [Stages-1:0][Lanes-1:0][ CostW-1:0]              tail_cost;
-  logic [Stages-1:0][Lanes-1:0]                          tail_sat;
-  logic [Stages-1:0][Lanes-1:0][Layers-1:0][     ZW-1:0] tail_u;
-  logic [Stages-1:0][HoldW-1:0]                          hold;
+  logic [Stages-1:0][Lanes-1:0]                     front_active;
+  logic [Stages-1:0][Lanes-1:0][Layers-1:0][XW-1:0] front_x;
+  logic [Stages-1:0][Lanes-1:0][ CostW-1:0]         tail_cost;
+  logic [Stages-1:0][Lanes-1:0]                     tail_sat;
+  logic [Stages-1:0][Lanes-1:0][Layers-1:0][ZW-1:0] tail_u;
+  logic [Stages-1:0][HoldW-1:0]                     hold;
 
-  logic [HoldW-1:0] in_hold;
+  logic [ HoldW-1:0]                                in_hold;
 
   always_comb begin
     in_hold = '0;
@@ -165,15 +165,15 @@ module ilm_chase
   for (genvar s = 1; s < Stages; s++) begin : g_stage
     localparam int unsigned Tap = ListLatency + StageLatency * (s - 1) - 2;
 
-    logic                            copy_entry;
+    logic                           copy_entry;
     // a stage uses only a few fields of the group record
     /* verilator lint_off UNUSEDSIGNAL */
-    ilm_group_rec_t                  copy_group;
+    ilm_group_rec_t                 copy_group;
     /* verilator lint_on UNUSEDSIGNAL */
-    ilm_layer_rec_t [MaxLayers-1:0]  copy_layers;
-    logic           [   LayerW-1:0]  copy_select;
-    logic           [LayerCntW-1:0]  copy_count;
-    logic                            copy_live;
+    ilm_layer_rec_t [MaxLayers-1:0] copy_layers;
+    logic           [   LayerW-1:0] copy_select;
+    logic           [LayerCntW-1:0] copy_count;
+    logic                           copy_live;
 
     assign copy_entry = publish_entry_line[Tap];
     assign copy_group = ilm_group_rec_t'(record[copy_entry][1]);
@@ -224,11 +224,11 @@ module ilm_chase
 
   localparam int unsigned Last = Stages - 1;
 
-  logic [TailLag-1:0]                                     lag_valid;
-  logic [TailLag-1:0][      1:0]                          lag_pair;
-  logic [TailLag-1:0][Lanes-1:0]                          lag_active;
-  logic [TailLag-1:0][Lanes-1:0][Layers-1:0][     XW-1:0] lag_x;
-  logic [TailLag-1:0]                                     first_line;
+  logic [TailLag-1:0]                                lag_valid;
+  logic [TailLag-1:0][      1:0]                     lag_pair;
+  logic [TailLag-1:0][Lanes-1:0]                     lag_active;
+  logic [TailLag-1:0][Lanes-1:0][Layers-1:0][XW-1:0] lag_x;
+  logic [TailLag-1:0]                                first_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -279,8 +279,8 @@ module ilm_chase_fill
     end
   end
 
-  assign ws_req_valid = fill_state == FillRequest;
-  assign ws_req.group = fill_group;
+  assign ws_req_valid  = fill_state == FillRequest;
+  assign ws_req.group  = fill_group;
   assign ws_req.region = fill_record ? ILM_WS_RECORD : ILM_WS_FEEDBACK;
 
 `ifndef SYNTHESIS

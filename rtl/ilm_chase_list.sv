@@ -22,11 +22,11 @@ module ilm_chase_list
     input  logic [1:0][WsRecordWords-1:0][WordW-1:0] record,
     output logic [1:0]                               busy,
 
-    output logic                                      out_valid,
-    output logic [      1:0]                          out_pair,
-    output logic                                      out_entry,
-    output logic [Lanes-1:0]                          out_active,
-    output logic [Lanes-1:0][Layers-1:0][     XW-1:0] out_x,
+    output logic                                 out_valid,
+    output logic [      1:0]                     out_pair,
+    output logic                                 out_entry,
+    output logic [Lanes-1:0]                     out_active,
+    output logic [Lanes-1:0][Layers-1:0][XW-1:0] out_x,
 
     output logic [Lanes-1:0][ CostW-1:0]         tail_cost,
     output logic [Lanes-1:0]                     tail_sat,
@@ -83,7 +83,7 @@ module ilm_chase_list
   endfunction
 
   function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
-                                                    logic [LevelW-1:0] top);
+                                                     logic [LevelW-1:0] top);
     logic signed [SampleW+1:0] up;
     logic signed [SampleW+1:0] level;
     up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
@@ -97,14 +97,13 @@ module ilm_chase_list
   endfunction
 
   typedef struct packed {
-    logic [Ranks-1:0]                    valid;
-    logic [Ranks-1:0][LevelW-1:0]        level;
+    logic [Ranks-1:0]             valid;
+    logic [Ranks-1:0][LevelW-1:0] level;
   } ranked_t;
 
   // levels of one dimension by distance, ties to the lower level: after the nearest, the sides
   // alternate starting with the side of the value, and the longer side continues alone
-  function automatic ranked_t rank_levels(logic signed [SampleW-1:0] value,
-                                          logic [LevelW-1:0] top);
+  function automatic ranked_t rank_levels(logic signed [SampleW-1:0] value, logic [LevelW-1:0] top);
     logic signed [LevelW-1:0] nearest;
     logic signed [SampleW+1:0] offset;
     logic up_first;
@@ -133,11 +132,11 @@ module ilm_chase_list
       logic [CountW-1:0] step;
       logic go_up;
       if (CountW'(i) <= 2 * both) begin
-        step  = CountW'((i + 1) / 2);
+        step = CountW'((i + 1) / 2);
         go_up = (i % 2 == 1) ? up_first : !up_first;
         result.valid[i] = 1'b1;
       end else begin
-        step  = CountW'(i) - both;
+        step = CountW'(i) - both;
         go_up = rest_up;
         result.valid[i] = step <= rest_count;
       end
@@ -262,12 +261,12 @@ module ilm_chase_list
 
   // distances per dimension
 
-  logic signed [  DiffW-1:0] diff_re_4  [Ranks];
-  logic signed [  DiffW-1:0] diff_im_4  [Ranks];
+  logic signed [  DiffW-1:0] diff_re_4   [Ranks];
+  logic signed [  DiffW-1:0] diff_im_4   [Ranks];
   ranked_t                   ranked_re_4;
   ranked_t                   ranked_im_4;
-  logic        [SquareW-1:0] square_re_5[Ranks];
-  logic        [SquareW-1:0] square_im_5[Ranks];
+  logic        [SquareW-1:0] square_re_5 [Ranks];
+  logic        [SquareW-1:0] square_im_5 [Ranks];
   ranked_t                   ranked_re_5;
   ranked_t                   ranked_im_5;
 
@@ -279,8 +278,8 @@ module ilm_chase_list
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Ranks; i++) begin
-      diff_re_4[i] <= DiffW'(u_re_3) - (DiffW'($signed(ranked_re_3.level[i])) <<< 9);
-      diff_im_4[i] <= DiffW'(u_im_3) - (DiffW'($signed(ranked_im_3.level[i])) <<< 9);
+      diff_re_4[i]   <= DiffW'(u_re_3) - (DiffW'($signed(ranked_re_3.level[i])) <<< 9);
+      diff_im_4[i]   <= DiffW'(u_im_3) - (DiffW'($signed(ranked_im_3.level[i])) <<< 9);
       square_re_5[i] <= square(diff_re_4[i]);
       square_im_5[i] <= square(diff_im_4[i]);
     end
@@ -321,7 +320,7 @@ module ilm_chase_list
   // pairwise order
 
   logic [Points-1:0][Points-1:0] before_7;
-  logic [KeyW-1:0]               key_7   [Points];
+  logic [  KeyW-1:0]             key_7    [Points];
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < Points; p++) begin
@@ -339,7 +338,7 @@ module ilm_chase_list
   // list positions
 
   logic [Ranks-1:0][Points-1:0] chosen_8;
-  logic [KeyW-1:0]              key_8   [Points];
+  logic [ KeyW-1:0]             key_8    [Points];
 
   always_ff @(posedge clk) begin
     for (int p = 0; p < Points; p++) begin
@@ -361,29 +360,29 @@ module ilm_chase_list
 
   // list, held for the four pairs
 
-  logic [Ranks-1:0][     XW-1:0] list_x;
-  logic [Ranks-1:0][  DistW-1:0] list_dist;
-  logic [      3:0]              list_size;
-  logic                          list_live;
-  logic                          list_entry;
-  logic [     15:0]              list_mant;
-  logic [      5:0]              list_shift;
-  logic [     ZW-1:0]            list_u;
+  logic [Ranks-1:0][   XW-1:0] list_x;
+  logic [Ranks-1:0][DistW-1:0] list_dist;
+  logic [      3:0]            list_size;
+  logic                        list_live;
+  logic                        list_entry;
+  logic [     15:0]            list_mant;
+  logic [      5:0]            list_shift;
+  logic [   ZW-1:0]            list_u;
 
-  logic [      3:0]              size_d      [6];
-  logic [      5:0]              live_d;
-  logic [      5:0]              entry_d2;
-  logic [     15:0]              mant_d      [6];
-  logic [      5:0]              shift_d     [6];
-  logic [     ZW-1:0]            u_d         [6];
+  logic [      3:0]            size_d     [6];
+  logic [      5:0]            live_d;
+  logic [      5:0]            entry_d2;
+  logic [     15:0]            mant_d     [6];
+  logic [      5:0]            shift_d    [6];
+  logic [   ZW-1:0]            u_d        [6];
 
   always_ff @(posedge clk) begin
-    size_d[0]  <= size_2;
-    live_d[0]  <= live_2;
+    size_d[0]   <= size_2;
+    live_d[0]   <= live_2;
     entry_d2[0] <= entry_2;
-    mant_d[0]  <= mant_2;
-    shift_d[0] <= shift_2;
-    u_d[0]     <= {u_im_2, u_re_2};
+    mant_d[0]   <= mant_2;
+    shift_d[0]  <= shift_2;
+    u_d[0]      <= {u_im_2, u_re_2};
     for (int j = 1; j < 6; j++) begin
       size_d[j]   <= size_d[j-1];
       live_d[j]   <= live_d[j-1];
@@ -524,8 +523,9 @@ module ilm_chase_list
   ilm_chase_list_emit_whole :
   assert property (@(posedge clk) disable iff (!rst_n) arrive_d[8] |-> !emit_active);
   ilm_chase_list_one_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive_d[7] |->
-      chosen_8[0] != '0 && $onehot(chosen_8[0]));
+  assert property (@(posedge clk) disable iff (!rst_n) arrive_d[7] |-> chosen_8[0] != '0 && $onehot(
+      chosen_8[0]
+  ));
 `endif
 
 endmodule

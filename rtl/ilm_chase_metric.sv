@@ -1,9 +1,9 @@
 module ilm_chase_metric
   import ilm_pkg::*;
 #(
-    localparam int unsigned DistW = 33,
-    localparam int unsigned MantW = 16,
-    localparam int unsigned ShiftW = 6,
+    localparam int unsigned DistW   = 33,
+    localparam int unsigned MantW   = 16,
+    localparam int unsigned ShiftW  = 6,
     localparam int unsigned MetricW = CostW + 1
 ) (
     input logic clk,

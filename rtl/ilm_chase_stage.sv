@@ -15,35 +15,35 @@ module ilm_chase_stage
     // verilator lint_on SYNCASYNCNET
 
     // terms of this stage, copied into the buffer of one group marker
-    input logic                                 copy_valid,
-    input logic                                 copy_entry,
+    input logic                                  copy_valid,
+    input logic                                  copy_entry,
     input logic        [Layers-1:0][2*CoefW-1:0] copy_feedback,
-    input logic        [             3:0]        copy_code,
-    input logic        [            15:0]        copy_mant,
-    input logic        [             5:0]        copy_shift,
-    input logic        [      LayerW-1:0]        copy_select,
-    input logic signed [        ExpW-1:0]        copy_feedback_shift,
-    input logic                                 copy_live,
+    input logic        [       3:0]              copy_code,
+    input logic        [      15:0]              copy_mant,
+    input logic        [       5:0]              copy_shift,
+    input logic        [LayerW-1:0]              copy_select,
+    input logic signed [  ExpW-1:0]              copy_feedback_shift,
+    input logic                                  copy_live,
 
     // decisions, one pair of candidates per cycle
-    input  logic                              in_valid,
-    input  logic [           1:0]             in_pair,
-    input  logic                              in_entry,
-    input  logic [     Lanes-1:0]             in_active,
-    input  logic [     Lanes-1:0][Layers-1:0][XW-1:0] in_x,
-    output logic                              out_valid,
-    output logic [           1:0]             out_pair,
-    output logic                              out_entry,
-    output logic [     Lanes-1:0]             out_active,
-    output logic [     Lanes-1:0][Layers-1:0][XW-1:0] out_x,
+    input  logic                                 in_valid,
+    input  logic [      1:0]                     in_pair,
+    input  logic                                 in_entry,
+    input  logic [Lanes-1:0]                     in_active,
+    input  logic [Lanes-1:0][Layers-1:0][XW-1:0] in_x,
+    output logic                                 out_valid,
+    output logic [      1:0]                     out_pair,
+    output logic                                 out_entry,
+    output logic [Lanes-1:0]                     out_active,
+    output logic [Lanes-1:0][Layers-1:0][XW-1:0] out_x,
 
     // costs, ten cycles behind the decisions
-    input  logic [Lanes-1:0][     CostW-1:0]           tail_cost_in,
-    input  logic [Lanes-1:0]                           tail_sat_in,
-    input  logic [Lanes-1:0][    Layers-1:0][  ZW-1:0] tail_u_in,
-    output logic [Lanes-1:0][     CostW-1:0]           tail_cost_out,
-    output logic [Lanes-1:0]                           tail_sat_out,
-    output logic [Lanes-1:0][    Layers-1:0][  ZW-1:0] tail_u_out,
+    input  logic [Lanes-1:0][ CostW-1:0]         tail_cost_in,
+    input  logic [Lanes-1:0]                     tail_sat_in,
+    input  logic [Lanes-1:0][Layers-1:0][ZW-1:0] tail_u_in,
+    output logic [Lanes-1:0][ CostW-1:0]         tail_cost_out,
+    output logic [Lanes-1:0]                     tail_sat_out,
+    output logic [Lanes-1:0][Layers-1:0][ZW-1:0] tail_u_out,
 
     // combiner outputs of the vector, held for its four pairs
     input  logic [HoldW-1:0] hold_in,
@@ -91,7 +91,7 @@ module ilm_chase_stage
 
   // nearest level, ties to the lower one, clamped to the constellation
   function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
-                                                    logic [LevelW-1:0] top);
+                                                     logic [LevelW-1:0] top);
     logic signed [SampleW+1:0] up;
     logic signed [SampleW+1:0] level;
     up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
@@ -126,21 +126,21 @@ module ilm_chase_stage
 
   // products of the feedback terms and the earlier decisions
 
-  logic                                             valid_1;
-  logic        [      1:0]                          pair_1;
-  logic                                             entry_1;
-  logic        [Lanes-1:0]                          active_1;
-  logic        [Lanes-1:0][Layers-1:0][     XW-1:0] x_1;
-  logic signed [  TermW-1:0]                        prod_re       [Lanes][Terms];
-  logic signed [  TermW-1:0]                        prod_im       [Lanes][Terms];
-  logic signed [   SumW-1:0]                        half_1;
-  logic        [AmountW-1:0]                        right_1;
-  logic        [AmountW-1:0]                        left_1;
-  logic        [ LayerW-1:0]                        select_1;
-  logic        [LevelW-1:0]                         top_1;
-  logic        [     15:0]                          mant_1;
-  logic        [      5:0]                          shift_1;
-  logic                                             live_1;
+  logic                                          valid_1;
+  logic        [        1:0]                     pair_1;
+  logic                                          entry_1;
+  logic        [  Lanes-1:0]                     active_1;
+  logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_1;
+  logic signed [  TermW-1:0]                     prod_re  [Lanes][Terms];
+  logic signed [  TermW-1:0]                     prod_im  [Lanes][Terms];
+  logic signed [   SumW-1:0]                     half_1;
+  logic        [AmountW-1:0]                     right_1;
+  logic        [AmountW-1:0]                     left_1;
+  logic        [ LayerW-1:0]                     select_1;
+  logic        [ LevelW-1:0]                     top_1;
+  logic        [       15:0]                     mant_1;
+  logic        [        5:0]                     shift_1;
+  logic                                          live_1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,8 +164,8 @@ module ilm_chase_stage
         logic signed [TermW-1:0] x_im;
         fb_re = TermW'($signed(use_row.feedback[t][CoefW-1:0]));
         fb_im = TermW'($signed(use_row.feedback[t][2*CoefW-1:CoefW]));
-        x_re = TermW'($signed(in_x[m][t][LevelW-1:0]));
-        x_im = TermW'($signed(in_x[m][t][XW-1:LevelW]));
+        x_re  = TermW'($signed(in_x[m][t][LevelW-1:0]));
+        x_im  = TermW'($signed(in_x[m][t][XW-1:LevelW]));
         prod_re[m][t] <= fb_re * x_re - fb_im * x_im;
         prod_im[m][t] <= fb_re * x_im + fb_im * x_re;
       end
@@ -197,20 +197,20 @@ module ilm_chase_stage
 
   // exact sum plus the rounding half
 
-  logic                                             valid_2;
-  logic        [      1:0]                          pair_2;
-  logic                                             entry_2;
-  logic        [Lanes-1:0]                          active_2;
-  logic        [Lanes-1:0][Layers-1:0][     XW-1:0] x_2;
-  logic signed [   SumW-1:0]                        sum_re_2      [Lanes];
-  logic signed [   SumW-1:0]                        sum_im_2      [Lanes];
-  logic        [AmountW-1:0]                        right_2;
-  logic        [AmountW-1:0]                        left_2;
-  logic        [ LayerW-1:0]                        select_2;
-  logic        [LevelW-1:0]                         top_2;
-  logic        [     15:0]                          mant_2;
-  logic        [      5:0]                          shift_2;
-  logic                                             live_2;
+  logic                                          valid_2;
+  logic        [        1:0]                     pair_2;
+  logic                                          entry_2;
+  logic        [  Lanes-1:0]                     active_2;
+  logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_2;
+  logic signed [   SumW-1:0]                     sum_re_2 [Lanes];
+  logic signed [   SumW-1:0]                     sum_im_2 [Lanes];
+  logic        [AmountW-1:0]                     right_2;
+  logic        [AmountW-1:0]                     left_2;
+  logic        [ LayerW-1:0]                     select_2;
+  logic        [ LevelW-1:0]                     top_2;
+  logic        [       15:0]                     mant_2;
+  logic        [        5:0]                     shift_2;
+  logic                                          live_2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,9 +256,8 @@ module ilm_chase_stage
 
   // cancellation and saturation
 
-  function automatic logic signed [CancelW-1:0] align(logic signed [SumW-1:0] sum,
-                                                      logic [AmountW-1:0] right,
-                                                      logic [AmountW-1:0] left);
+  function automatic logic signed [CancelW-1:0] align(
+      logic signed [SumW-1:0] sum, logic [AmountW-1:0] right, logic [AmountW-1:0] left);
     logic signed [SumW+LeftMax-1:0] wide;
     logic signed [SumW+LeftMax-1:0] limit;
     wide  = $signed((SumW + LeftMax)'(sum >>> right)) <<< left;
@@ -283,19 +282,19 @@ module ilm_chase_stage
     return {1'b0, diff[SampleW-1:0]};
   endfunction
 
-  logic                                             valid_3;
-  logic        [      1:0]                          pair_3;
-  logic                                             entry_3;
-  logic        [Lanes-1:0]                          active_3;
-  logic        [Lanes-1:0][Layers-1:0][     XW-1:0] x_3;
-  logic signed [SampleW-1:0]                        u_re_3        [Lanes];
-  logic signed [SampleW-1:0]                        u_im_3        [Lanes];
-  logic        [Lanes-1:0]                          u_sat_3;
-  logic        [LevelW-1:0]                         top_3;
-  logic        [     15:0]                          mant_3;
-  logic        [      5:0]                          shift_3;
-  logic                                             live_3;
-  logic        [   ZW-1:0]                          z_3;
+  logic                                          valid_3;
+  logic        [        1:0]                     pair_3;
+  logic                                          entry_3;
+  logic        [  Lanes-1:0]                     active_3;
+  logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_3;
+  logic signed [SampleW-1:0]                     u_re_3   [Lanes];
+  logic signed [SampleW-1:0]                     u_im_3   [Lanes];
+  logic        [  Lanes-1:0]                     u_sat_3;
+  logic        [ LevelW-1:0]                     top_3;
+  logic        [       15:0]                     mant_3;
+  logic        [        5:0]                     shift_3;
+  logic                                          live_3;
+  logic        [     ZW-1:0]                     z_3;
 
   assign z_3 = (32'(select_2) < Layers) ? hold_out[select_2*ZW+:ZW] : '0;
 
@@ -365,16 +364,16 @@ module ilm_chase_stage
     return SquareW'(wide * wide);
   endfunction
 
-  logic signed [    ErrW-1:0] err_re_5   [Lanes];
-  logic signed [    ErrW-1:0] err_im_5   [Lanes];
-  logic        [ SquareW-1:0] square_re_6[Lanes];
-  logic        [ SquareW-1:0] square_im_6[Lanes];
-  logic        [   DistW-1:0] dist_7     [Lanes];
-  logic        [    15:0]     mant_d     [4];
-  logic        [     5:0]     shift_d    [4];
-  logic        [       3:0]   live_d;
-  logic signed [SampleW-1:0]  u_re_4     [Lanes];
-  logic signed [SampleW-1:0]  u_im_4     [Lanes];
+  logic signed [   ErrW-1:0] err_re_5   [Lanes];
+  logic signed [   ErrW-1:0] err_im_5   [Lanes];
+  logic        [SquareW-1:0] square_re_6[Lanes];
+  logic        [SquareW-1:0] square_im_6[Lanes];
+  logic        [  DistW-1:0] dist_7     [Lanes];
+  logic        [       15:0] mant_d     [    4];
+  logic        [        5:0] shift_d    [    4];
+  logic        [        3:0] live_d;
+  logic signed [SampleW-1:0] u_re_4     [Lanes];
+  logic signed [SampleW-1:0] u_im_4     [Lanes];
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
@@ -410,9 +409,9 @@ module ilm_chase_stage
 
   // live flag and u in step with the metric
 
-  logic [UDelay-1:0]                         live_u;
-  logic [UDelay-1:0][Lanes-1:0][     ZW-1:0] u_delay;
-  logic [UDelay-1:0][Lanes-1:0]              sat_delay;
+  logic [UDelay-1:0]                    live_u;
+  logic [UDelay-1:0][Lanes-1:0][ZW-1:0] u_delay;
+  logic [UDelay-1:0][Lanes-1:0]         sat_delay;
 
   always_ff @(posedge clk) begin
     live_u[0] <= live_3;
@@ -429,9 +428,9 @@ module ilm_chase_stage
 
   // cost
 
-  logic [TailDelay:0][Lanes-1:0][     CostW-1:0]           cost_q;
-  logic [TailDelay:0][Lanes-1:0]                           sat_q;
-  logic [TailDelay:0][Lanes-1:0][    Layers-1:0][  ZW-1:0] u_q;
+  logic [TailDelay:0][Lanes-1:0][ CostW-1:0]         cost_q;
+  logic [TailDelay:0][Lanes-1:0]                     sat_q;
+  logic [TailDelay:0][Lanes-1:0][Layers-1:0][ZW-1:0] u_q;
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
@@ -470,13 +469,16 @@ module ilm_chase_stage
 
   ilm_chase_stage_pair_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_pair != 2'd0 |-> in_pair == pair_expect && $past(in_valid));
+      in_valid && in_pair != 2'd0 |-> in_pair == pair_expect && $past(
+      in_valid
+  ));
   ilm_chase_stage_pair_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_pair != 2'd3 |=> in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_pair != 2'd3 |=> in_valid);
   ilm_chase_stage_entry_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_pair != 2'd0 |-> in_entry == $past(in_entry));
+      in_valid && in_pair != 2'd0 |-> in_entry == $past(
+      in_entry
+  ));
 `endif
 
 endmodule

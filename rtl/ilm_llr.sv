@@ -12,10 +12,10 @@ module ilm_llr
 
     input logic [ScaleW-1:0] llr_scale,
 
-    input logic                           in_valid,
-    input logic         [          1:0]   in_pair,
-    input ilm_det_vec_t                   in_vec,
-    input ilm_cand_t    [CandLanes-1:0]   in_cand,
+    input logic                         in_valid,
+    input logic         [          1:0] in_pair,
+    input ilm_det_vec_t                 in_vec,
+    input ilm_cand_t    [CandLanes-1:0] in_cand,
 
     output logic                    out_valid,
     output ilm_llr_vec_t            out,
@@ -61,7 +61,7 @@ module ilm_llr
   endfunction
 
   function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
-                                                    logic [LevelW-1:0] top);
+                                                     logic [LevelW-1:0] top);
     logic signed [SampleW+1:0] up;
     logic signed [SampleW+1:0] level;
     up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
@@ -79,7 +79,7 @@ module ilm_llr
                                                   logic [DimBitsW-1:0] bits);
     logic [LevelW-1:0] folded;
     logic [LevelW-1:0] boundary;
-    logic [Folds-1:0] result;
+    logic [ Folds-1:0] result;
     result = '0;
     result[0] = level < 0;
     folded = (level < 0) ? LevelW'(-level) : LevelW'(level);
@@ -93,8 +93,7 @@ module ilm_llr
     return result;
   endfunction
 
-  function automatic logic [MaxBitsPerSymbol-1:0] symbol_bits(logic [XW-1:0] x,
-                                                              logic [3:0] code);
+  function automatic logic [MaxBitsPerSymbol-1:0] symbol_bits(logic [XW-1:0] x, logic [3:0] code);
     logic [Folds-1:0] re;
     logic [Folds-1:0] im;
     logic [MaxBitsPerSymbol-1:0] result;
@@ -109,20 +108,20 @@ module ilm_llr
 
   // gather the four pairs, keeping the u of the best candidate so far
 
-  ilm_det_vec_t                                         gather_vec;
-  logic         [Cands-1:0][ CostW-1:0]                 gather_cost;
-  logic         [Cands-1:0]                             gather_active;
-  logic         [Cands-1:0][Layers-1:0][     XW-1:0]    gather_x;
-  logic                                                 best_found;
-  logic         [ CostW-1:0]                            best_cost;
-  logic         [Layers-1:0][ZW-1:0]                    best_u;
-  logic         [     XW-1:0]                           best_x0;
+  ilm_det_vec_t                                  gather_vec;
+  logic         [ Cands-1:0][ CostW-1:0]         gather_cost;
+  logic         [ Cands-1:0]                     gather_active;
+  logic         [ Cands-1:0][Layers-1:0][XW-1:0] gather_x;
+  logic                                          best_found;
+  logic         [ CostW-1:0]                     best_cost;
+  logic         [Layers-1:0][    ZW-1:0]         best_u;
+  logic         [    XW-1:0]                     best_x0;
 
-  ilm_det_vec_t                                         pair_vec;
-  logic                                                 pair_found    [CandLanes+1];
-  logic         [ CostW-1:0]                            pair_cost     [CandLanes+1];
-  logic         [Layers-1:0][ZW-1:0]                    pair_u        [CandLanes+1];
-  logic         [     XW-1:0]                           pair_x0       [CandLanes+1];
+  ilm_det_vec_t                                  pair_vec;
+  logic                                          pair_found    [CandLanes+1];
+  logic         [ CostW-1:0]                     pair_cost     [CandLanes+1];
+  logic         [Layers-1:0][    ZW-1:0]         pair_u        [CandLanes+1];
+  logic         [    XW-1:0]                     pair_x0       [CandLanes+1];
 
   always_comb begin
     pair_vec = (in_pair == 2'd0) ? in_vec : gather_vec;
@@ -168,15 +167,15 @@ module ilm_llr
 
   // the whole list, one cycle after its last pair
 
-  logic                                         held_valid;
-  ilm_det_rec_t                                 held_rec;
-  logic         [Layers-1:0][ZW-1:0]            held_z;
-  logic         [Cands-1:0][ CostW-1:0]         held_cost;
-  logic         [Cands-1:0]                     held_active;
-  logic         [Cands-1:0][Layers-1:0][XW-1:0] held_x;
-  logic         [Layers-1:0][ZW-1:0]            held_u;
-  logic         [     XW-1:0]                   held_x0;
-  logic                                         complete;
+  logic                                          held_valid;
+  ilm_det_rec_t                                  held_rec;
+  logic         [Layers-1:0][    ZW-1:0]         held_z;
+  logic         [ Cands-1:0][ CostW-1:0]         held_cost;
+  logic         [ Cands-1:0]                     held_active;
+  logic         [ Cands-1:0][Layers-1:0][XW-1:0] held_x;
+  logic         [Layers-1:0][    ZW-1:0]         held_u;
+  logic         [    XW-1:0]                     held_x0;
+  logic                                          complete;
 
   assign complete = in_valid && in_pair == 2'd3;
 
@@ -190,7 +189,7 @@ module ilm_llr
 
   always_ff @(posedge clk) begin
     if (complete) begin
-      held_rec    <= pair_vec.rec;
+      held_rec <= pair_vec.rec;
       for (int n = 0; n < Layers; n++) begin
         held_z[n] <= pair_vec.z[n];
       end
@@ -211,15 +210,15 @@ module ilm_llr
 
   // order by cost, ties to the earlier candidate, inactive ones last; bit values; list-layer term
 
-  logic                                                      ranked_valid;
-  ilm_det_rec_t                                              ranked_rec;
-  logic         [Layers-1:0][ZW-1:0]                         ranked_z;
-  logic         [Cands-1:0][Cands-1:0]                       ranked_before;
-  logic         [Cands-1:0][ CostW-1:0]                      ranked_cost;
-  logic         [Cands-1:0]                                  ranked_active;
-  logic         [Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] ranked_bits;
-  logic         [Layers-1:0][ZW-1:0]                         ranked_u;
-  logic         [     1:0][  TermW-1:0]                      ranked_offset;
+  logic                                                        ranked_valid;
+  ilm_det_rec_t                                                ranked_rec;
+  logic         [Layers-1:0][    ZW-1:0]                       ranked_z;
+  logic         [ Cands-1:0][ Cands-1:0]                       ranked_before;
+  logic         [ Cands-1:0][ CostW-1:0]                       ranked_cost;
+  logic         [ Cands-1:0]                                   ranked_active;
+  logic         [ Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] ranked_bits;
+  logic         [Layers-1:0][    ZW-1:0]                       ranked_u;
+  logic         [       1:0][ TermW-1:0]                       ranked_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,8 +250,7 @@ module ilm_llr
         end
       end
       for (int s = 0; s < Layers; s++) begin
-        ranked_bits[k][s] <= symbol_bits(held_x[k][s],
-                                         held_rec.layer[held_rec.perm[s]].mod_code);
+        ranked_bits[k][s] <= symbol_bits(held_x[k][s], held_rec.layer[held_rec.perm[s]].mod_code);
       end
     end
 
@@ -277,17 +275,17 @@ module ilm_llr
 
   // candidates in rank order, and the terms of each natural layer
 
-  logic                                                      issue_load;
-  ilm_layer_rec_t [MaxLayers-1:0]                            issue_layer;
-  logic           [1:0]                                      issue_mode;
-  logic         [Cands-1:0][ CostW-1:0]                      issue_cost;
-  logic         [Cands-1:0]                                  issue_active;
-  logic         [Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] issue_bits;
-  logic         [Layers-1:0][ZW-1:0]                         issue_value;
-  logic         [Layers-1:0][LayerW-1:0]                     issue_stage;
-  logic         [MaxLayers-1:0]                              issue_carry;
-  logic         [     1:0][  TermW-1:0]                      issue_offset;
-  logic                                                      issue_list;
+  logic                                                             issue_load;
+  ilm_layer_rec_t [MaxLayers-1:0]                                   issue_layer;
+  logic           [          1:0]                                   issue_mode;
+  logic           [    Cands-1:0][ CostW-1:0]                       issue_cost;
+  logic           [    Cands-1:0]                                   issue_active;
+  logic           [    Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] issue_bits;
+  logic           [   Layers-1:0][    ZW-1:0]                       issue_value;
+  logic           [   Layers-1:0][LayerW-1:0]                       issue_stage;
+  logic           [MaxLayers-1:0]                                   issue_carry;
+  logic           [          1:0][ TermW-1:0]                       issue_offset;
+  logic                                                             issue_list;
 
   assign issue_load = ranked_valid;
 
@@ -295,12 +293,12 @@ module ilm_llr
     if (issue_load) begin
       logic [LayerCntW-1:0] count;
       logic listed;
-      count = ranked_rec.layers;
+      count  = ranked_rec.layers;
       listed = ranked_rec.mode == ILM_MODE_DF || ranked_rec.mode == ILM_MODE_CHASE;
-      issue_layer <= ranked_rec.layer;
-      issue_mode <= ranked_rec.mode;
+      issue_layer  <= ranked_rec.layer;
+      issue_mode   <= ranked_rec.mode;
       issue_offset <= ranked_offset;
-      issue_list <= listed;
+      issue_list   <= listed;
       for (int k = 0; k < Cands; k++) begin
         logic [RankW:0] rank;
         rank = '0;
@@ -417,42 +415,42 @@ module ilm_llr
   assign write_phase = ctl_valid[Delay-1];
   assign write_phase_index = ctl_phase[Delay-1];
 
-  logic signed [LlrW-1:0] lane_llr [Lanes][MaxBitsPerSymbol];
-  logic                   lane_clip[Lanes][MaxBitsPerSymbol];
-  logic [Delay-1:0][Lanes-1:0][3:0] lane_bits_d;
-  logic [Delay-1:0][Lanes-1:0][UeW-1:0] lane_ue_d;
+  logic signed [ LlrW-1:0]                     lane_llr    [Lanes][MaxBitsPerSymbol];
+  logic                                        lane_clip   [Lanes][MaxBitsPerSymbol];
+  logic        [Delay-1:0][Lanes-1:0][    3:0] lane_bits_d;
+  logic        [Delay-1:0][Lanes-1:0][UeW-1:0] lane_ue_d;
 
   for (genvar m = 0; m < Lanes; m++) begin : g_lane
-    logic [LayerIndexW-1:0]                         layer;
-    logic [     LayerW-1:0]                         index;
-    logic                                           present;
+    logic           [     LayerIndexW-1:0]                                    layer;
+    logic           [          LayerW-1:0]                                    index;
+    logic                                                                     present;
     // the reserved bits of the layer record go unused
     /* verilator lint_off UNUSEDSIGNAL */
-    ilm_layer_rec_t                                 rec;
+    ilm_layer_rec_t                                                           rec;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [      MantW-1:0]                         mant;
-    logic [    AmountW-1:0]                         shift;
-    logic [  2*SampleW-1:0]                         z;
-    logic [   DimBitsW-1:0]                         bits;
-    logic [    WeightW-1:0]                         weight_1;
-    logic [    WeightW-1:0]                         weight_2;
-    logic [    AmountW-1:0]                         amount_1;
-    logic [    AmountW-1:0]                         amount_2;
+    logic           [           MantW-1:0]                                    mant;
+    logic           [         AmountW-1:0]                                    shift;
+    logic           [       2*SampleW-1:0]                                    z;
+    logic           [        DimBitsW-1:0]                                    bits;
+    logic           [         WeightW-1:0]                                    weight_1;
+    logic           [         WeightW-1:0]                                    weight_2;
+    logic           [         AmountW-1:0]                                    amount_1;
+    logic           [         AmountW-1:0]                                    amount_2;
 
-    logic [            1:0][Folds-1:0][  Folds-1:0] mag;
-    logic [            1:0][Folds-1:0][SampleW-1:0] distance;
-    logic [            1:0][Folds-1:0]              negative;
-    logic [            1:0]                         fold_valid;
+    logic           [                 1:0][           Folds-1:0][  Folds-1:0] mag;
+    logic           [                 1:0][           Folds-1:0][SampleW-1:0] distance;
+    logic           [                 1:0][           Folds-1:0]              negative;
+    logic           [                 1:0]                                    fold_valid;
 
     // counter-hypothesis of each bit: the first candidate in rank order whose bit differs
-    logic [MaxBitsPerSymbol-1:0]                 counter_found;
-    logic [MaxBitsPerSymbol-1:0][   TermW-1:0]   counter_term;
-    logic [MaxBitsPerSymbol-1:0]                 best_bit;
-    logic [1:0][MaxBitsPerSymbol-1:0]            direct_d;
-    logic [1:0][MaxBitsPerSymbol-1:0][TermW-1:0] term_d;
-    logic [1:0][MaxBitsPerSymbol-1:0]            sign_d;
-    logic [1:0][MaxBitsPerSymbol-1:0]            list_d;
-    logic [1:0][1:0][TermW-1:0]                  offset_d;
+    logic           [MaxBitsPerSymbol-1:0]                                    counter_found;
+    logic           [MaxBitsPerSymbol-1:0][           TermW-1:0]              counter_term;
+    logic           [MaxBitsPerSymbol-1:0]                                    best_bit;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0]              direct_d;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0][  TermW-1:0] term_d;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0]              sign_d;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0]              list_d;
+    logic           [                 1:0][                 1:0][  TermW-1:0] offset_d;
 
     assign layer = LayerIndexW'(issue_phase) * LayerIndexW'(Lanes) + LayerIndexW'(m);
     assign index = layer[LayerW-1:0];
@@ -482,7 +480,7 @@ module ilm_llr
         for (int r = Cands - 1; r >= 1; r--) begin
           if (issue_active[r] && issue_bits[r][stage][i] != best_bit[i]) begin
             counter_found[i] = 1'b1;
-            counter_term[i] = issue_cost[r] - issue_cost[0];
+            counter_term[i]  = issue_cost[r] - issue_cost[0];
           end
         end
       end
@@ -505,9 +503,9 @@ module ilm_llr
       end
       offset_d[0] <= issue_offset;
       direct_d[1] <= direct_d[0];
-      term_d[1] <= term_d[0];
-      sign_d[1] <= sign_d[0];
-      list_d[1] <= list_d[0];
+      term_d[1]   <= term_d[0];
+      sign_d[1]   <= sign_d[0];
+      list_d[1]   <= list_d[0];
       offset_d[1] <= offset_d[0];
     end
 
@@ -544,7 +542,7 @@ module ilm_llr
         logic sign;
 
         assign direct = direct_d[1][Bit];
-        assign sign = list_3 ? sign_d[1][Bit] : negative[d][i];
+        assign sign   = list_3 ? sign_d[1][Bit] : negative[d][i];
 
         ilm_llr_scale u_scale (
             .clk        (clk),
@@ -570,28 +568,28 @@ module ilm_llr
 
     always_comb begin
       lane_bits = '0;
-      lane_ue = '0;
+      lane_ue   = '0;
       if (present && issue_carry[index]) begin
         lane_bits = 4'(mod_bits(rec.mod_code));
-        lane_ue = rec.ue;
+        lane_ue   = rec.ue;
       end
     end
 
     always_ff @(posedge clk) begin
       lane_bits_d[0][m] <= lane_bits;
-      lane_ue_d[0][m] <= lane_ue;
+      lane_ue_d[0][m]   <= lane_ue;
       for (int j = 1; j < Delay; j++) begin
         lane_bits_d[j][m] <= lane_bits_d[j-1][m];
-        lane_ue_d[j][m] <= lane_ue_d[j-1][m];
+        lane_ue_d[j][m]   <= lane_ue_d[j-1][m];
       end
     end
   end
 
   // output assembly, one phase per cycle
 
-  logic signed  [ LlrW-1:0]                       llr_q        [Layers] [MaxBitsPerSymbol];
-  logic         [      3:0]                       bits_q       [Layers];
-  logic         [  UeW-1:0]                       ue_q         [Layers];
+  logic signed  [ LlrW-1:0]                       llr_q       [Layers] [MaxBitsPerSymbol];
+  logic         [      3:0]                       bits_q      [Layers];
+  logic         [  UeW-1:0]                       ue_q        [Layers];
   ilm_vec_tag_t                                   tag_q;
   logic         [Lanes-1:0][MaxBitsPerSymbol-1:0] clip_flags;
   logic         [Lanes-1:0][MaxBitsPerSymbol-1:0] clip_q;
@@ -675,8 +673,7 @@ module ilm_llr
   ilm_llr_pair_whole :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_pair != 2'd3 |=> in_valid);
   ilm_llr_uplink :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      info_push |-> in_vec.tag.dir == ILM_DIR_UL);
+  assert property (@(posedge clk) disable iff (!rst_n) info_push |-> in_vec.tag.dir == ILM_DIR_UL);
   ilm_llr_info_room :
   assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_push_ready);
   ilm_llr_info_present :

@@ -30,23 +30,23 @@ module ilm_chase_tb
 
     input logic [11:0] llr_scale,
 
-    input logic                            in_valid,
-    input logic [              GroupW-1:0] in_group,
-    input logic                            in_next_valid,
-    input logic [              GroupW-1:0] in_next_group,
-    input logic                            in_first,
-    input logic                            in_erased,
-    input logic [                   ScW-1:0] in_sc,
+    input logic                           in_valid,
+    input logic [             GroupW-1:0] in_group,
+    input logic                           in_next_valid,
+    input logic [             GroupW-1:0] in_next_group,
+    input logic                           in_first,
+    input logic                           in_erased,
+    input logic [                ScW-1:0] in_sc,
     input logic [MaxLayers*2*SampleW-1:0] in_z,
 
-    output logic                                         out_valid,
-    output logic [                               ScW-1:0] out_sc,
-    output logic [                            GroupW-1:0] out_group,
+    output logic                                       out_valid,
+    output logic [                            ScW-1:0] out_sc,
+    output logic [                         GroupW-1:0] out_group,
     output logic [MaxLayers*MaxBitsPerSymbol*LlrW-1:0] out_llr,
-    output logic [                       MaxLayers*4-1:0] out_bits,
-    output logic [                     MaxLayers*UeW-1:0] out_ue,
-    output logic [                              IncW-1:0] clip_inc,
-    output logic [                              IncW-1:0] sat_inc
+    output logic [                    MaxLayers*4-1:0] out_bits,
+    output logic [                  MaxLayers*UeW-1:0] out_ue,
+    output logic [                           IncW-1:0] clip_inc,
+    output logic [                           IncW-1:0] sat_inc
 );
 
   ilm_prefetch_t    prefetch;
@@ -73,17 +73,17 @@ module ilm_chase_tb
     in_vec.z = in_z;
   end
 
-  assign cache_valid = cache_state.valid;
+  assign cache_valid   = cache_state.valid;
   assign cache_group_0 = cache_state.group[0];
   assign cache_group_1 = cache_state.group[1];
-  assign ws_req_group = ws_req.group;
+  assign ws_req_group  = ws_req.group;
   assign ws_req_region = ws_req.region;
 
-  logic                           det_valid;
-  logic           [          1:0] det_pair;
-  ilm_det_vec_t                   det_vec;
-  ilm_cand_t      [CandLanes-1:0] det_cand;
-  ilm_llr_vec_t                   llr_vec;
+  logic                         det_valid;
+  logic         [          1:0] det_pair;
+  ilm_det_vec_t                 det_vec;
+  ilm_cand_t    [CandLanes-1:0] det_cand;
+  ilm_llr_vec_t                 llr_vec;
 
   ilm_chase #(
       .Cfg(Cfg)

@@ -20,11 +20,16 @@ namespace {
 
 #ifdef ILM_CFG_IMPL
 constexpr int kLayers = 4;
+constexpr int kPorts = 8;
 const char* const kConfigName = "impl";
 #else
 constexpr int kLayers = 8;
+constexpr int kPorts = 32;
 const char* const kConfigName = "ref";
 #endif
+
+// the combiner's reads of one group on the shared port: filter and record words
+constexpr int kCombinerWords = kLayers * kPorts / 8 + 2;
 
 constexpr int kDataWords = 9;
 constexpr int kVectorsPerGroup = 12;
@@ -369,6 +374,15 @@ struct Store {
   int word = 0;
   int words = 0;
   bool streaming = false;
+
+  // shared port: the combiner's group loads compete with the detector's, round robin
+  bool shared = false;
+  int port_left = 0;
+  bool port_detector = false;
+  bool detector_last = false;
+  std::deque<int> combiner_queue;
+  std::deque<int> combiner_loaded;
+  int combiner_group = -1;
 };
 
 struct Slot {
@@ -423,6 +437,11 @@ class Bench {
     store_.wait_low = wait_low;
     store_.wait_high = wait_high;
     store_.gaps = !line_rate;
+    store_.shared = line_rate;
+    store_.combiner_queue.clear();
+    store_.combiner_loaded.clear();
+    store_.port_left = 0;
+    if (line_rate && !slot.sequence.empty()) combiner_want(slot.sequence[0]);
     llr_scale_ = line_rate ? 1024 : uint16_t(random_.chance(0.2) ? random_.range(1, 4095)
                                                                  : random_.range(128, 2048));
     top_->llr_scale = llr_scale_;
@@ -467,7 +486,11 @@ class Bench {
         const Pending& p = vectors.front();
         bool cached = (top_->cache_valid & 1 && int(top_->cache_group_0) == p.group) ||
                       (top_->cache_valid & 2 && int(top_->cache_group_1) == p.group);
-        if (!p.first || cached) {
+        bool combiner = !store_.shared ||
+                        std::find(store_.combiner_loaded.begin(), store_.combiner_loaded.end(),
+                                  p.group) != store_.combiner_loaded.end();
+        if (!p.first || (cached && combiner)) {
+          if (store_.shared && p.first && p.next >= 0) combiner_want(p.next);
           top_->in_valid = 1;
           top_->in_group = uint32_t(p.group);
           top_->in_next_valid = p.next >= 0;
@@ -499,7 +522,7 @@ class Bench {
           vectors.pop_front();
           gap = 3;
           idle = 0;
-        } else {
+        } else if (first_admit >= 0) {
           ++stalls;
         }
       } else if (gap > 0) {
@@ -528,6 +551,7 @@ class Bench {
     top_->swap = 0;
     store_.streaming = false;
     store_.wait = -1;
+    store_.port_left = 0;
   }
 
   bool check_totals() {
@@ -545,7 +569,63 @@ class Bench {
   Random random_;
 
  private:
+  void combiner_want(int group) {
+    auto& q = store_.combiner_queue;
+    auto& l = store_.combiner_loaded;
+    if (std::find(q.begin(), q.end(), group) != q.end()) return;
+    if (std::find(l.begin(), l.end(), group) != l.end()) return;
+    q.push_back(group);
+  }
+
+  // one word per cycle on the port, a new stream after the previous one ends
+  void drive_shared() {
+    top_->ws_req_ready = 0;
+    top_->ws_rsp_valid = 0;
+    top_->ws_rsp_last = 0;
+    if (store_.port_left > 0) {
+      --store_.port_left;
+      if (store_.port_detector) {
+        const Terms& terms = store_.groups[store_.group];
+        Word288 word = store_.region == kRegionFeedback ? feedback_word(terms, store_.word)
+                                                        : record_word(terms, store_.word);
+        top_->ws_rsp_valid = 1;
+        top_->ws_rsp_group = uint32_t(store_.group);
+        top_->ws_rsp_word = uint32_t(store_.word);
+        for (int i = 0; i < kDataWords; ++i) top_->ws_rsp_data[i] = word[i];
+        top_->ws_rsp_last = store_.word + 1 == store_.words;
+        ++store_.word;
+      } else if (store_.port_left == 0) {
+        store_.combiner_loaded.push_back(store_.combiner_group);
+        if (store_.combiner_loaded.size() > 2) store_.combiner_loaded.pop_front();
+      }
+      return;
+    }
+    bool detector = top_->ws_req_valid;
+    bool combiner = !store_.combiner_queue.empty();
+    if (detector && combiner) detector = !store_.detector_last;
+    if (detector) {
+      top_->ws_req_ready = 1;
+      store_.group = int(top_->ws_req_group);
+      store_.region = int(top_->ws_req_region);
+      store_.word = 0;
+      store_.words = store_.region == kRegionFeedback ? kLayers : 2;
+      store_.port_left = store_.words;
+      store_.port_detector = true;
+      store_.detector_last = true;
+    } else if (combiner) {
+      store_.combiner_group = store_.combiner_queue.front();
+      store_.combiner_queue.pop_front();
+      store_.port_left = kCombinerWords;
+      store_.port_detector = false;
+      store_.detector_last = false;
+    }
+  }
+
   void drive_store() {
+    if (store_.shared) {
+      drive_shared();
+      return;
+    }
     top_->ws_req_ready = 0;
     top_->ws_rsp_valid = 0;
     top_->ws_rsp_last = 0;
