@@ -86,4 +86,36 @@ Each LLR that saturates counts once in ``LLR_CLIP``. Bits that a layer does not 
 Datapath
 ~~~~~~~~
 
-``ilm_chase`` sits between the combiner and ``ilm_llr``. Its stage 0 lists the candidates once per vector and issues them two per cycle. Each of the ``Lmax - 1`` further stages cancels, slices and weighs two candidates per cycle, so eight candidates pass every stage in the four-cycle vector period. Every candidate slot runs whatever ``q`` is, and the work per vector does not depend on the data. LMMSE vectors pass with the same latency. Each stage holds its own feedback row and layer terms for two groups and selects them by the group marker that travels with the vector. A group's terms are read once through the weight store port and handed to each stage a fixed number of cycles later, when no earlier vector can still need the buffer they replace.
+``ilm_chase`` sits between the combiner and ``ilm_llr``. LMMSE vectors pass through it with the same latency as the others, and every candidate slot runs whatever ``q`` is, so the work per vector does not depend on the data or the mode.
+
+Stage 0 lists the candidates once per vector. It ranks the levels of each dimension by distance from ``u_0``, forms the 20 points whose ranks ``(i, j)`` satisfy ``(i + 1)(j + 1) <= 8``, which always contain the eight nearest, and orders them by ``(δ, x_I, x_Q)`` with a comparator per pair. It then issues the list two candidates per cycle. Each of the ``Lmax - 1`` further stages takes two candidates per cycle, so the eight candidates of a vector pass every stage in the four-cycle vector period. A stage needs its decision four cycles after its input, because the next stage cancels with it, while the stage metric and the cost follow ten cycles behind the decisions. The first pair of a vector reaches ``ilm_llr`` ``10 + 4 (Lmax - 1) + 10`` cycles after the combiner output, 48 in the reference configuration. The multipliers per cycle are set by that work:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Section
+     - Multipliers
+   * - Stage ``s >= 1``, per candidate lane
+     - ``4s`` products of an 18-bit term by a 5-bit level, two 17-bit squares, and two 17 by 16-bit products for the weight
+   * - Stage 0
+     - 16 squares of 17 bits for the ranked levels, and per lane two 17 by 16-bit products for the weight
+   * - ``ilm_llr``, per bit lane
+     - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
+
+The terms of a group are read once through the weight store's port (``WsReadChase``) into one of two entries, feedback region first and record region second, when the first vector of the previous group arrives. The entry is published when its last word arrives, and each stage copies its own feedback row, layer terms and shift into its buffer for that entry a fixed number of cycles later, equal to the stage's distance from the input. Since the pipeline never stalls, the copy lands after the last vector that used the replaced terms has left the stage and before the first vector of the new group reaches it, even though the pipeline holds vectors of up to three groups. An entry is not refilled while any stage copy of it is still due. The output buffer copies the layer records, mode, layer count and order in the same way and hands them to ``ilm_llr`` with each vector, so ``ilm_llr`` no longer reads the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
+
+``ilm_llr`` gathers the four pairs of a vector, orders the candidates by cost, and for each bit takes the first candidate in that order whose bit differs from the best one as the counter-hypothesis. The fallback uses the LMMSE PAM distances of the best candidate's ``u``, less the distance change between the nearest level and the best candidate's level in the list layer of Chase vectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Figure
+     - Value
+     - Measured by
+   * - Vector interval at line rate, group change every 48 cycles, store port shared with the combiner's 34-word group loads
+     - 4.000 cycles
+     - ``make test-chase``
+
+The specification's limit is one vector every 4 cycles with no input wait inside a slot.
