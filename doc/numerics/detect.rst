@@ -58,11 +58,11 @@ Stage metric and cost
 
 Stage ``s`` adds to the cost of candidate ``k`` its metric
 
-``m = rnd(w_m * E, w_s + 8)``
+``m = rnd(w_m * E, w_s + 8) - rnd(v_m * U, v_sh + 8)``
 
-with ``E = (Re u_s - 512 x̂_I)^2 + (Im u_s - 512 x̂_Q)^2`` exactly, in units of ``2^-18``, and ``w_m``, ``w_s`` of layer ``n_s``. At stage 0, ``E = δ(x̂_(k,0))``. ``m`` is the stage metric ``w |u - x̂|^2`` in units of ``2^-10``, and no part of ``E`` needs more than 17 bits because ``u`` is saturated to 16.
+with ``E = (Re u_s - 512 x̂_I)^2 + (Im u_s - 512 x̂_Q)^2`` and ``U = (Re u_s)^2 + (Im u_s)^2``, both exact in units of ``2^-18``. ``w_m`` and ``w_s`` are the LLR weight of layer ``n_s``, and ``v_m`` and ``v_sh`` are the stage's energy weight from field ``s`` of feedback word ``s`` (bits ``[36s+15:36s]`` and ``[36s+21:36s+16]``). At stage 0, ``E = δ(x̂_(k,0))`` and ``U`` is the energy of ``z_(n_0)``, the same for every candidate. ``m`` is the stage metric ``w |u - x̂|^2 - v |u|^2`` in units of ``2^-10``. No part of ``u - 512 x̂`` needs more than 17 bits, because ``u`` is saturated to 16.
 
-The cost is 26-bit unsigned with 10 fraction bits, in natural-log LLR units. It starts at 0 before stage 0, and each stage sets ``C = min(C + m, 2^26 - 1)``. A candidate counts once in ``DETECT_SAT`` when any part of its ``u_s`` saturated or ``C + m`` exceeded ``2^26 - 1`` at any stage. Only candidates ``k < q`` of vectors that are not erased count, so a vector adds at most 8.
+The cost is a signed 27-bit integer with 10 fraction bits, in natural-log LLR units, and may be negative. It starts at 0 before stage 0, and each stage sets ``C = max(-2^26, min(2^26 - 1, C + m))`` with ``C + m`` exact. A candidate counts once in ``DETECT_SAT`` when any part of its ``u_s`` saturated or ``C + m`` fell outside that range at any stage. Only candidates ``k < q`` of vectors that are not erased count, so a vector adds at most 8.
 
 LLRs
 ~~~~
@@ -75,7 +75,7 @@ which is positive for bit value 0 like the LMMSE LLRs. When one of them does not
 
 ``Δ = (v - 512 a')^2 - (v - 512 a)^2``
 
-exactly, in units of ``2^-18``. The counter cost is the best candidate's cost plus ``w Δ``, carried without rounding or saturation, so the LLR is ``±w Δ`` and is rounded once:
+exactly, in units of ``2^-18``. Both points share ``u_s``, so the energy term does not change. The counter cost is the best candidate's cost plus ``w Δ``, carried without rounding or saturation, so the LLR is ``±w Δ`` and is rounded once:
 
 ``LLR = sat_8(rnd(σ * Δ * w_m * S, 26 + w_s))``
 
@@ -97,9 +97,9 @@ Stage 0 lists the candidates once per vector. It ranks the levels of each dimens
    * - Section
      - Multipliers
    * - Stage ``s >= 1``, per candidate lane
-     - ``4s`` products of an 18-bit term by a 5-bit level, two 17-bit squares, and two 17 by 16-bit products for the weight
+     - ``4s`` products of an 18-bit term by a 5-bit level, four 17-bit squares, and four 17 by 16-bit products for the two weights
    * - Stage 0
-     - 16 squares of 17 bits for the ranked levels, and per lane two 17 by 16-bit products for the weight
+     - 16 squares of 17 bits for the ranked levels and two for the energy, per lane two 17 by 16-bit products for the LLR weight, and two per vector for the energy weight
    * - ``ilm_llr``, per bit lane
      - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
 
