@@ -127,6 +127,11 @@ module ilm_chase
   logic [Stages-1:0][HoldW-1:0]                     hold;
 
   logic [ HoldW-1:0]                                in_hold;
+  logic [       1:0][     21:0]                     list_energy;
+
+  // each stage's energy weight sits in its own field of its feedback word
+  assign list_energy[0] = feedback[0][0][21:0];
+  assign list_energy[1] = feedback[1][0][21:0];
 
   always_comb begin
     in_hold = '0;
@@ -148,6 +153,7 @@ module ilm_chase
       .in_erased (in_vec.tag.erased),
       .in_hold   (in_hold),
       .record    (record),
+      .energy    (list_energy),
       .busy      (busy),
       .out_valid (front_valid[0]),
       .out_pair  (front_pair[0]),
@@ -196,6 +202,8 @@ module ilm_chase
         .copy_code          (copy_layers[copy_select].mod_code),
         .copy_mant          (copy_layers[copy_select].weight_mant),
         .copy_shift         (copy_layers[copy_select].weight_shift),
+        .copy_energy_mant   (feedback[copy_entry][s][s*2*CoefW+:16]),
+        .copy_energy_shift  (feedback[copy_entry][s][s*2*CoefW+16+:6]),
         .copy_select        (copy_select),
         .copy_feedback_shift(copy_group.feedback_shift),
         .copy_live          (copy_live),

@@ -20,6 +20,7 @@ module ilm_chase_list
 
     // record words of both group markers, read one cycle after arrival
     input  logic [1:0][WsRecordWords-1:0][WordW-1:0] record,
+    input  logic [1:0][             21:0]            energy,
     output logic [1:0]                               busy,
 
     output logic                                 out_valid,
@@ -43,10 +44,12 @@ module ilm_chase_list
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned DistW = SquareW + 1;
   localparam int unsigned KeyW = 1 + DistW + 2 * LevelW + IndexW;
-  localparam int unsigned MetricW = CostW + 1;
-  localparam int unsigned TailDelay = 7;
+  localparam int unsigned MetricW = DistW + 16 - 7;
+  localparam int unsigned TotalW = MetricW + 2;
+  localparam int unsigned TailDelay = 5;
   localparam int unsigned CountW = 5;
-  localparam logic [CostW-1:0] CostMax = '1;
+  localparam logic signed [TotalW-1:0] CostHigh = TotalW'(2 ** (CostW - 1) - 1);
+  localparam logic signed [TotalW-1:0] CostLow = -TotalW'(2 ** (CostW - 1));
 
   // rank pairs (i, j) with (i + 1)(j + 1) <= 8 cover the eight nearest points
   typedef struct packed {
@@ -227,6 +230,8 @@ module ilm_chase_list
   logic signed [SampleW-1:0] u_im_2;
   logic        [ LevelW-1:0] top_2;
   logic        [       15:0] mant_2;
+  logic        [       15:0] energy_mant_2;
+  logic        [        5:0] energy_shift_2;
   logic        [        5:0] shift_2;
   logic        [        3:0] size_2;
   logic                      live_2;
@@ -235,13 +240,15 @@ module ilm_chase_list
   always_ff @(posedge clk) begin
     logic [ZW-1:0] z;
     z = (32'(list_layer_1) < Layers) ? hold_a[list_layer_1*ZW+:ZW] : '0;
-    u_re_2  <= z[SampleW-1:0];
-    u_im_2  <= z[ZW-1:SampleW];
-    top_2   <= top_level(code_1);
-    mant_2  <= layer_1[list_layer_1].weight_mant;
+    u_re_2 <= z[SampleW-1:0];
+    u_im_2 <= z[ZW-1:SampleW];
+    top_2 <= top_level(code_1);
+    mant_2 <= layer_1[list_layer_1].weight_mant;
     shift_2 <= layer_1[list_layer_1].weight_shift;
-    size_2  <= size_1;
-    live_2  <= live_1 && !erased_1;
+    energy_mant_2 <= energy[entry_1][15:0];
+    energy_shift_2 <= energy[entry_1][21:16];
+    size_2 <= size_1;
+    live_2 <= live_1 && !erased_1;
     entry_2 <= entry_1;
   end
 
@@ -367,29 +374,37 @@ module ilm_chase_list
   logic                        list_entry;
   logic [     15:0]            list_mant;
   logic [      5:0]            list_shift;
+  logic [     15:0]            list_energy_mant;
+  logic [      5:0]            list_energy_shift;
   logic [   ZW-1:0]            list_u;
 
-  logic [      3:0]            size_d     [6];
+  logic [      3:0]            size_d            [6];
   logic [      5:0]            live_d;
   logic [      5:0]            entry_d2;
-  logic [     15:0]            mant_d     [6];
-  logic [      5:0]            shift_d    [6];
-  logic [   ZW-1:0]            u_d        [6];
+  logic [     15:0]            mant_d            [6];
+  logic [      5:0]            shift_d           [6];
+  logic [     15:0]            energy_mant_d     [6];
+  logic [      5:0]            energy_shift_d    [6];
+  logic [   ZW-1:0]            u_d               [6];
 
   always_ff @(posedge clk) begin
-    size_d[0]   <= size_2;
-    live_d[0]   <= live_2;
-    entry_d2[0] <= entry_2;
-    mant_d[0]   <= mant_2;
-    shift_d[0]  <= shift_2;
-    u_d[0]      <= {u_im_2, u_re_2};
+    size_d[0]         <= size_2;
+    live_d[0]         <= live_2;
+    entry_d2[0]       <= entry_2;
+    mant_d[0]         <= mant_2;
+    shift_d[0]        <= shift_2;
+    energy_mant_d[0]  <= energy_mant_2;
+    energy_shift_d[0] <= energy_shift_2;
+    u_d[0]            <= {u_im_2, u_re_2};
     for (int j = 1; j < 6; j++) begin
-      size_d[j]   <= size_d[j-1];
-      live_d[j]   <= live_d[j-1];
-      entry_d2[j] <= entry_d2[j-1];
-      mant_d[j]   <= mant_d[j-1];
-      shift_d[j]  <= shift_d[j-1];
-      u_d[j]      <= u_d[j-1];
+      size_d[j]         <= size_d[j-1];
+      live_d[j]         <= live_d[j-1];
+      entry_d2[j]       <= entry_d2[j-1];
+      mant_d[j]         <= mant_d[j-1];
+      shift_d[j]        <= shift_d[j-1];
+      energy_mant_d[j]  <= energy_mant_d[j-1];
+      energy_shift_d[j] <= energy_shift_d[j-1];
+      u_d[j]            <= u_d[j-1];
     end
   end
 
@@ -408,12 +423,14 @@ module ilm_chase_list
           end
         end
       end
-      list_size  <= size_d[5];
-      list_live  <= live_d[5];
-      list_entry <= entry_d2[5];
-      list_mant  <= mant_d[5];
-      list_shift <= shift_d[5];
-      list_u     <= u_d[5];
+      list_size         <= size_d[5];
+      list_live         <= live_d[5];
+      list_entry        <= entry_d2[5];
+      list_mant         <= mant_d[5];
+      list_shift        <= shift_d[5];
+      list_energy_mant  <= energy_mant_d[5];
+      list_energy_shift <= energy_shift_d[5];
+      list_u            <= u_d[5];
     end
   end
 
@@ -448,10 +465,12 @@ module ilm_chase_list
 
   assign pick = arrive_d[8] ? 2'd0 : emit_pair;
 
-  logic          live_e;
-  logic [ZW-1:0] u_e;
-  logic [  15:0] mant_0;
-  logic [   5:0] shift_0;
+  logic                 live_e;
+  logic signed [ZW-1:0] u_e;
+  logic        [  15:0] mant_0;
+  logic        [   5:0] shift_0;
+  logic        [  15:0] energy_mant_0;
+  logic        [   5:0] energy_shift_0;
 
   always_ff @(posedge clk) begin
     out_entry <= list_entry;
@@ -459,6 +478,8 @@ module ilm_chase_list
     u_e <= list_u;
     mant_0 <= list_mant;
     shift_0 <= list_shift;
+    energy_mant_0 <= list_energy_mant;
+    energy_shift_0 <= list_energy_shift;
     for (int m = 0; m < Lanes; m++) begin
       logic [2:0] k;
       k = {pick, 1'(m)};
@@ -469,15 +490,35 @@ module ilm_chase_list
     end
   end
 
-  // stage-0 metric, then costs delayed to ten cycles behind the pair
+  // stage-0 metrics, then costs delayed to ten cycles behind the pair
 
   logic [MetricW-1:0] metric[Lanes];
-  logic [2:0] live_0;
-  logic [2:0][ZW-1:0] u_0;
+  logic [MetricW-1:0] energy_metric;
+  logic [1:0][Lanes-1:0][MetricW-1:0] metric_d;
+  logic [4:0] live_0;
+  logic [4:0][ZW-1:0] u_0;
+  logic [SquareW-1:0] energy_re_1;
+  logic [SquareW-1:0] energy_im_1;
+  logic [DistW-1:0] energy_2;
+  logic [15:0] energy_mant_2d;
+  logic [5:0] energy_shift_2d;
+  logic [15:0] energy_mant_1;
+  logic [5:0] energy_shift_1;
 
   always_ff @(posedge clk) begin
-    live_0 <= {live_0[1:0], live_e};
-    u_0 <= {u_0[1:0], u_e};
+    live_0 <= {live_0[3:0], live_e};
+    u_0 <= {u_0[3:0], u_e};
+    energy_re_1 <= square(DiffW'($signed(u_e[SampleW-1:0])));
+    energy_im_1 <= square(DiffW'($signed(u_e[ZW-1:SampleW])));
+    energy_mant_1 <= energy_mant_0;
+    energy_shift_1 <= energy_shift_0;
+    energy_2 <= DistW'(energy_re_1) + DistW'(energy_im_1);
+    energy_mant_2d <= energy_mant_1;
+    energy_shift_2d <= energy_shift_1;
+    for (int m = 0; m < Lanes; m++) begin
+      metric_d[0][m] <= metric[m];
+      metric_d[1][m] <= metric_d[0][m];
+    end
   end
 
   for (genvar m = 0; m < Lanes; m++) begin : g_metric
@@ -490,17 +531,28 @@ module ilm_chase_list
     );
   end
 
+  // the energy of u_0 is the same for every candidate of the vector
+  ilm_chase_metric u_energy (
+      .clk         (clk),
+      .distance    (energy_2),
+      .weight_mant (energy_mant_2d),
+      .weight_shift(energy_shift_2d),
+      .metric      (energy_metric)
+  );
+
   logic [TailDelay-1:0][Lanes-1:0][CostW-1:0] cost_q;
-  logic [TailDelay-1:0][Lanes-1:0] sat_q;
-  logic [TailDelay-1:0][ZW-1:0] u_q;
+  logic [TailDelay-1:0][Lanes-1:0]            sat_q;
+  logic [TailDelay-1:0][   ZW-1:0]            u_q;
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
-      cost_q[0][m] <= (!live_0[2]) ? '0 :
-          (metric[m] > MetricW'(CostMax)) ? CostMax : CostW'(metric[m]);
-      sat_q[0][m] <= live_0[2] && metric[m] > MetricW'(CostMax);
+      logic signed [TotalW-1:0] total;
+      total = $signed(TotalW'(metric_d[1][m])) - $signed(TotalW'(energy_metric));
+      cost_q[0][m] <= (!live_0[4]) ? '0 : (total > CostHigh) ? CostW'(CostHigh) :
+          (total < CostLow) ? CostW'(CostLow) : CostW'(total);
+      sat_q[0][m] <= live_0[4] && (total > CostHigh || total < CostLow);
     end
-    u_q[0] <= live_0[2] ? u_0[2] : '0;
+    u_q[0] <= live_0[4] ? u_0[4] : '0;
     for (int j = 1; j < TailDelay; j++) begin
       cost_q[j] <= cost_q[j-1];
       sat_q[j]  <= sat_q[j-1];

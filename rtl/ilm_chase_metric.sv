@@ -4,7 +4,7 @@ module ilm_chase_metric
     localparam int unsigned DistW   = 33,
     localparam int unsigned MantW   = 16,
     localparam int unsigned ShiftW  = 6,
-    localparam int unsigned MetricW = CostW + 1
+    localparam int unsigned MetricW = DistW + MantW - 7
 ) (
     input logic clk,
 
@@ -21,7 +21,6 @@ module ilm_chase_metric
   localparam int unsigned ProductW = DistW + MantW;
   localparam int unsigned AmountW = 7;
   localparam int unsigned FracShift = 8;
-  localparam logic [MetricW-1:0] MetricCap = MetricW'(1) << CostW;
 
   // distance in two parts to keep each multiply near 16 x 16
 
@@ -43,11 +42,11 @@ module ilm_chase_metric
     amount_2 <= amount_1;
   end
 
-  // round half up, then cap one above the largest cost
+  // round half up; the shift is at least 8, so the quotient fits MetricW
 
-  logic [ProductW:0] half;
-  logic [ProductW:0] rounded;
-  logic [ProductW:0] quotient;
+  logic [ ProductW:0] half;
+  logic [ ProductW:0] rounded;
+  logic [MetricW-1:0] quotient;
 
   always_comb begin
     half = '0;
@@ -55,11 +54,11 @@ module ilm_chase_metric
       half = (ProductW + 1)'(1) << (amount_2 - 1'b1);
     end
     rounded  = (ProductW + 1)'(product) + half;
-    quotient = (32'(amount_2) > ProductW) ? '0 : rounded >> amount_2;
+    quotient = (32'(amount_2) > ProductW) ? '0 : MetricW'(rounded >> amount_2);
   end
 
   always_ff @(posedge clk) begin
-    metric <= (quotient > (ProductW + 1)'(MetricCap)) ? MetricCap : MetricW'(quotient);
+    metric <= quotient;
   end
 
   if (HighW > LowW) begin : g_bad_split

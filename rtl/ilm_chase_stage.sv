@@ -20,6 +20,8 @@ module ilm_chase_stage
     input logic        [Layers-1:0][2*CoefW-1:0] copy_feedback,
     input logic        [       3:0]              copy_code,
     input logic        [      15:0]              copy_mant,
+    input logic        [      15:0]              copy_energy_mant,
+    input logic        [       5:0]              copy_energy_shift,
     input logic        [       5:0]              copy_shift,
     input logic        [LayerW-1:0]              copy_select,
     input logic signed [  ExpW-1:0]              copy_feedback_shift,
@@ -60,11 +62,13 @@ module ilm_chase_stage
   localparam int unsigned ErrW = SampleW + 1;
   localparam int unsigned SquareW = 2 * SampleW;
   localparam int unsigned DistW = SquareW + 1;
-  localparam int unsigned MetricW = CostW + 1;
+  localparam int unsigned MetricW = DistW + 16 - 7;
+  localparam int unsigned TotalW = MetricW + 2;
   localparam int unsigned TailDelay = 3;
   localparam int unsigned UDelay = 7;
   localparam int unsigned Terms = (Stage == 0) ? 1 : Stage;
-  localparam logic [CostW-1:0] CostMax = '1;
+  localparam logic signed [TotalW-1:0] CostHigh = TotalW'(2 ** (CostW - 1) - 1);
+  localparam logic signed [TotalW-1:0] CostLow = -TotalW'(2 ** (CostW - 1));
 
   if (Stage == 0 || Stage >= Layers) begin : g_bad_stage
     $error("ilm_chase_stage: stage must be 1 to Layers - 1");
@@ -75,6 +79,8 @@ module ilm_chase_stage
     logic [3:0]                     code;
     logic [15:0]                    mant;
     logic [5:0]                     shift;
+    logic [15:0]                    energy_mant;
+    logic [5:0]                     energy_shift;
     logic [LayerW-1:0]              select;
     logic signed [ExpW-1:0]         feedback_shift;
     logic                           live;
@@ -114,6 +120,8 @@ module ilm_chase_stage
       row[copy_entry].code <= copy_code;
       row[copy_entry].mant <= copy_mant;
       row[copy_entry].shift <= copy_shift;
+      row[copy_entry].energy_mant <= copy_energy_mant;
+      row[copy_entry].energy_shift <= copy_energy_shift;
       row[copy_entry].select <= copy_select;
       row[copy_entry].feedback_shift <= copy_feedback_shift;
       row[copy_entry].live <= copy_live;
@@ -131,14 +139,16 @@ module ilm_chase_stage
   logic                                          entry_1;
   logic        [  Lanes-1:0]                     active_1;
   logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_1;
-  logic signed [  TermW-1:0]                     prod_re  [Lanes][Terms];
-  logic signed [  TermW-1:0]                     prod_im  [Lanes][Terms];
+  logic signed [  TermW-1:0]                     prod_re        [Lanes][Terms];
+  logic signed [  TermW-1:0]                     prod_im        [Lanes][Terms];
   logic signed [   SumW-1:0]                     half_1;
   logic        [AmountW-1:0]                     right_1;
   logic        [AmountW-1:0]                     left_1;
   logic        [ LayerW-1:0]                     select_1;
   logic        [ LevelW-1:0]                     top_1;
   logic        [       15:0]                     mant_1;
+  logic        [       15:0]                     energy_mant_1;
+  logic        [        5:0]                     energy_shift_1;
   logic        [        5:0]                     shift_1;
   logic                                          live_1;
 
@@ -191,6 +201,8 @@ module ilm_chase_stage
     select_1 <= use_row.select;
     top_1    <= top_level(use_row.code);
     mant_1   <= use_row.mant;
+    energy_mant_1 <= use_row.energy_mant;
+    energy_shift_1 <= use_row.energy_shift;
     shift_1  <= use_row.shift;
     live_1   <= use_row.live;
   end
@@ -202,13 +214,15 @@ module ilm_chase_stage
   logic                                          entry_2;
   logic        [  Lanes-1:0]                     active_2;
   logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_2;
-  logic signed [   SumW-1:0]                     sum_re_2 [Lanes];
-  logic signed [   SumW-1:0]                     sum_im_2 [Lanes];
+  logic signed [   SumW-1:0]                     sum_re_2       [Lanes];
+  logic signed [   SumW-1:0]                     sum_im_2       [Lanes];
   logic        [AmountW-1:0]                     right_2;
   logic        [AmountW-1:0]                     left_2;
   logic        [ LayerW-1:0]                     select_2;
   logic        [ LevelW-1:0]                     top_2;
   logic        [       15:0]                     mant_2;
+  logic        [       15:0]                     energy_mant_2;
+  logic        [        5:0]                     energy_shift_2;
   logic        [        5:0]                     shift_2;
   logic                                          live_2;
 
@@ -242,6 +256,8 @@ module ilm_chase_stage
     select_2 <= select_1;
     top_2    <= top_1;
     mant_2   <= mant_1;
+    energy_mant_2 <= energy_mant_1;
+    energy_shift_2 <= energy_shift_1;
     shift_2  <= shift_1;
     live_2   <= live_1;
   end
@@ -287,11 +303,13 @@ module ilm_chase_stage
   logic                                          entry_3;
   logic        [  Lanes-1:0]                     active_3;
   logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_3;
-  logic signed [SampleW-1:0]                     u_re_3   [Lanes];
-  logic signed [SampleW-1:0]                     u_im_3   [Lanes];
+  logic signed [SampleW-1:0]                     u_re_3         [Lanes];
+  logic signed [SampleW-1:0]                     u_im_3         [Lanes];
   logic        [  Lanes-1:0]                     u_sat_3;
   logic        [ LevelW-1:0]                     top_3;
   logic        [       15:0]                     mant_3;
+  logic        [       15:0]                     energy_mant_3;
+  logic        [        5:0]                     energy_shift_3;
   logic        [        5:0]                     shift_3;
   logic                                          live_3;
   logic        [     ZW-1:0]                     z_3;
@@ -320,10 +338,12 @@ module ilm_chase_stage
       u_im_3[m]  <= im[SampleW-1:0];
       u_sat_3[m] <= re[SampleW] || im[SampleW];
     end
-    top_3   <= top_2;
-    mant_3  <= mant_2;
+    top_3 <= top_2;
+    mant_3 <= mant_2;
+    energy_mant_3 <= energy_mant_2;
+    energy_shift_3 <= energy_shift_2;
     shift_3 <= shift_2;
-    live_3  <= live_2;
+    live_3 <= live_2;
   end
 
   // slicing
@@ -364,16 +384,22 @@ module ilm_chase_stage
     return SquareW'(wide * wide);
   endfunction
 
-  logic signed [   ErrW-1:0] err_re_5   [Lanes];
-  logic signed [   ErrW-1:0] err_im_5   [Lanes];
-  logic        [SquareW-1:0] square_re_6[Lanes];
-  logic        [SquareW-1:0] square_im_6[Lanes];
-  logic        [  DistW-1:0] dist_7     [Lanes];
-  logic        [       15:0] mant_d     [    4];
-  logic        [        5:0] shift_d    [    4];
-  logic        [        3:0] live_d;
-  logic signed [SampleW-1:0] u_re_4     [Lanes];
-  logic signed [SampleW-1:0] u_im_4     [Lanes];
+  logic signed [   ErrW-1:0] err_re_5      [Lanes];
+  logic signed [   ErrW-1:0] err_im_5      [Lanes];
+  logic signed [   ErrW-1:0] own_re_5      [Lanes];
+  logic signed [   ErrW-1:0] own_im_5      [Lanes];
+  logic        [SquareW-1:0] square_re_6   [Lanes];
+  logic        [SquareW-1:0] square_im_6   [Lanes];
+  logic        [SquareW-1:0] energy_re_6   [Lanes];
+  logic        [SquareW-1:0] energy_im_6   [Lanes];
+  logic        [  DistW-1:0] dist_7        [Lanes];
+  logic        [  DistW-1:0] energy_7      [Lanes];
+  logic        [       15:0] mant_d        [    4];
+  logic        [        5:0] shift_d       [    4];
+  logic        [       15:0] energy_mant_d [    4];
+  logic        [        5:0] energy_shift_d[    4];
+  logic signed [SampleW-1:0] u_re_4        [Lanes];
+  logic signed [SampleW-1:0] u_im_4        [Lanes];
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
@@ -381,21 +407,29 @@ module ilm_chase_stage
       u_im_4[m] <= u_im_3[m];
       err_re_5[m] <= ErrW'(u_re_4[m]) - (ErrW'(x_re_4[m]) <<< 9);
       err_im_5[m] <= ErrW'(u_im_4[m]) - (ErrW'(x_im_4[m]) <<< 9);
+      own_re_5[m] <= ErrW'(u_re_4[m]);
+      own_im_5[m] <= ErrW'(u_im_4[m]);
       square_re_6[m] <= square(err_re_5[m]);
       square_im_6[m] <= square(err_im_5[m]);
+      energy_re_6[m] <= square(own_re_5[m]);
+      energy_im_6[m] <= square(own_im_5[m]);
       dist_7[m] <= DistW'(square_re_6[m]) + DistW'(square_im_6[m]);
+      energy_7[m] <= DistW'(energy_re_6[m]) + DistW'(energy_im_6[m]);
     end
-    mant_d[0]  <= mant_3;
+    mant_d[0] <= mant_3;
     shift_d[0] <= shift_3;
-    live_d[0]  <= live_3;
+    energy_mant_d[0] <= energy_mant_3;
+    energy_shift_d[0] <= energy_shift_3;
     for (int j = 1; j < 4; j++) begin
-      mant_d[j]  <= mant_d[j-1];
+      mant_d[j] <= mant_d[j-1];
       shift_d[j] <= shift_d[j-1];
-      live_d[j]  <= live_d[j-1];
+      energy_mant_d[j] <= energy_mant_d[j-1];
+      energy_shift_d[j] <= energy_shift_d[j-1];
     end
   end
 
   logic [MetricW-1:0] metric[Lanes];
+  logic [MetricW-1:0] energy_metric[Lanes];
 
   for (genvar m = 0; m < Lanes; m++) begin : g_metric
     ilm_chase_metric u_metric (
@@ -404,6 +438,14 @@ module ilm_chase_stage
         .weight_mant (mant_d[3]),
         .weight_shift(shift_d[3]),
         .metric      (metric[m])
+    );
+
+    ilm_chase_metric u_energy (
+        .clk         (clk),
+        .distance    (energy_7[m]),
+        .weight_mant (energy_mant_d[3]),
+        .weight_shift(energy_shift_d[3]),
+        .metric      (energy_metric[m])
     );
   end
 
@@ -426,7 +468,7 @@ module ilm_chase_stage
     end
   end
 
-  // cost
+  // cost, clamped at both ends
 
   logic [TailDelay:0][Lanes-1:0][ CostW-1:0]         cost_q;
   logic [TailDelay:0][Lanes-1:0]                     sat_q;
@@ -434,13 +476,18 @@ module ilm_chase_stage
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
-      logic [MetricW:0] total;
+      logic signed [TotalW-1:0] total;
       logic live;
+      logic out_of_range;
       live  = live_u[UDelay-1];
-      total = (MetricW + 1)'(tail_cost_in[m]) + (MetricW + 1)'(live ? metric[m] : '0);
-      cost_q[0][m] <= (total > (MetricW + 1)'(CostMax)) ? CostMax : CostW'(total);
-      sat_q[0][m] <= tail_sat_in[m] ||
-          (live && (sat_delay[UDelay-1][m] || total > (MetricW + 1)'(CostMax)));
+      total = TotalW'($signed(tail_cost_in[m]));
+      if (live) begin
+        total = total + $signed(TotalW'(metric[m])) - $signed(TotalW'(energy_metric[m]));
+      end
+      out_of_range = total > CostHigh || total < CostLow;
+      cost_q[0][m] <= (total > CostHigh) ? CostW'(CostHigh) :
+          (total < CostLow) ? CostW'(CostLow) : CostW'(total);
+      sat_q[0][m] <= tail_sat_in[m] || (live && (sat_delay[UDelay-1][m] || out_of_range));
       for (int t = 0; t < Layers; t++) begin
         u_q[0][m][t] <= (t == Stage) ? (live ? u_delay[UDelay-1][m] : '0) : tail_u_in[m][t];
       end

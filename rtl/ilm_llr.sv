@@ -131,7 +131,8 @@ module ilm_llr
     pair_x0[0] = best_x0;
     for (int m = 0; m < CandLanes; m++) begin
       logic better;
-      better = in_cand[m].active && (!pair_found[m] || in_cand[m].cost < pair_cost[m]);
+      better = in_cand[m].active &&
+          (!pair_found[m] || $signed(in_cand[m].cost) < $signed(pair_cost[m]));
       pair_found[m+1] = pair_found[m] || in_cand[m].active;
       pair_cost[m+1] = better ? in_cand[m].cost : pair_cost[m];
       pair_x0[m+1] = better ? in_cand[m].x[0] : pair_x0[m];
@@ -243,7 +244,7 @@ module ilm_llr
         if (j == k) begin
           ranked_before[k][j] <= 1'b0;
         end else if (held_active[j] && held_active[k]) begin
-          ranked_before[k][j] <= held_cost[j] < held_cost[k] ||
+          ranked_before[k][j] <= $signed(held_cost[j]) < $signed(held_cost[k]) ||
               (held_cost[j] == held_cost[k] && earlier);
         end else begin
           ranked_before[k][j] <= held_active[j] || (!held_active[k] && earlier);

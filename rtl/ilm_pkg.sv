@@ -433,7 +433,7 @@ package ilm_pkg;
   // list detection: candidates in stage order, levels as 5-bit odd integers, real part low
 
   localparam int unsigned LevelW = 5;
-  localparam int unsigned CostW = 26;
+  localparam int unsigned CostW = 27;
   localparam int unsigned MaxCands = 8;
   localparam int unsigned CandLanes = 2;
 

@@ -17,7 +17,7 @@ A vector is detected with the record of its group. ``L`` is the group record's `
    * - ``z_n``
      - Combiner output of natural layer ``n``, complex with 16-bit parts, 9 fraction bits.
    * - ``fb_st``
-     - Field ``t`` of feedback word ``s``, complex with 18-bit parts, for ``t < s``. Fields ``t >= s`` are ignored.
+     - Field ``t`` of feedback word ``s``, complex with 18-bit parts, for ``t < s``. Field ``s`` holds the energy weight ``v_m``, ``v_sh`` of the stage, and fields ``t > s`` are ignored.
    * - ``s_B``
      - ``feedback_shift`` of the group record, 8-bit signed.
    * - ``p_s``

@@ -76,6 +76,8 @@ struct Terms {
   cint feedback[8][8] = {};
   uint16_t w_m[8] = {};
   int w_s[8] = {};
+  uint16_t v_m[8] = {};  // energy weight of stage s, stored in field s of feedback word s
+  int v_sh[8] = {};
   int code[8] = {};
   int ue[8] = {};
 };
@@ -86,6 +88,9 @@ Word288 feedback_word(const Terms& terms, int stage) {
     put_bits(word.data(), 36 * t, 18, uint64_t(terms.feedback[stage][t].real()) & 0x3ffff);
     put_bits(word.data(), 36 * t + 18, 18, uint64_t(terms.feedback[stage][t].imag()) & 0x3ffff);
   }
+  put_bits(word.data(), 36 * stage, 36, 0);
+  put_bits(word.data(), 36 * stage, 16, terms.v_m[stage]);
+  put_bits(word.data(), 36 * stage + 16, 6, uint64_t(terms.v_sh[stage]));
   return word;
 }
 
@@ -160,6 +165,15 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
   int count = std::min(terms.layers, kLayers);
   auto pbits = [&](int n) { int c = terms.code[n]; return (c >= 1 && c <= 4) ? c : 1; };
   const int64_t cost_max = (int64_t(1) << 26) - 1;
+  const int64_t cost_min = -(int64_t(1) << 26);
+  auto energy = [&](int s, int64_t re, int64_t im) {
+    return rnd128(__int128(terms.v_m[s]) * (re * re + im * im), terms.v_sh[s] + 8);
+  };
+  auto add = [&](int64_t& cost, bool& hit, __int128 metric) {
+    __int128 total = __int128(cost) + metric;
+    if (total > cost_max || total < cost_min) hit = true;
+    cost = total > cost_max ? cost_max : total < cost_min ? cost_min : int64_t(total);
+  };
   int p0 = pbits(terms.perm[0]);
   int top0 = (1 << p0) - 1;
   int q = 1;
@@ -191,8 +205,9 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
     c.xi[0] = points[size_t(k)].xi;
     c.ur[0] = ur;
     c.ui[0] = ui;
-    __int128 m = metric(terms.perm[0], points[size_t(k)].d);
-    if (m > cost_max) { c.cost = cost_max; c.sat = true; } else c.cost = int64_t(m);
+    c.cost = 0;
+    c.sat = false;
+    add(c.cost, c.sat, metric(terms.perm[0], points[size_t(k)].d) - energy(0, ur, ui));
     for (int s = 1; s < count; ++s) {
       int n = terms.perm[s];
       __int128 pr = 0, pi = 0;
@@ -219,13 +234,21 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
       c.ur[s] = u_r;
       c.ui[s] = u_i;
       int64_t er = u_r - 512 * c.xr[s], ei = u_i - 512 * c.xi[s];
-      __int128 m2 = metric(n, er * er + ei * ei);
-      __int128 total = __int128(c.cost) + m2;
       if (hit) c.sat = true;
-      if (total > cost_max) { c.cost = cost_max; c.sat = true; } else c.cost = int64_t(total);
+      add(c.cost, c.sat, metric(n, er * er + ei * ei) - energy(s, u_r, u_i));
     }
   }
   for (const Cand& c : cands) *sats += c.sat;
+  if (std::getenv("CHASE_COSTS"))
+    for (int k = 0; k < q; ++k)
+    {
+      std::printf("ref cand %d cost %lld sat %d x", k, (long long)cands[size_t(k)].cost,
+                  int(cands[size_t(k)].sat));
+      for (int t = 0; t < count; ++t) std::printf(" (%d %d)", cands[size_t(k)].xr[t], cands[size_t(k)].xi[t]);
+      std::printf(" perm");
+      for (int t = 0; t < count; ++t) std::printf(" %d", terms.perm[t]);
+      std::printf("\n");
+    }
   int best = 0;
   for (int k = 1; k < q; ++k)
     if (cands[size_t(k)].cost < cands[size_t(best)].cost) best = k;
@@ -237,16 +260,18 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
     int p = terms.code[n];
     for (int i = 0; i < 2 * p; ++i) {
       int d = i % 2, j = i / 2;
-      int64_t c0 = -1, c1 = -1;
+      int64_t least[2] = {0, 0};
+      bool found[2] = {false, false};
       for (int k = 0; k < q; ++k) {
         int a = d ? cands[size_t(k)].xi[stage] : cands[size_t(k)].xr[stage];
         int b = bit_of_level(a, p, j);
-        int64_t& slot = b ? c1 : c0;
-        if (slot < 0 || cands[size_t(k)].cost < slot) slot = cands[size_t(k)].cost;
+        if (!found[b] || cands[size_t(k)].cost < least[b]) least[b] = cands[size_t(k)].cost;
+        found[b] = true;
       }
+      int64_t c0 = least[0], c1 = least[1];
       __int128 value;
       int shift;
-      if (c0 >= 0 && c1 >= 0) {
+      if (found[0] && found[1]) {
         value = __int128(c1 - c0) * scale;
         shift = 18;
       } else {
@@ -341,6 +366,8 @@ Terms random_terms(Random& random, int forced_mode) {
     terms.w_m[n] = uint16_t(random.range(0, 65535));
     terms.w_s[n] = random.chance(0.05) ? random.range(0, 63) : random.range(10, 26);
     terms.ue[n] = random.range(0, 15);
+    terms.v_m[n] = uint16_t(random.range(0, 65535));
+    terms.v_sh[n] = random.chance(0.05) ? random.range(0, 63) : random.range(14, 30);
   }
   return terms;
 }
