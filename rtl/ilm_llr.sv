@@ -371,14 +371,18 @@ module ilm_llr
 
   logic [Delay-1:0]             ctl_valid;
   logic [Delay-1:0][PhaseW-1:0] ctl_phase;
+  logic [Delay-1:0]             ctl_silent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_valid <= '0;
-      ctl_phase <= '0;
+      ctl_valid  <= '0;
+      ctl_phase  <= '0;
+      ctl_silent <= '0;
     end else begin
-      ctl_valid <= {ctl_valid[Delay-2:0], issue_valid};
-      ctl_phase <= {ctl_phase[Delay-2:0], issue_phase};
+      ctl_valid  <= {ctl_valid[Delay-2:0], issue_valid};
+      ctl_phase  <= {ctl_phase[Delay-2:0], issue_phase};
+      // a list vector without a live candidate gives zero LLRs, like an erased one
+      ctl_silent <= {ctl_silent[Delay-2:0], issue_list && !issue_active[0]};
     end
   end
 
@@ -607,7 +611,7 @@ module ilm_llr
       write_bits[m] = lane_bits_d[Delay-1][m];
       write_ue[m] = lane_ue_d[Delay-1][m];
       for (int j = 0; j < MaxBitsPerSymbol; j++) begin
-        write_keep[m][j] = !info.erased && 4'(j) < write_bits[m];
+        write_keep[m][j] = !info.erased && !ctl_silent[Delay-1] && 4'(j) < write_bits[m];
         clip_flags[m][j] = write_phase && write_keep[m][j] && lane_clip[m][j];
       end
     end

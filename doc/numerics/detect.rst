@@ -6,7 +6,7 @@ In decision-feedback and Chase modes each vector is detected as a list of candid
 Inputs
 ~~~~~~
 
-A vector is detected with the record of its group. ``L`` is the group record's ``layers``, taken as ``Lmax`` if larger, and stage ``s`` runs for ``s < L``. Stage ``s`` detects natural layer ``n_s = perm[s]``, whose layer record gives its modulation code, ``w_m`` and ``w_s``. The mode is the group record's ``mode``. Mode 1 is decision feedback, mode 2 is Chase, and any other value is treated as LMMSE.
+A vector is detected with the record of its group. ``L`` is the group record's ``layers``, taken as ``Lmax`` if larger. Stage ``s`` detects natural layer ``n_s = perm[s]``, whose layer record gives its modulation code, ``w_m`` and ``w_s``, and it runs when ``s < L`` and ``n_s < Lmax``. A stage that does not run leaves the cost unchanged and takes the decision 0 in later cancellations. When stage 0 does not run, every LLR of the vector is 0. The mode is the group record's ``mode``. Mode 1 is decision feedback, mode 2 is Chase, and any other value is treated as LMMSE.
 
 .. list-table::
    :header-rows: 1
