@@ -133,6 +133,17 @@ int mod_bits(int code) { return (code >= 1 && code <= 4) ? 2 * code : 0; }
 
 // list detection straight from the numerics specification, used until the model's lands
 
+struct Coverage {
+  long direct = 0;
+  long fallback = 0;
+  long list_ties = 0;
+  long cut_ties = 0;
+  long u_saturated = 0;
+  long cost_clamped = 0;
+  long lists[9] = {};
+};
+Coverage coverage;
+
 __int128 rnd128(__int128 x, int n) {
   if (n <= 0) return x;
   if (n >= 120) return 0;
@@ -171,7 +182,10 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
   };
   auto add = [&](int64_t& cost, bool& hit, __int128 metric) {
     __int128 total = __int128(cost) + metric;
-    if (total > cost_max || total < cost_min) hit = true;
+    if (total > cost_max || total < cost_min) {
+      hit = true;
+      coverage.cost_clamped++;
+    }
     cost = total > cost_max ? cost_max : total < cost_min ? cost_min : int64_t(total);
   };
   int p0 = pbits(terms.perm[0]);
@@ -192,6 +206,13 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
     if (a.xr != b.xr) return a.xr < b.xr;
     return a.xi < b.xi;
   });
+  coverage.lists[q]++;
+  for (int k = 0; k + 1 < int(points.size()) && k < q; ++k)
+    if (points[size_t(k)].d == points[size_t(k + 1)].d) {
+      coverage.list_ties++;
+      if (k + 1 == q) coverage.cut_ties++;
+      break;
+    }
   struct Cand { int xr[8], xi[8]; int64_t ur[8], ui[8]; int64_t cost; bool sat; };
   std::vector<Cand> cands(static_cast<size_t>(q));
   auto metric = [&](int n, int64_t e2) {
@@ -234,7 +255,10 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
       c.ur[s] = u_r;
       c.ui[s] = u_i;
       int64_t er = u_r - 512 * c.xr[s], ei = u_i - 512 * c.xi[s];
-      if (hit) c.sat = true;
+      if (hit) {
+        c.sat = true;
+        coverage.u_saturated++;
+      }
       add(c.cost, c.sat, metric(n, er * er + ei * ei) - energy(s, u_r, u_i));
     }
   }
@@ -272,9 +296,11 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
       __int128 value;
       int shift;
       if (found[0] && found[1]) {
+        coverage.direct++;
         value = __int128(c1 - c0) * scale;
         shift = 18;
       } else {
+        coverage.fallback++;
         const Cand& c = cands[size_t(best)];
         int a = d ? c.xi[stage] : c.xr[stage];
         int64_t v = d ? c.ui[stage] : c.ur[stage];
@@ -354,10 +380,11 @@ Terms random_terms(Random& random, int forced_mode) {
   std::shuffle(order.begin(), order.end(), random.engine);
   int live = std::min(terms.layers, kLayers);
   for (int s = 0; s < 8; ++s) terms.perm[s] = s < live ? order[s] : random.range(0, 7);
-  terms.feedback_shift = random.chance(0.05) ? random.range(-128, 127) : random.range(-3, 12);
+  terms.feedback_shift = random.chance(0.05) ? random.range(-128, 127) : random.range(-3, 8);
+  bool wide = random.chance(0.25);
   for (int s = 0; s < 8; ++s) {
     for (int t = 0; t < 8; ++t) {
-      int limit = random.chance(0.5) ? (1 << 17) - 1 : random.range(0, 4096);
+      int limit = wide ? (1 << 17) - 1 : random.range(0, 16384);
       terms.feedback[s][t] = {random.range(-limit - 1, limit), random.range(-limit - 1, limit)};
     }
   }
@@ -825,6 +852,13 @@ int main(int argc, char** argv) {
     report(std::string(kConfigName) + " saturation counts", before);
   }
   std::printf("%ld vectors checked\n", bench.checked);
+  std::printf("coverage: %ld LLRs from two list costs, %ld from the fallback, %ld lists with equal "
+              "distances, %ld with a tie at the list end, %ld u saturations, %ld cost clamps\n",
+              coverage.direct, coverage.fallback, coverage.list_ties, coverage.cut_ties,
+              coverage.u_saturated, coverage.cost_clamped);
+  std::printf("coverage: list sizes");
+  for (int q = 1; q <= 8; ++q) std::printf(" %d:%ld", q, coverage.lists[q]);
+  std::printf("\n");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
