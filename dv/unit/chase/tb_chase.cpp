@@ -811,9 +811,9 @@ int main(int argc, char** argv) {
   };
 
   // random slots: every mode, layer count, modulation mix and list size, with swaps between them
-  for (int slot = 0; slot < 6; ++slot) {
+  for (int slot = 0; slot < 40; ++slot) {
     int before = bench.failures;
-    Slot s = random_slot(bench.random_, 12, 2 + slot, -1);
+    Slot s = random_slot(bench.random_, 12, 2 + slot % 8, -1);
     bench.run_slot(s, false, 0, 40, nullptr, nullptr);
     bench.swap();
     report(std::string(kConfigName) + " random slot " + std::to_string(slot), before);
