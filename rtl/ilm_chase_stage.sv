@@ -65,7 +65,8 @@ module ilm_chase_stage
   localparam int unsigned MetricW = DistW + 16 - 7;
   localparam int unsigned TotalW = MetricW + 2;
   localparam int unsigned TailDelay = 3;
-  localparam int unsigned UDelay = 7;
+  localparam int unsigned UDelay = 6;
+  localparam int unsigned LiveDelay = 7;
   localparam int unsigned Terms = (Stage == 0) ? 1 : Stage;
   localparam logic signed [TotalW-1:0] CostHigh = TotalW'(2 ** (CostW - 1) - 1);
   localparam logic signed [TotalW-1:0] CostLow = -TotalW'(2 ** (CostW - 1));
@@ -207,15 +208,15 @@ module ilm_chase_stage
     live_1   <= use_row.live;
   end
 
-  // exact sum plus the rounding half
+  // two partial sums, one of them with the rounding half
 
   logic                                          valid_2;
   logic        [        1:0]                     pair_2;
   logic                                          entry_2;
   logic        [  Lanes-1:0]                     active_2;
   logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_2;
-  logic signed [   SumW-1:0]                     sum_re_2       [Lanes];
-  logic signed [   SumW-1:0]                     sum_im_2       [Lanes];
+  logic signed [   SumW-1:0]                     part_re_2      [Lanes][2];
+  logic signed [   SumW-1:0]                     part_im_2      [Lanes][2];
   logic        [AmountW-1:0]                     right_2;
   logic        [AmountW-1:0]                     left_2;
   logic        [ LayerW-1:0]                     select_2;
@@ -240,16 +241,18 @@ module ilm_chase_stage
     active_2 <= active_1;
     x_2      <= x_1;
     for (int m = 0; m < Lanes; m++) begin
-      logic signed [SumW-1:0] acc_re;
-      logic signed [SumW-1:0] acc_im;
-      acc_re = half_1;
-      acc_im = half_1;
-      for (int t = 0; t < Terms; t++) begin
-        acc_re = acc_re + SumW'(prod_re[m][t]);
-        acc_im = acc_im + SumW'(prod_im[m][t]);
+      for (int h = 0; h < 2; h++) begin
+        logic signed [SumW-1:0] acc_re;
+        logic signed [SumW-1:0] acc_im;
+        acc_re = (h == 0) ? half_1 : '0;
+        acc_im = (h == 0) ? half_1 : '0;
+        for (int t = h; t < Terms; t += 2) begin
+          acc_re = acc_re + SumW'(prod_re[m][t]);
+          acc_im = acc_im + SumW'(prod_im[m][t]);
+        end
+        part_re_2[m][h] <= acc_re;
+        part_im_2[m][h] <= acc_im;
       end
-      sum_re_2[m] <= acc_re;
-      sum_im_2[m] <= acc_im;
     end
     right_2  <= right_1;
     left_2   <= left_1;
@@ -270,7 +273,8 @@ module ilm_chase_stage
     end
   end
 
-  // cancellation and saturation
+  // cancellation term, aligned to z and saturated to CancelW, which is wide enough that a
+  // saturated term still saturates u the same way
 
   function automatic logic signed [CancelW-1:0] align(
       logic signed [SumW-1:0] sum, logic [AmountW-1:0] right, logic [AmountW-1:0] left);
@@ -303,18 +307,15 @@ module ilm_chase_stage
   logic                                          entry_3;
   logic        [  Lanes-1:0]                     active_3;
   logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_3;
-  logic signed [SampleW-1:0]                     u_re_3         [Lanes];
-  logic signed [SampleW-1:0]                     u_im_3         [Lanes];
-  logic        [  Lanes-1:0]                     u_sat_3;
+  logic signed [CancelW-1:0]                     cancel_re_3    [Lanes];
+  logic signed [CancelW-1:0]                     cancel_im_3    [Lanes];
+  logic        [     ZW-1:0]                     z_3;
   logic        [ LevelW-1:0]                     top_3;
   logic        [       15:0]                     mant_3;
   logic        [       15:0]                     energy_mant_3;
   logic        [        5:0]                     energy_shift_3;
   logic        [        5:0]                     shift_3;
   logic                                          live_3;
-  logic        [     ZW-1:0]                     z_3;
-
-  assign z_3 = (32'(select_2) < Layers) ? hold_out[select_2*ZW+:ZW] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,14 +331,10 @@ module ilm_chase_stage
     active_3 <= active_2;
     x_3      <= x_2;
     for (int m = 0; m < Lanes; m++) begin
-      logic [SampleW:0] re;
-      logic [SampleW:0] im;
-      re = subtract(z_3[SampleW-1:0], align(sum_re_2[m], right_2, left_2));
-      im = subtract(z_3[ZW-1:SampleW], align(sum_im_2[m], right_2, left_2));
-      u_re_3[m]  <= re[SampleW-1:0];
-      u_im_3[m]  <= im[SampleW-1:0];
-      u_sat_3[m] <= re[SampleW] || im[SampleW];
+      cancel_re_3[m] <= align(part_re_2[m][0] + part_re_2[m][1], right_2, left_2);
+      cancel_im_3[m] <= align(part_im_2[m][0] + part_im_2[m][1], right_2, left_2);
     end
+    z_3 <= (32'(select_2) < Layers) ? hold_out[select_2*ZW+:ZW] : '0;
     top_3 <= top_2;
     mant_3 <= mant_2;
     energy_mant_3 <= energy_mant_2;
@@ -346,10 +343,13 @@ module ilm_chase_stage
     live_3 <= live_2;
   end
 
-  // slicing
+  // u and slicing
 
-  logic signed [LevelW-1:0] x_re_4[Lanes];
-  logic signed [LevelW-1:0] x_im_4[Lanes];
+  logic signed [ LevelW-1:0] x_re_4  [Lanes];
+  logic signed [ LevelW-1:0] x_im_4  [Lanes];
+  logic signed [SampleW-1:0] u_re_4  [Lanes];
+  logic signed [SampleW-1:0] u_im_4  [Lanes];
+  logic        [  Lanes-1:0] u_sat_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,12 +364,19 @@ module ilm_chase_stage
     out_entry  <= entry_3;
     out_active <= active_3;
     for (int m = 0; m < Lanes; m++) begin
+      logic [SampleW:0] u_re;
+      logic [SampleW:0] u_im;
       logic signed [LevelW-1:0] re;
       logic signed [LevelW-1:0] im;
-      re = live_3 ? slice(u_re_3[m], top_3) : '0;
-      im = live_3 ? slice(u_im_3[m], top_3) : '0;
-      x_re_4[m] <= re;
-      x_im_4[m] <= im;
+      u_re = subtract(z_3[SampleW-1:0], cancel_re_3[m]);
+      u_im = subtract(z_3[ZW-1:SampleW], cancel_im_3[m]);
+      re   = live_3 ? slice(u_re[SampleW-1:0], top_3) : '0;
+      im   = live_3 ? slice(u_im[SampleW-1:0], top_3) : '0;
+      u_re_4[m]  <= u_re[SampleW-1:0];
+      u_im_4[m]  <= u_im[SampleW-1:0];
+      u_sat_4[m] <= u_re[SampleW] || u_im[SampleW];
+      x_re_4[m]  <= re;
+      x_im_4[m]  <= im;
       for (int t = 0; t < Layers; t++) begin
         out_x[m][t] <= (t == Stage) ? {im, re} : x_3[m][t];
       end
@@ -398,13 +405,9 @@ module ilm_chase_stage
   logic        [        5:0] shift_d       [    4];
   logic        [       15:0] energy_mant_d [    4];
   logic        [        5:0] energy_shift_d[    4];
-  logic signed [SampleW-1:0] u_re_4        [Lanes];
-  logic signed [SampleW-1:0] u_im_4        [Lanes];
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
-      u_re_4[m] <= u_re_3[m];
-      u_im_4[m] <= u_im_3[m];
       err_re_5[m] <= ErrW'(u_re_4[m]) - (ErrW'(x_re_4[m]) <<< 9);
       err_im_5[m] <= ErrW'(u_im_4[m]) - (ErrW'(x_im_4[m]) <<< 9);
       own_re_5[m] <= ErrW'(u_re_4[m]);
@@ -451,18 +454,20 @@ module ilm_chase_stage
 
   // live flag and u in step with the metric
 
-  logic [UDelay-1:0]                    live_u;
-  logic [UDelay-1:0][Lanes-1:0][ZW-1:0] u_delay;
-  logic [UDelay-1:0][Lanes-1:0]         sat_delay;
+  logic [LiveDelay-1:0]                    live_u;
+  logic [   UDelay-1:0][Lanes-1:0][ZW-1:0] u_delay;
+  logic [   UDelay-1:0][Lanes-1:0]         sat_delay;
 
   always_ff @(posedge clk) begin
     live_u[0] <= live_3;
+    for (int j = 1; j < LiveDelay; j++) begin
+      live_u[j] <= live_u[j-1];
+    end
     for (int m = 0; m < Lanes; m++) begin
-      u_delay[0][m]   <= {u_im_3[m], u_re_3[m]};
-      sat_delay[0][m] <= u_sat_3[m];
+      u_delay[0][m]   <= {u_im_4[m], u_re_4[m]};
+      sat_delay[0][m] <= u_sat_4[m];
     end
     for (int j = 1; j < UDelay; j++) begin
-      live_u[j]    <= live_u[j-1];
       u_delay[j]   <= u_delay[j-1];
       sat_delay[j] <= sat_delay[j-1];
     end
@@ -479,7 +484,7 @@ module ilm_chase_stage
       logic signed [TotalW-1:0] total;
       logic live;
       logic out_of_range;
-      live  = live_u[UDelay-1];
+      live  = live_u[LiveDelay-1];
       total = TotalW'($signed(tail_cost_in[m]));
       if (live) begin
         total = total + $signed(TotalW'(metric[m])) - $signed(TotalW'(energy_metric[m]));
