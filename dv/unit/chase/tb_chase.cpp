@@ -519,7 +519,7 @@ class Bench {
 
   // one slot: groups in sequence, twelve vectors each
   void run_slot(const Slot& slot, bool line_rate, int wait_low, int wait_high,
-                double* interval, long* blocked) {
+                double* interval, long* blocked, long stop_after = -1) {
     store_.groups = slot.terms;
     store_.wait_low = wait_low;
     store_.wait_high = wait_high;
@@ -560,7 +560,7 @@ class Bench {
     int gap = 0;
     long idle = 0;
     bool prefetching = true;
-    while (!vectors.empty() || !expected_.empty()) {
+    while ((!vectors.empty() || !expected_.empty()) && admitted != stop_after) {
       top_->swap = 0;
       top_->prefetch_valid = prefetching && !slot.sequence.empty();
       top_->prefetch_group = slot.sequence.empty() ? 0 : uint32_t(slot.sequence[0]);
@@ -623,10 +623,31 @@ class Bench {
         return;
       }
     }
+    top_->in_valid = 0;
+    if (admitted == stop_after) return;
     for (int i = 0; i < 8; ++i) tick();
     if (interval && admitted > 1)
       *interval = double(last_admit - first_admit) / double(admitted - 1);
     if (blocked) *blocked = stalls;
+  }
+
+  // reset in the middle of traffic: whatever is in flight is lost, and counting starts again
+  void reset_midway() {
+    top_->in_valid = 0;
+    top_->swap = 0;
+    top_->prefetch_valid = 0;
+    top_->ws_req_ready = 0;
+    top_->ws_rsp_valid = 0;
+    top_->ws_rsp_last = 0;
+    top_->rst_n = 0;
+    for (int i = 0; i < 3; ++i) tick();
+    top_->rst_n = 1;
+    expected_.clear();
+    store_.streaming = false;
+    store_.wait = -1;
+    store_.port_left = 0;
+    clip_seen_ = clip_expected_ = 0;
+    sat_seen_ = sat_expected_ = 0;
   }
 
   void swap() {
@@ -851,6 +872,19 @@ int main(int argc, char** argv) {
     bench.run_slot(s, false, 0, 40, nullptr, nullptr);
     bench.swap();
     report(std::string(kConfigName) + " random slot " + std::to_string(slot), before);
+  }
+
+  // reset with vectors and a fill in flight, then a new slot from the first cycle after reset
+  {
+    int before = bench.failures;
+    Slot first = random_slot(bench.random_, 12, 6, 2, true);
+    bench.run_slot(first, false, 0, 40, nullptr, nullptr, 40);
+    bench.reset_midway();
+    Slot second = random_slot(bench.random_, 12, 6, -1, true);
+    bench.run_slot(second, false, 0, 40, nullptr, nullptr);
+    bench.swap();
+    if (!bench.check_totals()) bench.failures++;
+    report(std::string(kConfigName) + " reset in traffic", before);
   }
 
   // alternating two groups, so a marker returns to a group already held
