@@ -1,0 +1,563 @@
+module ilm_prec_solve
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    localparam int unsigned Ports = Cfg.ports,
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned ColW = (Layers > 1) ? $clog2(Layers) : 1,
+    localparam int unsigned Lanes = Cfg.prec_macs,
+    localparam int unsigned Groups = Ports / Lanes,
+    localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
+    localparam int unsigned PortW = $clog2(Ports),
+    localparam int unsigned EntryW = 64
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic         qr_valid,
+    output logic         qr_ready,
+    input  ilm_qr_word_t qr_word,
+
+    output logic                          row_write,
+    output logic                          row_bank,
+    output logic [ PortW-1:0]             row_port,
+    output logic [Layers-1:0][EntryW-1:0] row_data,
+    output logic                          lane_write,
+    output logic                          lane_bank,
+    output logic [ Lanes-1:0][ PortW-1:0] lane_port,
+    output logic [  ColW-1:0]             lane_column,
+    output logic [ Lanes-1:0][EntryW-1:0] lane_data,
+    output logic                          read_bank,
+    output logic [ Lanes-1:0][ PortW-1:0] read_port,
+    output logic [  ColW-1:0]             read_x_column,
+    output logic [  ColW-1:0]             read_kappa_column,
+    input  logic [ Lanes-1:0][EntryW-1:0] read_x,
+    input  logic [ Lanes-1:0][EntryW-1:0] read_kappa,
+
+    output logic          done_valid,
+    input  logic          done_ready,
+    output ilm_prec_job_t done_job,
+
+    output logic [IncW-1:0] sat_inc
+);
+
+  localparam int unsigned Slots = 2;
+  localparam int unsigned XW = 32;
+  localparam int unsigned YW = QrW + 1;
+  localparam int unsigned ShiftW = 8;
+  localparam int unsigned PortCntW = $clog2(Ports + 1);
+  localparam int unsigned WaitW = 3;
+  // an op's results are readable this many cycles after its issue, less one
+  localparam logic [WaitW-1:0] OmegaWait = WaitW'(4);
+  localparam logic [WaitW-1:0] ShiftWait = WaitW'(5);
+  localparam int unsigned Drain = 4;
+  localparam int unsigned DrainW = $clog2(Drain + 1);
+
+  // two jobs can be in the solver at once, each in its own slot and job buffer; a group of
+  // rows takes the next job as soon as it has finished its rows of the previous one
+  typedef enum logic [1:0] {
+    SLOT_IDLE,
+    SLOT_ACTIVE,
+    SLOT_DRAIN,
+    SLOT_HANDOFF
+  } slot_state_e;
+
+  typedef enum logic [1:0] {
+    OP_IDLE,
+    OP_PROD,
+    OP_DIAG
+  } op_e;
+
+  // per-slot job registers
+
+  slot_state_e                             slot_state   [Slots];
+  ilm_job_t                                slot_job     [Slots];
+  logic signed [     ExpW-1:0]             slot_exp     [Slots];
+  logic        [MaxLayers-1:0][LayerW-1:0] slot_perm    [Slots];
+  logic        [     ColW-1:0]             slot_last    [Slots];
+  logic        [          4:0]             slot_lambda  [Slots];
+  logic                                    slot_singular[Slots];
+  logic        [       XW-1:0]             slot_or      [Slots];
+  logic        [ PortCntW-1:0]             slot_rows    [Slots];
+  logic        [   Groups-1:0]             slot_started [Slots];
+  logic        [   Groups-1:0]             slot_done    [Slots];
+  logic        [   DrainW-1:0]             slot_drain   [Slots];
+  logic        [      QrW-1:0]             slot_u       [Slots] [Layers];
+  logic signed [   ShiftW-1:0]             slot_shift   [Slots] [Layers];
+  logic signed [      QrW-1:0]             rho_re       [Slots] [Layers] [Layers];
+  logic signed [      QrW-1:0]             rho_im       [Slots] [Layers] [Layers];
+
+  logic                                    head_slot;
+  logic                                    cap_slot;
+  logic                                    cap_body;
+  logic                                    running;
+  logic                                    take;
+  logic                                    take_header;
+  logic                                    take_q;
+  logic                                    cap_free;
+
+  // nothing is taken in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // the scaling section holds the buffer of the job it took last until it is ready again
+  logic handed_slot;
+
+  assign cap_free = slot_state[cap_slot] == SLOT_IDLE && (done_ready || handed_slot != cap_slot);
+  assign qr_ready = running && (cap_body || cap_free);
+  assign take = qr_valid && qr_ready;
+  assign take_header = take && !cap_body;
+  assign take_q = take && cap_body && qr_word.kind == ILM_QRW_Q;
+
+  // header quantities
+
+  function automatic logic [4:0] leading_zeros(logic [QrW-1:0] value);
+    logic [4:0] count;
+    count = 5'(QrW);
+    for (int position = 0; position < QrW; position++) begin
+      if (value[position]) count = 5'(QrW - 1 - position);
+    end
+    return count;
+  endfunction
+
+  function automatic logic signed [ShiftW-1:0] column_shift(logic signed [ExpW-1:0] exponent);
+    logic signed [ExpW+1:0] amount;
+    amount = (ExpW + 2)'(18) - (ExpW + 2)'(exponent);
+    if (amount > (ExpW + 2)'(63)) return ShiftW'(63);
+    if (amount < -(ExpW + 2)'(8)) return -ShiftW'(8);
+    return ShiftW'(amount);
+  endfunction
+
+  logic header_singular;
+
+  always_comb begin
+    header_singular = 1'b0;
+    for (int column = 0; column < Layers; column++) begin
+      if (LayerCntW'(column) < qr_word.header.job.layers && $signed(
+              qr_word.header.inv_r_exp[column]
+          ) >= ExpW'(24)) begin
+        header_singular = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_header) begin
+      slot_job[cap_slot] <= qr_word.header.job;
+      slot_exp[cap_slot] <= qr_word.header.exponent;
+      slot_perm[cap_slot] <= qr_word.header.perm;
+      slot_last[cap_slot] <= ColW'(qr_word.header.job.layers - 1'b1);
+      slot_lambda[cap_slot] <= leading_zeros(qr_word.header.sigma);
+      slot_singular[cap_slot] <= header_singular;
+      for (int column = 0; column < Layers; column++) begin
+        slot_u[cap_slot][column] <= qr_word.header.inv_r_mant[column];
+        slot_shift[cap_slot][column] <= column_shift(qr_word.header.inv_r_exp[column]);
+      end
+    end
+    if (take && cap_body && qr_word.kind == ILM_QRW_R) begin
+      for (int column = 0; column < Layers; column++) begin
+        rho_re[cap_slot][qr_word.row[ColW-1:0]][column] <= qr_word.data[column][QrW-1:0];
+        rho_im[cap_slot][qr_word.row[ColW-1:0]][column] <= qr_word.data[column][2*QrW-1:QrW];
+      end
+    end
+  end
+
+  // capture: a header, the R rows, then the Q rows into the slot's buffer
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_slot <= 1'b0;
+      cap_body <= 1'b0;
+    end else if (take_header) begin
+      cap_body <= 1'b1;
+    end else if (take_q && qr_word.last) begin
+      cap_body <= 1'b0;
+      cap_slot <= !cap_slot;
+    end
+  end
+
+  assign row_write = take_q;
+  assign row_bank  = cap_slot;
+  assign row_port  = qr_word.row[PortW-1:0];
+
+  always_comb begin
+    for (int column = 0; column < Layers; column++) begin
+      row_data[column] = {
+        XW'($signed(qr_word.data[column][2*QrW-1:QrW])), XW'($signed(qr_word.data[column][QrW-1:0]))
+      };
+    end
+  end
+
+  // groups
+
+  op_e grp_op[Groups];
+  logic grp_slot[Groups];
+  logic [ColW-1:0] grp_j[Groups];
+  logic [ColW-1:0] grp_k[Groups];
+  logic [WaitW-1:0] grp_omega_wait[Groups];
+  logic [WaitW-1:0] grp_shift_wait[Groups];
+  logic [Groups-1:0] start;
+  logic [Groups-1:0] start_slot;
+  logic [Groups-1:0] eligible;
+  logic [GroupIdxW-1:0] last_pick;
+  logic [GroupIdxW-1:0] pick;
+  logic issue;
+
+  // an idle group takes the oldest job whose rows for it are in
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      start[group] = 1'b0;
+      start_slot[group] = head_slot;
+      for (int age = Slots - 1; age >= 0; age--) begin
+        logic slot;
+        slot = head_slot ^ 1'(age);
+        if (grp_op[group] == OP_IDLE && slot_state[slot] == SLOT_ACTIVE
+            && !slot_started[slot][group] && 32'(slot_rows[slot]) >= (group + 1) * Lanes) begin
+          start[group] = 1'b1;
+          start_slot[group] = slot;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < Groups; group++) begin
+      case (grp_op[group])
+        OP_PROD: begin
+          eligible[group] = grp_k[group] != grp_j[group] + 1'b1 || grp_omega_wait[group] == '0;
+        end
+        OP_DIAG: eligible[group] = grp_shift_wait[group] == '0;
+        default: eligible[group] = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    issue = 1'b0;
+    pick  = '0;
+    for (int offset = Groups; offset >= 1; offset--) begin
+      logic [GroupIdxW-1:0] candidate;
+      candidate = GroupIdxW'((32'(last_pick) + offset) % Groups);
+      if (eligible[candidate]) begin
+        issue = 1'b1;
+        pick  = candidate;
+      end
+    end
+  end
+
+  logic pick_slot;
+  logic [ColW-1:0] pick_j;
+  logic [ColW-1:0] pick_k;
+  logic pick_diag;
+  logic pick_init;
+  logic pick_last;
+
+  assign pick_slot = grp_slot[pick];
+  assign pick_j = grp_j[pick];
+  assign pick_k = grp_k[pick];
+  assign pick_diag = grp_op[pick] == OP_DIAG;
+  assign pick_init = !pick_diag && pick_k == pick_j;
+  assign pick_last = !pick_diag && (pick_k == pick_j || pick_k == pick_j + 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pick <= GroupIdxW'(Groups - 1);
+      for (int group = 0; group < Groups; group++) begin
+        grp_op[group] <= OP_IDLE;
+        grp_slot[group] <= 1'b0;
+        grp_j[group] <= '0;
+        grp_k[group] <= '0;
+        grp_omega_wait[group] <= '0;
+        grp_shift_wait[group] <= '0;
+      end
+    end else begin
+      for (int group = 0; group < Groups; group++) begin
+        if (grp_omega_wait[group] != '0) grp_omega_wait[group] <= grp_omega_wait[group] - 1'b1;
+        if (grp_shift_wait[group] != '0) grp_shift_wait[group] <= grp_shift_wait[group] - 1'b1;
+        if (start[group]) begin
+          grp_op[group] <= OP_PROD;
+          grp_slot[group] <= start_slot[group];
+          grp_j[group] <= slot_last[start_slot[group]];
+          grp_k[group] <= slot_last[start_slot[group]];
+        end
+      end
+      if (issue) begin
+        last_pick <= pick;
+        if (pick_diag) begin
+          if (pick_j == '0) begin
+            grp_op[pick] <= OP_IDLE;
+          end else begin
+            grp_op[pick] <= OP_PROD;
+            grp_j[pick] <= pick_j - 1'b1;
+            grp_k[pick] <= slot_last[pick_slot];
+            grp_omega_wait[pick] <= OmegaWait;
+          end
+        end else if (pick_last) begin
+          grp_op[pick] <= OP_DIAG;
+          grp_shift_wait[pick] <= ShiftWait;
+        end else begin
+          grp_k[pick] <= pick_k - 1'b1;
+        end
+      end
+    end
+  end
+
+  // slots
+
+  logic finish;
+
+  assign finish = issue && pick_diag && pick_j == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot   <= 1'b0;
+      handed_slot <= 1'b0;
+      for (int slot = 0; slot < Slots; slot++) begin
+        slot_state[slot] <= SLOT_IDLE;
+        slot_rows[slot] <= '0;
+        slot_started[slot] <= '0;
+        slot_done[slot] <= '0;
+        slot_drain[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        for (int group = 0; group < Groups; group++) begin
+          if (start[group] && start_slot[group] == 1'(slot)) begin
+            slot_started[slot][group] <= 1'b1;
+          end
+        end
+        case (slot_state[slot])
+          SLOT_ACTIVE: begin
+            if (32'(slot_rows[slot]) == Ports && slot_done[slot] == '1) begin
+              slot_state[slot] <= SLOT_DRAIN;
+              slot_drain[slot] <= '0;
+            end
+          end
+          SLOT_DRAIN: begin
+            slot_drain[slot] <= slot_drain[slot] + 1'b1;
+            if (32'(slot_drain[slot]) == Drain - 1) begin
+              slot_state[slot] <= SLOT_HANDOFF;
+            end
+          end
+          SLOT_HANDOFF: begin
+            if (done_ready && head_slot == 1'(slot)) begin
+              slot_state[slot] <= SLOT_IDLE;
+              head_slot <= !head_slot;
+              handed_slot <= 1'(slot);
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (take_header) begin
+        slot_state[cap_slot] <= SLOT_ACTIVE;
+        slot_rows[cap_slot] <= '0;
+        slot_started[cap_slot] <= header_singular ? '1 : '0;
+        slot_done[cap_slot] <= header_singular ? '1 : '0;
+      end
+      if (take_q) begin
+        slot_rows[cap_slot] <= slot_rows[cap_slot] + 1'b1;
+      end
+      if (finish) begin
+        slot_done[pick_slot][pick] <= 1'b1;
+      end
+    end
+  end
+
+  // operands
+
+  assign read_bank = pick_slot;
+  assign read_x_column = pick_k;
+  assign read_kappa_column = pick_j;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      read_port[lane] = PortW'(32'(pick) * Lanes + lane);
+    end
+  end
+
+  logic [Lanes-1:0] omega_valid;
+  // every lane returns the same slot, group and column, and lane 0's are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Lanes-1:0] omega_slot;
+  logic [Lanes-1:0][GroupIdxW-1:0] omega_group;
+  logic [Lanes-1:0][ColW-1:0] omega_column;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [Lanes-1:0][XW-1:0] omega_re;
+  logic [Lanes-1:0][XW-1:0] omega_im;
+  logic [Lanes-1:0][2:0] lane_sat;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic signed [XW-1:0] x_re;
+    logic signed [XW-1:0] x_im;
+    logic signed [YW-1:0] y_re;
+    logic signed [YW-1:0] y_im;
+
+    always_comb begin
+      x_re = pick_init ? '0 : read_x[lane][XW-1:0];
+      x_im = pick_init ? '0 : read_x[lane][2*XW-1:XW];
+      if (pick_diag) begin
+        y_re = YW'({1'b0, slot_u[pick_slot][pick_j]});
+        y_im = '0;
+      end else if (pick_init) begin
+        y_re = '0;
+        y_im = '0;
+      end else begin
+        y_re = YW'(rho_re[pick_slot][pick_j][pick_k]);
+        y_im = YW'(rho_im[pick_slot][pick_j][pick_k]);
+      end
+    end
+
+    ilm_prec_lane #(
+        .Groups(Groups),
+        .ColW  (ColW)
+    ) u_lane (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .issue_valid      (issue),
+        .issue_diag       (pick_diag),
+        .issue_first      (!pick_diag && pick_k == slot_last[pick_slot]),
+        .issue_last       (pick_last),
+        .issue_newest     (!pick_diag && !pick_init && pick_k == pick_j + 1'b1),
+        .issue_slot       (pick_slot),
+        .issue_kappa_shift(5'(27 - 32'(slot_lambda[pick_slot]))),
+        .issue_group      (pick),
+        .issue_column     (pick_j),
+        .issue_x_re       (x_re),
+        .issue_x_im       (x_im),
+        .issue_y_re       (y_re),
+        .issue_y_im       (y_im),
+        .issue_kappa_re   (QrW'(read_kappa[lane][XW-1:0])),
+        .issue_kappa_im   (QrW'(read_kappa[lane][2*XW-1:XW])),
+        .issue_shift      (slot_shift[pick_slot][pick_j]),
+        .omega_valid      (omega_valid[lane]),
+        .omega_slot       (omega_slot[lane]),
+        .omega_group      (omega_group[lane]),
+        .omega_column     (omega_column[lane]),
+        .omega_re         (omega_re[lane]),
+        .omega_im         (omega_im[lane]),
+        .sat_count        (lane_sat[lane])
+    );
+  end
+
+  // results back into the job buffer
+
+  assign lane_write  = omega_valid[0];
+  assign lane_bank   = omega_slot[0];
+  assign lane_column = omega_column[0];
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_port[lane] = PortW'(32'(omega_group[0]) * Lanes + lane);
+      lane_data[lane] = {omega_im[lane], omega_re[lane]};
+    end
+  end
+
+  function automatic logic [XW-1:0] magnitude(logic [XW-1:0] value);
+    return value[XW-1] ? XW'(-value) : value;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      if (take_header && cap_slot == 1'(slot)) begin
+        slot_or[slot] <= '0;
+      end else if (omega_valid[0] && omega_slot[0] == 1'(slot)) begin
+        logic [XW-1:0] bits;
+        bits = slot_or[slot];
+        for (int lane = 0; lane < Lanes; lane++) begin
+          bits = bits | magnitude(omega_re[lane]) | magnitude(omega_im[lane]);
+        end
+        slot_or[slot] <= bits;
+      end
+    end
+  end
+
+  logic [IncW-1:0] sat_total;
+
+  always_comb begin
+    sat_total = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      sat_total = sat_total + IncW'(lane_sat[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_inc <= '0;
+    end else begin
+      sat_inc <= sat_total;
+    end
+  end
+
+  // handoff, oldest job first
+
+  assign done_valid = slot_state[head_slot] == SLOT_HANDOFF;
+
+  always_comb begin
+    done_job.job = slot_job[head_slot];
+    done_job.exponent = slot_exp[head_slot];
+    done_job.perm = slot_perm[head_slot];
+    done_job.lambda = slot_lambda[head_slot];
+    done_job.singular = slot_singular[head_slot];
+    done_job.omega_or = slot_or[head_slot];
+    done_job.bank = head_slot;
+  end
+
+`ifndef SYNTHESIS
+  logic            handed_any;
+  logic [SeqW-1:0] handed_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_any <= 1'b0;
+      handed_seq <= '0;
+    end else if (done_valid && done_ready) begin
+      handed_any <= 1'b1;
+      handed_seq <= done_job.job.seq;
+    end
+  end
+
+  ilm_prec_solve_header_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_header |-> qr_word.kind == ILM_QRW_HEADER);
+  ilm_prec_solve_body :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && cap_body |-> qr_word.kind != ILM_QRW_HEADER);
+  ilm_prec_solve_r_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && qr_word.kind == ILM_QRW_R |-> 32'(qr_word.row) < 32'(slot_job[cap_slot].layers)
+      && slot_rows[cap_slot] == '0);
+  ilm_prec_solve_q_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_q |-> 32'(qr_word.row) == 32'(slot_rows[cap_slot]));
+  ilm_prec_solve_q_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_q |-> qr_word.last == (32'(qr_word.row) == Ports - 1));
+  ilm_prec_solve_layers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_header |-> qr_word.header.job.layers >= 1 && 32'(qr_word.header.job.layers) <= Layers);
+  ilm_prec_solve_lanes_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) omega_valid == '0 || omega_valid == '1);
+  // jobs are handed on in the order they came
+  ilm_prec_solve_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid && done_ready && handed_any |-> done_job.job.seq == handed_seq + 1'b1);
+  ilm_prec_solve_group_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish |-> slot_state[pick_slot] == SLOT_ACTIVE);
+  ilm_prec_solve_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      qr_valid && !qr_ready |=> qr_valid && $stable(
+      qr_word
+  ));
+`endif
+
+endmodule
