@@ -41,9 +41,12 @@ module ilm_chase_fill
     EntryValid
   } entry_state_e;
 
+  // the record region is asked for as soon as the feedback region is granted, so the two streams
+  // follow each other on the port without a turnaround
   typedef enum logic [1:0] {
     FillIdle,
-    FillRequest,
+    FillFeedback,
+    FillRecord,
     FillWait
   } fill_state_e;
 
@@ -96,7 +99,7 @@ module ilm_chase_fill
   assign other = !arrive_entry;
 
   assign region_words = fill_record ? WordIndexW'(WsRecordWords) : WordIndexW'(FeedbackWords);
-  assign region_done = fill_state == FillWait && ws_rsp_valid && ws_rsp.last;
+  assign region_done = ws_rsp_valid && ws_rsp.last;
 
   // entry and fill state
 
@@ -118,37 +121,41 @@ module ilm_chase_fill
     start_entry = 1'b0;
     done = 1'b0;
 
-    // response words
+    // requests
     case (fill_state)
-      FillRequest: begin
+      FillFeedback: begin
         if (ws_req_ready) begin
-          fill_state_next = FillWait;
-          fill_count_next = '0;
+          fill_state_next = FillRecord;
         end
       end
-      FillWait: begin
-        if (ws_rsp_valid) begin
-          fill_count_next = fill_count + 1'b1;
-        end
-        if (region_done) begin
-          if (fill_count + 1'b1 != region_words) begin
-            fill_short_next = 1'b1;
-          end
-          if (!fill_record && !fill_discard) begin
-            fill_state_next  = FillRequest;
-            fill_record_next = 1'b1;
-          end else begin
-            fill_state_next = FillIdle;
-            if (!fill_discard) begin
-              // a fill with missing words is asked for again rather than reported
-              entry_state_next[fill_entry] = fill_short_next ? EntryWanted : EntryValid;
-              done = !fill_short_next;
-            end
-          end
+      FillRecord: begin
+        if (ws_req_ready) begin
+          fill_state_next = FillWait;
         end
       end
       default: ;
     endcase
+
+    // response words, feedback region first
+    if (ws_rsp_valid) begin
+      fill_count_next = fill_count + 1'b1;
+    end
+    if (region_done) begin
+      if (fill_count + 1'b1 != region_words) begin
+        fill_short_next = 1'b1;
+      end
+      fill_count_next = '0;
+      if (!fill_record) begin
+        fill_record_next = 1'b1;
+      end else begin
+        fill_state_next = FillIdle;
+        if (!fill_discard) begin
+          // a fill with missing words is asked for again rather than reported
+          entry_state_next[fill_entry] = fill_short_next ? EntryWanted : EntryValid;
+          done = !fill_short_next;
+        end
+      end
+    end
 
     // first vector of a group
     if (new_group) begin
@@ -208,12 +215,13 @@ module ilm_chase_fill
     end
     if (start) begin
       entry_state_next[start_entry] = EntryLoading;
-      fill_state_next = FillRequest;
+      fill_state_next = FillFeedback;
       fill_entry_next = start_entry;
       fill_group_next = entry_group_next[start_entry];
       fill_record_next = 1'b0;
       fill_discard_next = 1'b0;
       fill_short_next = 1'b0;
+      fill_count_next = '0;
     end
   end
 
@@ -253,7 +261,7 @@ module ilm_chase_fill
 
   logic write_valid;
 
-  assign write_valid = fill_state == FillWait && ws_rsp_valid && !fill_discard;
+  assign write_valid = ws_rsp_valid && !fill_discard;
 
   always_ff @(posedge clk) begin
     if (write_valid) begin
@@ -279,15 +287,19 @@ module ilm_chase_fill
     end
   end
 
-  assign ws_req_valid  = fill_state == FillRequest;
+  assign ws_req_valid  = fill_state == FillFeedback || fill_state == FillRecord;
   assign ws_req.group  = fill_group;
-  assign ws_req.region = fill_record ? ILM_WS_RECORD : ILM_WS_FEEDBACK;
+  assign ws_req.region = (fill_state == FillRecord) ? ILM_WS_RECORD : ILM_WS_FEEDBACK;
 
 `ifndef SYNTHESIS
   ilm_chase_fill_arrive_cached :
   assert property (@(posedge clk) disable iff (!rst_n) arrive |-> |hit);
   ilm_chase_fill_rsp_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) ws_rsp_valid |-> fill_state == FillWait);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ws_rsp_valid |-> fill_state == FillRecord || fill_state == FillWait);
+  ilm_chase_fill_record_after :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ws_rsp_valid && fill_record |-> fill_state == FillWait);
   ilm_chase_fill_rsp_group :
   assert property (@(posedge clk) disable iff (!rst_n) ws_rsp_valid |-> ws_rsp.group == fill_group);
   ilm_chase_fill_rsp_word :
