@@ -470,6 +470,19 @@ struct Store {
   std::deque<int> combiner_queue;
   std::deque<int> combiner_loaded;
   int combiner_group = -1;
+  bool combiner_busy = false;
+  bool combiner_record = false;
+  bool combiner_record_ready = false;
+  long combiner_record_at = -1;
+  long combiner_done_at = -1;
+  struct Arrival {
+    long when;
+    int group;
+    int region;
+    int word;
+    bool last;
+  };
+  std::deque<Arrival> arriving;
 };
 
 struct Slot {
@@ -527,6 +540,11 @@ class Bench {
     store_.shared = line_rate;
     store_.combiner_queue.clear();
     store_.combiner_loaded.clear();
+    store_.arriving.clear();
+    store_.combiner_busy = false;
+    store_.combiner_record_ready = false;
+    store_.combiner_record_at = -1;
+    store_.combiner_done_at = -1;
     store_.port_left = 0;
     if (line_rate && !slot.sequence.empty()) combiner_want(slot.sequence[0]);
     llr_scale_ = line_rate ? 1024 : uint16_t(random_.chance(0.2) ? random_.range(1, 4095)
@@ -685,31 +703,58 @@ class Bench {
     q.push_back(group);
   }
 
-  // one word per cycle on the port, a new stream after the previous one ends
+  // one word per cycle on the port, read two cycles before it arrives; a new stream is granted in
+  // the cycle the previous one issues its last word, round robin; the combiner asks for its filter
+  // words and, once they have all arrived, for its record words
   void drive_shared() {
     top_->ws_req_ready = 0;
     top_->ws_rsp_valid = 0;
     top_->ws_rsp_last = 0;
+
+    // arriving detector words
+    if (!store_.arriving.empty() && store_.arriving.front().when <= cycle_) {
+      const Store::Arrival& a = store_.arriving.front();
+      const Terms& terms = store_.groups[a.group];
+      Word288 word = a.region == kRegionFeedback ? feedback_word(terms, a.word)
+                                                 : record_word(terms, a.word);
+      top_->ws_rsp_valid = 1;
+      top_->ws_rsp_group = uint32_t(a.group);
+      top_->ws_rsp_word = uint32_t(a.word);
+      for (int i = 0; i < kDataWords; ++i) top_->ws_rsp_data[i] = word[i];
+      top_->ws_rsp_last = a.last;
+      store_.arriving.pop_front();
+    }
+    if (store_.combiner_record_at >= 0 && store_.combiner_record_at <= cycle_) {
+      store_.combiner_record_at = -1;
+      store_.combiner_record_ready = true;
+    }
+    if (store_.combiner_done_at >= 0 && store_.combiner_done_at <= cycle_) {
+      store_.combiner_done_at = -1;
+      store_.combiner_loaded.push_back(store_.combiner_group);
+      if (store_.combiner_loaded.size() > 2) store_.combiner_loaded.pop_front();
+    }
+
+    // the word read this cycle
+    bool ending = store_.port_left == 1;
     if (store_.port_left > 0) {
       --store_.port_left;
       if (store_.port_detector) {
-        const Terms& terms = store_.groups[store_.group];
-        Word288 word = store_.region == kRegionFeedback ? feedback_word(terms, store_.word)
-                                                        : record_word(terms, store_.word);
-        top_->ws_rsp_valid = 1;
-        top_->ws_rsp_group = uint32_t(store_.group);
-        top_->ws_rsp_word = uint32_t(store_.word);
-        for (int i = 0; i < kDataWords; ++i) top_->ws_rsp_data[i] = word[i];
-        top_->ws_rsp_last = store_.word + 1 == store_.words;
+        store_.arriving.push_back({cycle_ + 2, store_.group, store_.region, store_.word,
+                                   store_.word + 1 == store_.words});
         ++store_.word;
       } else if (store_.port_left == 0) {
-        store_.combiner_loaded.push_back(store_.combiner_group);
-        if (store_.combiner_loaded.size() > 2) store_.combiner_loaded.pop_front();
+        if (store_.combiner_record)
+          store_.combiner_done_at = cycle_ + 2;
+        else
+          store_.combiner_record_at = cycle_ + 3;
       }
-      return;
     }
+    if (store_.port_left > 0 && !ending) return;
+
+    // the next stream
     bool detector = top_->ws_req_valid;
-    bool combiner = !store_.combiner_queue.empty();
+    bool combiner = store_.combiner_record_ready ||
+                    (!store_.combiner_busy && !store_.combiner_queue.empty());
     if (detector && combiner) detector = !store_.detector_last;
     if (detector) {
       top_->ws_req_ready = 1;
@@ -721,9 +766,18 @@ class Bench {
       store_.port_detector = true;
       store_.detector_last = true;
     } else if (combiner) {
-      store_.combiner_group = store_.combiner_queue.front();
-      store_.combiner_queue.pop_front();
-      store_.port_left = kCombinerWords;
+      if (store_.combiner_record_ready) {
+        store_.combiner_record_ready = false;
+        store_.combiner_record = true;
+        store_.port_left = 2;
+        store_.combiner_busy = false;
+      } else {
+        store_.combiner_group = store_.combiner_queue.front();
+        store_.combiner_queue.pop_front();
+        store_.combiner_record = false;
+        store_.combiner_busy = true;
+        store_.port_left = kCombinerWords - 2;
+      }
       store_.port_detector = false;
       store_.detector_last = false;
     }
