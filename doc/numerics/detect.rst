@@ -103,7 +103,7 @@ Stage 0 lists the candidates once per vector. It ranks the levels of each dimens
    * - ``ilm_llr``, per bit lane
      - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
 
-The terms of a group are read once through the weight store's port (``WsReadChase``) into one of two entries, feedback region first and record region second, when the first vector of the previous group arrives, or at the start of a slot for its first group. The entry is published when its last word arrives, and each stage copies its own feedback row, layer terms and shift into its buffer for that entry a fixed number of cycles later, equal to the stage's distance from the input. Since the pipeline never stalls, the copy lands after the last vector that used the replaced terms has left the stage and before the first vector of the new group reaches it, even though the pipeline holds vectors of up to three groups. An entry is not refilled while any stage copy of it is still due. The output buffer copies the layer records, mode, layer count and order in the same way and hands them to ``ilm_llr`` with each vector, so ``ilm_llr`` does not read the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
+The terms of a group are read once through the weight store's port (``WsReadChase``) into one of two entries, feedback region first and record region second, the second asked for as soon as the first is granted, when the first vector of the previous group arrives, or at the start of a slot for its first group. The entry is published when its last word arrives, and each stage copies its own feedback row, layer terms and shift into its buffer for that entry a fixed number of cycles later, equal to the stage's distance from the input. Since the pipeline never stalls, the copy lands after the last vector that used the replaced terms has left the stage and before the first vector of the new group reaches it, even though the pipeline holds vectors of up to three groups. An entry is not refilled while any stage copy of it is still due. The output buffer copies the layer records, mode, layer count and order in the same way and hands them to ``ilm_llr`` with each vector, so ``ilm_llr`` does not read the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
 
 ``ilm_llr`` gathers the four pairs of a vector, orders the candidates by cost, and for each bit takes the first candidate in that order whose bit differs from the best one as the counter-hypothesis. The fallback uses the LMMSE PAM distances of the best candidate's ``u``, less the distance change between the nearest level and the best candidate's level in the list layer of Chase vectors.
 
@@ -114,7 +114,7 @@ The terms of a group are read once through the weight store's port (``WsReadChas
    * - Figure
      - Value
      - Measured by
-   * - Vector interval at line rate, group change every 48 cycles, store port shared with the combiner's 34-word group loads
+   * - Vector interval at line rate, group change every 48 cycles, store port shared round robin with the combiner's filter and record reads (32 and 2 words per group in the reference configuration), two cycles of read latency
      - 4.000 cycles
      - ``make test-chase``
 
