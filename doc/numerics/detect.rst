@@ -117,5 +117,8 @@ The terms of a group are read once through the weight store's port (``WsReadChas
    * - Vector interval at line rate, group change every 48 cycles, store port shared round robin with the combiner's filter and record reads (32 and 2 words per group in the reference configuration), two cycles of read latency
      - 4.000 cycles
      - ``make test-chase``
+   * - Input wait at the top level, reference configuration, LMMSE slot of one-PRB groups at line rate
+     - 1,629 cycles per slot
+     - ``make test-top-ref`` (``per_prb_line_rate``)
 
-The specification's limit is one vector every 4 cycles with no input wait inside a slot.
+The specification's limit is one vector every 4 cycles with no input wait inside a slot. The top level misses it in the reference configuration, where the combiner's 34 words and the detector's 10 words of every group leave the store port too little slack in a 48-cycle group.
