@@ -131,7 +131,7 @@ struct Expected {
 
 int mod_bits(int code) { return (code >= 1 && code <= 4) ? 2 * code : 0; }
 
-// list detection straight from the numerics specification, used until the model's lands
+// list detection straight from the numerics specification, a cross-check of the model
 
 struct Coverage {
   long direct = 0;
@@ -142,6 +142,7 @@ struct Coverage {
   long cost_clamped = 0;
   long lists[9] = {};
   long model_vectors = 0;
+  long spec_only = 0;
   long model_differs = 0;
 };
 Coverage coverage;
@@ -353,11 +354,11 @@ Expected expect(const Terms& terms, const cint z[8], bool erased, uint16_t llr_s
     }
     return result;
   }
-  bool energy = false;
-  for (int s = 0; s < 8; ++s) energy = energy || terms.v_m[s] != 0;
-  if (energy) {
-    // the model does not yet subtract the energy term, so these come from the specification here
+  if (terms.layers > kLayers && kLayers < 8) {
+    // the model takes a layer count above 8 as 8, where the specification takes the configured
+    // layer count, so these come from the specification's own reading in this bench
     spec_detect(terms, z, llr_scale, result.llr, &result.clips, &result.sats);
+    ++coverage.spec_only;
     return result;
   }
   ilm::OrderResult weights{};
@@ -373,6 +374,10 @@ Expected expect(const Terms& terms, const cint z[8], bool erased, uint16_t llr_s
   for (int n = 0; n < 8; ++n) {
     weights.w_m[n] = terms.w_m[n];
     weights.w_s[n] = terms.w_s[n];
+  }
+  for (int st = 0; st < 8; ++st) {
+    weights.v_m[st] = terms.v_m[st];
+    weights.v_sh[st] = terms.v_sh[st];
   }
   ilm::detect_llrs(weights, terms.code, z, false, llr_scale, result.llr, &result.clips,
                    &result.sats);
@@ -921,7 +926,7 @@ int main(int argc, char** argv) {
   // random slots: every mode, layer count, modulation mix and list size, with swaps between them
   for (int slot = 0; slot < 40; ++slot) {
     int before = bench.failures;
-    // odd slots store energy weights, which only the specification's reading covers for now
+    // odd slots store energy weights
     Slot s = random_slot(bench.random_, 12, 2 + slot % 8, -1, slot % 2 == 1);
     bench.run_slot(s, false, 0, 40, nullptr, nullptr);
     bench.swap();
@@ -979,8 +984,9 @@ int main(int argc, char** argv) {
               coverage.direct, coverage.fallback, coverage.list_ties, coverage.cut_ties,
               coverage.u_saturated, coverage.cost_clamped);
   std::printf("coverage: %ld list vectors checked against the model's detect_llrs, %ld of them "
-              "read differently by the specification's own reading in this bench\n",
-              coverage.model_vectors, coverage.model_differs);
+              "read differently by the specification's own reading in this bench, %ld with a "
+              "layer count above the configuration's checked against that reading only\n",
+              coverage.model_vectors, coverage.model_differs, coverage.spec_only);
   std::printf("coverage: list sizes");
   for (int q = 1; q <= 8; ++q) std::printf(" %d:%ld", q, coverage.lists[q]);
   std::printf("\n");
