@@ -105,4 +105,6 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 
 .. include:: numerics/store.rst
 
+.. include:: numerics/detect.rst
+
 .. include:: numerics/precoder.rst
