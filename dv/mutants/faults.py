@@ -204,7 +204,7 @@ def rows(first_id):
         identifier = first_id + offset
         old = Path(path).read_text().splitlines()[int(number) - 1]
         new = mutate(old, identifier)
-        print("\t".join([f"m{identifier:02d}", path, number, old.strip(), new.strip(), unit, kind, "", "no"]))
+        print("\t".join([f"m{identifier:02d}", path, number, old.strip(), new.strip(), unit, kind, "", "no", ""]))
 
 
 if __name__ == "__main__":
