@@ -1,4 +1,6 @@
 # The submodules are byte-identical in both designs, so they are black boxes whose inputs must match.
+# A control mutant that inverts the mode in the record buffer is also reported equivalent by this
+# configuration, so a pass is no proof until that is explained.
 
 [gold]
 read_slang -D SYNTHESIS --top ilm_chase --blackboxed-module ilm_chase_fill --blackboxed-module ilm_chase_list --blackboxed-module ilm_chase_stage -G Cfg=ilm_pkg::IlmCfgImpl ${GOLD}/rtl/ilm_pkg.sv ${GOLD}/rtl/ilm_chase_metric.sv ${GOLD}/rtl/ilm_chase_fill.sv ${GOLD}/rtl/ilm_chase_stage.sv ${GOLD}/rtl/ilm_chase_list.sv ${GOLD}/rtl/ilm_chase.sv
