@@ -87,10 +87,84 @@ ILM_TEST(dl_slot) {
   ilm::Descriptor wide = dl_codes(n / 2, n / 4, {0, 15, 8, 1, 0, 0, 0, 0});
   wide.layers = std::min(lmax, 4);
   add_dl(dl, 1, wide);
+  const int tail = (3 * n / 4 + 3) / 4 * 4;
+  add_dl(dl, 12, downlink_ue(tail, n - tail, std::min(lmax, 2), 6));
+  dl.spread = ChannelSpread::Prb;
   start_pair(h, ul, dl);
   wait_downlink(h, 400000);
   h.finish();
   h.expect_irq(0, "after a clean downlink slot");
+}
+
+// estimate blocks of a downlink slot: a missing block and one for an unallocated PRB
+ILM_TEST(dl_estimate_framing) {
+  enable_interrupts(h);
+  output_stalls(h);
+  const int n = h.config().prbs;
+
+  SlotSpec map = spec_with(dl_range(0, 2), ILM_GROUP_SIZE_1);
+  DlSpec dl;
+  add_dl(dl, 0, downlink_ue(0, n / 2, 2));
+  add_dl(dl, 1, downlink_ue(n / 2 + 2, n - n / 2 - 2, 1));
+  SlotPair pair;
+  pair.ul = plan_slot(h, map);
+  pair.dl = plan_downlink(h, dl, map.symbol_map, map.group_code);
+  program_downlink(h, pair.dl);
+  commit_slot(h, pair.ul);
+  pair.dl.tag = pair.ul.tag;
+
+  const size_t mark = h.model().framing().size();
+  for (const auto& block : downlink_blocks(h, pair.dl)) {
+    const int prb = int(block.front().user & 0x1ff);
+    if (prb == 3) continue;
+    if (prb == n / 2 + 2) push_block(h, raw_block(h, n / 2, ILM_DIR_DL, pair.dl.tag, 1));
+    push_block(h, block);
+  }
+  wait_sources(h, 200000);
+  bool missing = false;
+  for (size_t i = mark; i < h.model().framing().size(); ++i)
+    missing |= h.model().framing()[i].cause == int(ILM_FRM_CE_MISSING);
+  if (!missing) h.fail("model: no MISSING for the skipped block");
+  expect_framing(h, ILM_FRM_CE_UNMATCHED, "a block of an unallocated PRB");
+
+  // the group without estimates precodes to zero samples
+  const ilm::GroupWeights* weights = h.model().weights(pair.dl.tag, 3, ilm::kDirDl);
+  if (!weights) h.fail("model: no precoder for the group without estimates");
+  for (const ilm::cint& w : weights->precoder)
+    if (w != ilm::cint(0, 0)) h.fail("model: nonzero precoder for a group without estimates");
+  push_layer_packets(h, layer_packets(h, pair.dl));
+  wait_downlink(h, 400000);
+  h.finish();
+  h.expect_irq(0, "after the estimate framing slot");
+}
+
+// the smallest slot with two downlink allocation groups: one symbol, one layer each
+ILM_TEST(dl_minimal_two_groups) {
+  enable_interrupts(h);
+  const int n = h.config().prbs;
+  SlotSpec map = spec_with(dl_range(0, 1), ILM_GROUP_SIZE_1);
+  DlSpec dl;
+  add_dl(dl, 0, downlink_ue(0, n / 4, 1));
+  add_dl(dl, 1, downlink_ue(n / 2, n / 4, 1));
+  start_pair(h, map, dl);
+  wait_downlink(h, 100000);
+  h.finish();
+  h.expect_irq(0, "after one symbol of two groups");
+}
+
+// the smallest pair of downlink slots: one job each
+ILM_TEST(dl_minimal_two_slots) {
+  enable_interrupts(h);
+  for (int slot = 0; slot < 2; ++slot) {
+    SlotSpec map = spec_with(dl_range(slot, 1), ILM_GROUP_SIZE_1);
+    DlSpec dl;
+    add_dl(dl, slot, downlink_ue(0, 1, 1));
+    wait_write_page(h, 100000);
+    start_pair(h, map, dl);
+    wait_downlink(h, 100000);
+  }
+  h.finish();
+  h.expect_irq(0, "after two one-job slots");
 }
 
 // DR-08: downlink-only slots back to back, each with its own output scale and limit
@@ -254,7 +328,7 @@ ILM_TEST(dl_power_limit) {
     ilm::PrecFloat open;
     double peak = 1e9;
     double second = 0;
-    for (int draw = 0; draw < 16 && (peak > 0.5 || peak < 1.05 * second); ++draw) {
+    for (int draw = 0; draw < 40 && (peak > 0.5 || peak < 1.01 * second); ++draw) {
       if (draw && peak > 0.5) dl.port_power *= 0.3 / peak;
       planned = plan_downlink(h, dl, map.symbol_map, map.group_code);
       planned.spec.power_limit = 65535;
@@ -264,7 +338,9 @@ ILM_TEST(dl_power_limit) {
       peak = sorted[0];
       second = sorted.size() > 1 ? sorted[1] : 0;
     }
-    if (peak > 0.5 || peak < 1.05 * second) h.fail("test error: no channel with one clearly strongest port");
+    if (peak > 0.5 || peak < 1.01 * second)
+      h.fail("test error: no channel with one clearly strongest port (last " + std::to_string(peak) + ", " +
+             std::to_string(second) + ")");
 
     // exactly one port over the limit, or every port below it
     const double target = pass == 0 ? std::sqrt(peak * second) : 1.4 * peak;
