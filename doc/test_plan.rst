@@ -1,0 +1,272 @@
+Test plan
+=========
+
+The block is verified at three levels. The transaction-level model in ``dv/model`` is checked against NumPy, SciPy and py3gpp by ``make test-model``, and its accuracy against float64 by ``make accuracy`` and ``make accuracy-dl``. The QR lanes, the order unit, the precoder and the combining array have unit testbenches (``make test-qr``, ``make test-order``, ``make test-prec``, ``make test-sfa``). The top level runs under the Verilator harness in ``dv/tb``, which drives every AXI4-Stream port and APB with random backpressure and gaps, and compares every ``m_axis_llr`` and ``m_axis_tx`` beat with the bit-accurate model. Top-level tests are listed with their seeds in ``dv/tests/cases/top_impl.txt`` (``make test-top``) and ``dv/tests/cases/top_ref.txt`` (``make test-top-ref``). A test that fails on the current RTL is listed with its reason in ``dv/tests/known_issues.txt``, and the tables below name it all the same.
+
+The tables map each requirement to the tests that show it. Test names are those of ``make test-top`` unless another target is given. A row that names no test is a gap.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Invariant
+     - Tests
+     - Target
+   * - ``Q1^H Q1`` within the bound of the weight-engine specification, ``R`` with real positive diagonal
+     - Model QR against ``numpy.linalg.qr`` with the bound checked on every dumped case. The RTL QR lanes, bit-exact against the model and checked against NumPy, including tied norms and identical users.
+     - ``make test-model``, ``make test-qr``
+   * - List size 1 reproduces the ordered MMSE-DF decision
+     - Model Chase with one candidate equals decision feedback word for word, and list size 1 against a NumPy decision-feedback detector. At the top level ``detect_modes`` runs list size 1 in Chase mode and decision-feedback mode against the model, but no top-level test compares the two modes' outputs on the same vectors.
+     - ``make test-model``, ``make test-top``
+   * - Two layers with a full list equal exhaustive ML
+     - NumPy exhaustive ML on the model's two-layer full-list cases, and on four-layer 16QAM with a list of 8. ``detect_two_layer_ml`` compares the model's decision with exhaustive ML on every vector and the block's LLRs with the model.
+     - ``make test-model``, ``make test-top``, ``make test-top-ref``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - Corner case
+     - LMMSE
+     - Decision feedback
+     - Chase
+     - Downlink
+   * - Two users with identical channels
+     - ``identical_channels``
+     - ``detect_corners``
+     - ``detect_corners``
+     - ``dl_identical_channels``
+   * - ``sigma`` (``sqrt(alpha)`` in downlink) at both ends of its range
+     - ``sigma_range``
+     - ``detect_corners``
+     - ``detect_corners``
+     - ``dl_alpha_range``, ``dl_identical_channels`` (lower end)
+   * - Full-scale saturated inputs
+     - ``full_scale``
+     - ``detect_corners``
+     - ``detect_corners``
+     - ``dl_full_scale``
+   * - Tied column norms in the sorted QR
+     - ``tied_norms``, ``make test-qr``
+     - ``detect_corners``
+     - ``detect_corners``
+     - ``dl_tied_norms``
+   * - Ties in the BLAST post-sort
+     - ``tied_post_sort``
+     - ``tied_post_sort_df``
+     - ``tied_post_sort_chase``
+     - ``dl_tied_norms`` (Walsh columns)
+   * - Mode or allocation change at a slot boundary while a job is late
+     - ``late_job``
+     - ``detect_late_mode_change``, ``late_job``
+     - ``detect_late_mode_change``, ``late_job``
+     - ``dl_late_change``
+   * - Uplink-downlink switch in a special slot
+     - ``special_two_slots``, ``special_mixed_slot``, ``ul_dl_special_back_to_back``
+     - ``special_slot_detect``
+     - ``special_slot_detect``
+     - ``special_two_slots``, ``special_mixed_slot``, ``ul_dl_special_back_to_back``
+
+The post-sort ties use estimates whose columns are Walsh sequences of one amplitude, so the columns are exactly orthogonal with equal norms and every stage of both sorts ties. The tests check that the block chooses as the model does, through the LLRs and port samples, and the model's tie rule is checked against NumPy by ``make test-model``. No unit test of ``ilm_order`` sets up post-sort ties.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Target
+     - Tests
+     - Target
+   * - Full 273-PRB slot, 8 layers, 256QAM, list size 8, per-PRB groups, no stall caused by the block
+     - ``ref_full_slot`` (no input wait inside the slot), ``ref_full_slot_backpressure``, ``detect_per_prb_line_rate``, ``per_prb_line_rate``
+     - ``make test-top-ref``
+   * - Uplink weights ready within 64,000 cycles of the last estimate beat
+     - ``ref_weight_latency``, ``ref_weight_latency_pause``
+     - ``make test-top-ref``
+   * - Uncoded BER within 0.25 dB of float64 (16QAM 8 layers, 64QAM 4 layers, ``sigma_phi`` 4 degrees and wider)
+     - BER sweeps of ``dv/tests/cases/accuracy.txt``
+     - ``make accuracy``
+   * - LMMSE per-layer SINR within 0.1 dB of float64 up to 30 dB
+     - SINR sweep of the same case list
+     - ``make accuracy``
+   * - 99% of pre-clip LLRs within 2 LSB of float max-log on the same list
+     - LLR comparison of the same sweeps
+     - ``make accuracy``
+   * - Downlink port EVM against float RZF at -45 dB or better at full load
+     - EVM sweep of ``dv/tests/cases/accuracy_dl.txt``
+     - ``make accuracy-dl``
+
+The throughput tests run at the implementation configuration too, where they check the same rule at 24 PRBs. Only ``make test-top-ref`` runs the specification's full-size case.
+
+Design review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Row
+     - Tests
+     - Target
+   * - DR-01
+     - ``special_two_slots``, ``special_mixed_slot``, ``ul_dl_special_back_to_back``, ``special_slot_detect``
+     - ``make test-top``, ``make test-top-ref``
+   * - DR-02
+     - Cycles per LMMSE job measured by the order unit test. No test measures the Chase sections' cycle count, and ``ref_weight_latency`` is the only top-level figure.
+     - ``make test-order``, ``make test-top-ref``
+   * - DR-03
+     - ``detect_two_layer_ml``
+     - ``make test-top``, ``make test-top-ref``
+   * - DR-04
+     - ``eight_ue_backpressure``
+     - ``make test-top``, ``make test-top-ref``
+   * - DR-05
+     - ``per_prb_line_rate``, ``detect_per_prb_line_rate``
+     - ``make test-top``, ``make test-top-ref``
+   * - DR-06
+     - ``estimate_framing``, ``dl_estimate_framing``
+     - ``make test-top``
+   * - DR-07
+     - ``reset_traffic``, ``data_framing``, ``dl_reset_mid_symbol``, ``reset_ports_lmmse``, ``reset_ports_df``, ``reset_ports_chase``, ``reset_ports_downlink``
+     - ``make test-top``
+   * - DR-08
+     - ``back_to_back``, ``back_to_back_overlap``, ``dl_consecutive_scales``, ``dl_minimal_two_slots``. The swap conditions are proved by ``make formal``.
+     - ``make test-top``, ``make formal``
+   * - DR-09
+     - ``pages_and_commit``, ``event_commit_at_swap``, ``reset_during_commit``
+     - ``make test-top``
+   * - DR-10
+     - Cells per unit from synthesis at the implementation configuration. No simulation test applies.
+     - ``make synth``
+   * - DR-11
+     - Cycles per QR job, including tied column norms.
+     - ``make test-qr``
+   * - DR-12
+     - ``estimate_framing``, ``reset_ports_*`` (the estimator's blocks of the slot cut by reset arrive with an older tag)
+     - ``make test-top``
+   * - DR-13
+     - ``data_framing``, ``idle_timeout_boundary``, ``dl_framing``
+     - ``make test-top``
+   * - DR-14
+     - Identical users at both ends of the noise range in the QR unit test, ``identical_channels``, ``detect_corners``, ``dl_identical_channels``
+     - ``make test-qr``, ``make test-top``
+   * - DR-15
+     - ``sixteen_ue_partial_beats``
+     - ``make test-top``
+   * - DR-16
+     - ``data_framing``, ``dl_framing``
+     - ``make test-top``
+   * - DR-17
+     - ``data_framing``
+     - ``make test-top``
+
+Reset
+-----
+
+The block has one clock domain and one reset, so every reset test resets the whole block. The harness fails a test if any ready, ``pready``, output valid or ``irq`` is high while ``rst_n`` is low or in the two cycles after it rises. Upstream sources are never reset with the block, and the sources of the next slot offer their beats from the cycle ``rst_n`` rises. Each ``reset_ports_*`` test runs four rounds in its mode, each ending with a slot started in the first cycles after reset and compared with the model beat for beat:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Reset point
+     - Stimulus
+     - Tests
+   * - ``s_axis_ce`` mid-block, both QR lanes busy
+     - Reset one beat into the third estimate block, the first two blocks being two-layer jobs, one for each lane. The estimator then sends the rest of the cut slot, whose tag is 128 or more so that it reads as older than the tags that restart at 0.
+     - ``reset_ports_lmmse``, ``reset_ports_df``, ``reset_ports_chase``, ``reset_ports_downlink``
+   * - ``s_axis_rx`` or ``s_axis_dl`` mid-symbol
+     - Reset in the middle quarter of the second symbol, the rest of the slot still queued at the source.
+     - ``reset_ports_*``, ``reset_traffic``, ``dl_reset_mid_symbol``
+   * - ``m_axis_llr`` or ``m_axis_tx`` held with data in the FIFOs
+     - The output port is held from the commit until the input of its direction has taken nothing for 200 cycles, then reset.
+     - ``reset_ports_*``, ``reset_traffic``
+   * - APB COMMIT held
+     - While a slot streams, the next slot's page is written and COMMIT is started. Reset lands with ``pready`` low in its access phase.
+     - ``reset_ports_*``, ``reset_during_commit``
+   * - Access in the first cycle after the quiet cycles
+     - An APB write whose setup phase falls in that cycle. The next slot's estimate blocks and a stale data beat are offered from the release, and the tests log the cycle of each port's first transfer.
+     - ``reset_ports_*``, ``dl_first_cycle_after_reset``, ``reset_traffic``, ``pages_and_commit``
+
+The interface specification states that an access offered in the first cycle is served normally but not that the stream ports take it in that cycle, so the tests check the outcome of the first transfers (the framing cause, the tags and the slot's data) and not their cycle. The estimate port takes its first beat only after a slot is committed, as the specification states. No test starts the APB access phase, rather than the setup phase, in the first allowed cycle.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Cover point
+     - Tests
+     - Target
+   * - Every uplink FRAMING cause (UNMATCHED, STALE, MISSING, LENGTH, NO_SOS, EARLY_SOS, INDEX, SHORT, LONG, TIMEOUT)
+     - ``estimate_framing``, ``data_framing``, ``idle_timeout_boundary``, ``event_framing_both_ports``
+     - ``make test-top``
+   * - Every downlink FRAMING cause
+     - ``dl_framing``, ``dl_estimate_framing``
+     - ``make test-top``
+   * - Every MALFORMED reason, uplink and downlink
+     - ``malformed_descriptors``, ``malformed_page``, ``dl_malformed``
+     - ``make test-top``
+   * - Each interrupt raised, cleared, and cleared in the cycle it is raised
+     - ``interrupts_w1c``, ``event_irq_clear_at_raise``
+     - ``make test-top``
+   * - No write page: PSLVERR on page writes, COMMIT refused with OVERFLOW
+     - ``pages_and_commit``
+     - ``make test-top``
+   * - COMMIT completing in the cycle of a swap
+     - ``event_commit_at_swap``
+     - ``make test-top``
+   * - A job retiring in the cycle the deadline count is reached, DEADLINE written while counting
+     - ``event_retire_at_deadline``, ``event_deadline_write``, ``late_job``
+     - ``make test-top``
+   * - Saturation counters counting, saturating and cleared by a write
+     - ``full_scale``, ``event_counter_write``, ``dl_counters``, ``dl_full_scale``
+     - ``make test-top``
+   * - Every mode with every layer count, modulation and list size
+     - ``detect_modes``
+     - ``make test-top``
+   * - Group sizes 1, 2 and 4
+     - ``reset_traffic``, ``detect_late_mode_change``
+     - ``make test-top``
+   * - A short last group, which only the reference configuration's 273 PRBs have
+     - ``ref_groups``
+     - ``make test-top-ref``
+   * - Sixteen UEs, partial last LLR beats
+     - ``sixteen_ue_partial_beats``
+     - ``make test-top``
+   * - LLR FIFO full under decoder backpressure
+     - ``eight_ue_backpressure``, ``reset_ports_*``
+     - ``make test-top``
+   * - Power limit with ``beta < 1`` and ``beta = 1``
+     - ``dl_power_limit``
+     - ``make test-top``
+   * - Mixed slot with both directions
+     - ``special_mixed_slot``, ``malformed_page``
+     - ``make test-top``
+   * - Erased vectors and zero-filled symbols
+     - ``data_framing``
+     - ``make test-top``
+   * - SIGMA of zero, below the range
+     - ``sigma_range``
+     - ``make test-top``
+
+These cover points are reached by each test's stimulus, which the test checks, and not counted by a coverage tool. There is no ``make coverage`` target, so the line and branch coverage that the requirements set (90%) is not measured.
+
+Gaps
+----
+
+* Line and branch coverage is not measured, and the cover points above are not counted by a tool.
+* No top-level test compares list size 1 in Chase mode with decision feedback on the same vectors. The equality is shown on the model only.
+* No unit test of ``ilm_order`` sets up post-sort ties, and no test measures the Chase sections' cycles per job (DR-02).
+* No test puts the APB access phase, rather than the setup phase, in the first cycle after the quiet cycles.
+* The accuracy targets are measured on the model only, never on the RTL.
