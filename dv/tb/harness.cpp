@@ -607,6 +607,7 @@ void Harness::match_tx() {
 
 void Harness::llr_accepted(const ilm::LlrBeat& beat) {
   ++llr_beats_;
+  if (llr_monitor) llr_monitor(beat);
   if (seen_[beat.dest].empty() && model_->llr(beat.dest).empty())
     log("m_axis_llr beat for UE " + std::to_string(beat.dest) + " (tuser " + std::to_string(beat.tag) +
         ") ahead of the model's expectation");

@@ -82,6 +82,7 @@ class Harness {
   // scoreboard
   void expect_bits(int tag, int ue, std::vector<uint8_t> bits, double max_ber);
   size_t outstanding_beats();
+  std::function<void(const ilm::LlrBeat&)> llr_monitor;
   uint64_t llr_beats() const { return llr_beats_; }
   uint64_t tx_beats() const { return tx_beats_; }
   void drain(uint64_t limit);

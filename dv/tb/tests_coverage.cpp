@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <bitset>
+#include <map>
 #include <cmath>
 #include <cstdlib>
 #include <string>
@@ -338,4 +339,55 @@ ILM_TEST(dl_late_change) {
   h.finish(800000);
   h.expect_irq(0, "LATE_JOB raised once for the late slot, and not for the next");
   h.expect_register(ILM_REG_LATE_TAG, uint32_t(first_map.tag), "LATE_TAG kept");
+}
+
+// one slot detected in decision-feedback mode and again, from the same estimates and samples, in Chase
+// mode with list size 1; the block's LLRs of the two slots must be equal
+ILM_TEST(list_one_equals_df) {
+  enable_interrupts(h);
+  h.llr.random_stalls(0.8, 0.002, 20, 200);
+  const int n = h.config().prbs;
+  const int layers = h.config().layers;
+  std::map<int, std::vector<ilm::LlrBeat>> seen[2];
+  int slot_tag[2] = {-1, -1};
+  h.llr_monitor = [&](const ilm::LlrBeat& beat) {
+    for (int k = 0; k < 2; ++k)
+      if (beat.tag == slot_tag[k]) seen[k][beat.dest].push_back(beat);
+  };
+
+  SlotSpec spec = spec_with(uplink_map(3, 3), ILM_GROUP_SIZE_1);
+  spec.spread = ChannelSpread::Prb;
+  spec.snr_db = 24;
+  spec.max_ber = 0.2;
+  add_ue(spec, 0, uplink_mixed(0, n / 2, {ILM_MOD_QAM16, ILM_MOD_QAM64}));
+  add_ue(spec, 1, uplink_ue(0, n / 2, layers - 2, ILM_MOD_QPSK));
+  add_ue(spec, 2, uplink_ue(n / 2, n - n / 2, layers, ILM_MOD_QAM256));
+  Slot df = plan_slot(h, in_mode(spec, ILM_MODE_DF, 1));
+  Slot chase = df;
+  chase.spec = in_mode(df.spec, ILM_MODE_CHASE, 1);
+
+  Slot* slots[2] = {&df, &chase};
+  for (int k = 0; k < 2; ++k) {
+    wait_write_page(h, 800000);
+    commit_slot(h, *slots[k]);
+    slot_tag[k] = slots[k]->tag;
+    push_estimates(h, *slots[k]);
+    push_packets(h, symbol_packets(h, *slots[k]));
+    expect_slot_bits(h, *slots[k]);
+  }
+  h.finish(800000);
+
+  size_t compared = 0;
+  for (const auto& [ue, beats] : seen[0]) {
+    const std::vector<ilm::LlrBeat>& other = seen[1][ue];
+    if (other.size() != beats.size())
+      h.fail("UE " + std::to_string(ue) + ": " + std::to_string(beats.size()) + " decision-feedback beats, " +
+             std::to_string(other.size()) + " Chase beats");
+    for (size_t b = 0; b < beats.size(); ++b, ++compared)
+      if (beats[b].llr != other[b].llr || beats[b].keep != other[b].keep || beats[b].last != other[b].last)
+        h.fail("UE " + std::to_string(ue) + " beat " + std::to_string(b) + ": Chase with list size 1 differs from decision feedback");
+  }
+  if (compared == 0 || seen[1].size() != seen[0].size()) h.fail("no LLR beats compared between the two modes");
+  h.log(std::to_string(compared) + " m_axis_llr beats equal in decision-feedback and list-size-1 Chase modes");
+  h.expect_irq(0, "after the two slots");
 }

@@ -251,3 +251,49 @@ ILM_TEST(reset_ports_df) { reset_rounds(h, Flow{int(ILM_MODE_DF), 1, false}); }
 ILM_TEST(reset_ports_chase) { reset_rounds(h, Flow{int(ILM_MODE_CHASE), 8, false}); }
 
 ILM_TEST(reset_ports_downlink) { reset_rounds(h, Flow{0, 1, true}); }
+
+// The APB access phase, rather than the setup phase, falls in the first cycle after the quiet cycles.
+// The setup phase then lies in the last quiet cycle, where the block must not answer.
+ILM_TEST(reset_apb_access_phase) {
+  h.llr.random_stalls(0.7, 0.002, 20, 300);
+  enable_interrupts(h);
+  const Flow flow{int(ILM_MODE_LMMSE), 1, false};
+  for (int round = 0; round < 3; ++round) {
+    Pending a = plan_pending(h, plan_of(h, flow, round));
+    commit_pending(h, a);
+    push_pending_estimates(h, a);
+    push_pending_data(h, a);
+    h.wait_until([&] { return h.rx_accepts().size() > beats_per_symbol(h) / 2; }, 800000, "half of a symbol");
+    h.assert_reset();
+    h.run(3);
+    h.clear_accepts();
+    Pending c = plan_pending(h, plan_of(h, flow, round + 2));
+    c.ul.tag = 0;
+    push_pending_estimates(h, c);
+    h.release_reset();
+    h.run(1);
+
+    // a read, a write and COMMIT in turn take the first access phase
+    if (round == 0) {
+      h.expect_register(ILM_REG_ID, ILM_ID_VALUE, "ID read with its access phase in the first cycle");
+      enable_interrupts(h);
+    } else if (round == 1) {
+      enable_interrupts(h);
+    } else {
+      const ilm::CommitResult empty = h.commit();
+      if (empty.status != ilm::kCommitOk || empty.tag != 0) h.fail("model: first commit after reset is not tag 0");
+      c.ul.tag = 1;
+      h.ce.clear();
+      push_pending_estimates(h, c);
+      enable_interrupts(h);
+    }
+    h.expect_register(ILM_REG_IRQ_ENABLE, ILM_IRQ_ALL, "IRQ_ENABLE after the first access");
+    const int expected_tag = c.ul.tag;
+    commit_pending(h, c);
+    if (c.ul.tag != expected_tag) h.fail("model: commit after reset has tag " + std::to_string(c.ul.tag));
+    push_pending_data(h, c);
+    h.finish(800000);
+    expect_framing(h, ILM_FRM_RX_NO_SOS, "stale beats of the slot cut by reset");
+    h.expect_irq(0, "after the slot that follows the reset");
+  }
+}
