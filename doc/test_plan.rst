@@ -19,7 +19,7 @@ Invariants
      - Model QR against ``numpy.linalg.qr`` with the bound checked on every dumped case. The RTL QR lanes, bit-exact against the model and checked against NumPy, including tied norms and identical users.
      - ``make test-model``, ``make test-qr``
    * - List size 1 reproduces the ordered MMSE-DF decision
-     - Model Chase with one candidate equals decision feedback word for word, and list size 1 against a NumPy decision-feedback detector. At the top level ``detect_modes`` runs list size 1 in Chase mode and decision-feedback mode against the model, but no top-level test compares the two modes' outputs on the same vectors.
+     - Model Chase with one candidate equals decision feedback word for word, and list size 1 against a NumPy decision-feedback detector. ``list_one_equals_df`` detects one slot in decision-feedback mode and again, from the same estimates and samples, in Chase mode with list size 1, checks both against the model and requires equal LLRs from the block.
      - ``make test-model``, ``make test-top``
    * - Two layers with a full list equal exhaustive ML
      - NumPy exhaustive ML on the model's two-layer full-list cases, and on four-layer 16QAM with a list of 8. ``detect_two_layer_ml`` compares the model's decision with exhaustive ML on every vector and the block's LLRs with the model.
@@ -194,9 +194,9 @@ The block has one clock domain and one reset, so every reset test resets the who
      - ``reset_ports_*``, ``reset_during_commit``
    * - Access in the first cycle after the quiet cycles
      - An APB write whose setup phase falls in that cycle. The next slot's estimate blocks and a stale data beat are offered from the release, and the tests log the cycle of each port's first transfer.
-     - ``reset_ports_*``, ``dl_first_cycle_after_reset``, ``reset_traffic``, ``pages_and_commit``
+     - ``reset_ports_*``, ``reset_apb_access_phase``, ``dl_first_cycle_after_reset``, ``reset_traffic``, ``pages_and_commit``
 
-The interface specification states that an access offered in the first cycle is served normally but not that the stream ports take it in that cycle, so the tests check the outcome of the first transfers (the framing cause, the tags and the slot's data) and not their cycle. The estimate port takes its first beat only after a slot is committed, as the specification states. No test starts the APB access phase, rather than the setup phase, in the first allowed cycle.
+The interface specification states that an access offered in the first cycle is served normally but not that the stream ports take it in that cycle, so the tests check the outcome of the first transfers (the framing cause, the tags and the slot's data) and not their cycle. The estimate port takes its first beat only after a slot is committed, as the specification states. ``reset_apb_access_phase`` puts the access phase of the first APB read, write or COMMIT in that cycle, with its setup phase in the last quiet cycle.
 
 Cover points
 ------------
@@ -266,7 +266,7 @@ Gaps
 ----
 
 * Line and branch coverage is not measured, and the cover points above are not counted by a tool.
-* No top-level test compares list size 1 in Chase mode with decision feedback on the same vectors. The equality is shown on the model only.
 * No unit test of ``ilm_order`` sets up post-sort ties, and no test measures the Chase sections' cycles per job (DR-02).
-* No test puts the APB access phase, rather than the setup phase, in the first cycle after the quiet cycles.
+* The interface specification does not say whether an APB access whose setup phase falls in the last quiet cycle after reset is served in its access phase. ``reset_apb_access_phase`` expects it to be.
+* The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
 * The accuracy targets are measured on the model only, never on the RTL.
