@@ -43,7 +43,8 @@ Plan plan_of(Harness& h, const Flow& flow, int round) {
   Plan plan;
   if (flow.downlink) {
     plan.map = spec_with(dl_map(round % 4, 3), ILM_GROUP_SIZE_1);
-    plan.dl.descriptors.push_back({round % 16, downlink_ue(0, n, 2, round % 4)});
+    plan.dl.descriptors.push_back({round % 16, downlink_ue(0, n / 2, 2, round % 4)});
+    plan.dl.descriptors.push_back({(round + 5) % 16, downlink_ue(n / 2, n - n / 2, layers, 3)});
     return plan;
   }
   plan.map = spec_with(uplink_map(1 + round % 4, 3), ILM_GROUP_SIZE_1);
