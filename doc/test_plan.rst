@@ -135,7 +135,7 @@ Design review
      - ``estimate_framing``, ``dl_estimate_framing``
      - ``make test-top``
    * - DR-07
-     - ``reset_traffic``, ``data_framing``, ``dl_reset_mid_symbol``, ``reset_ports_lmmse``, ``reset_ports_df``, ``reset_ports_chase``, ``reset_ports_downlink``
+     - ``reset_traffic``, ``data_framing``, ``dl_reset_mid_symbol``, ``reset_ports_lmmse``, ``reset_ports_df``, ``reset_ports_chase``, ``reset_ports_downlink``, ``reset_ports_mixed``
      - ``make test-top``
    * - DR-08
      - ``back_to_back``, ``back_to_back_overlap``, ``dl_consecutive_scales``, ``dl_minimal_two_slots``. The swap conditions are proved by ``make formal``.
@@ -171,7 +171,7 @@ Design review
 Reset
 -----
 
-The block has one clock domain and one reset, so every reset test resets the whole block. The harness fails a test if any ready, ``pready``, output valid or ``irq`` is high while ``rst_n`` is low or in the two cycles after it rises. Upstream sources are never reset with the block, and the sources of the next slot offer their beats from the cycle ``rst_n`` rises. Each ``reset_ports_*`` test runs four rounds in its mode, each ending with a slot started in the first cycles after reset and compared with the model beat for beat:
+The block has one clock domain and one reset, so every reset test resets the whole block. The harness fails a test if any ready, ``pready``, output valid or ``irq`` is high while ``rst_n`` is low or in the two cycles after it rises. Upstream sources are never reset with the block, and the sources of the next slot offer their beats from the cycle ``rst_n`` rises. Each ``reset_ports_*`` test runs four rounds in its mode (``lmmse``, ``df``, ``chase``, ``downlink``, and ``mixed`` for a slot whose downlink part is cut before its uplink part starts), each ending with a slot started in the first cycles after reset and compared with the model beat for beat:
 
 .. list-table::
    :header-rows: 1
@@ -182,7 +182,7 @@ The block has one clock domain and one reset, so every reset test resets the who
      - Tests
    * - ``s_axis_ce`` mid-block, both QR lanes busy
      - Reset one beat into the third estimate block, the first two blocks being two-layer jobs, one for each lane. The estimator then sends the rest of the cut slot, whose tag is 128 or more so that it reads as older than the tags that restart at 0.
-     - ``reset_ports_lmmse``, ``reset_ports_df``, ``reset_ports_chase``, ``reset_ports_downlink``
+     - ``reset_ports_lmmse``, ``reset_ports_df``, ``reset_ports_chase``, ``reset_ports_downlink``, ``reset_ports_mixed``
    * - ``s_axis_rx`` or ``s_axis_dl`` mid-symbol
      - Reset in the middle quarter of the second symbol, the rest of the slot still queued at the source.
      - ``reset_ports_*``, ``reset_traffic``, ``dl_reset_mid_symbol``

@@ -23,11 +23,13 @@ struct Flow {
   int mode = 0;
   int list_size = 1;
   bool downlink = false;
+  bool mixed = false;
 };
 
-uint32_t dl_map(int first, int count) {
+uint32_t dl_map(int first, int count, int uplink_first = 0, int uplink_count = 0) {
   uint8_t kinds[ILM_NUM_SYMBOLS] = {};
   for (int s = first; s < first + count; ++s) kinds[s] = ILM_SYM_DL;
+  for (int s = uplink_first; s < uplink_first + uplink_count; ++s) kinds[s] = ILM_SYM_UL;
   return ilm_symbol_map(kinds);
 }
 
@@ -47,7 +49,8 @@ Plan plan_of(Harness& h, const Flow& flow, int round) {
     plan.dl.descriptors.push_back({(round + 5) % 16, downlink_ue(n / 2, n - n / 2, layers, 3)});
     return plan;
   }
-  plan.map = spec_with(uplink_map(1 + round % 4, 3), ILM_GROUP_SIZE_1);
+  plan.map = spec_with(flow.mixed ? dl_map(round % 3, 3, 8, 3) : uplink_map(1 + round % 4, 3), ILM_GROUP_SIZE_1);
+  if (flow.mixed) plan.dl.descriptors.push_back({(round + 3) % 16, downlink_ue(0, n, 2, round % 4)});
   plan.map.snr_db = 30;
   plan.map.max_ber = 0.1;
   add_ue(plan.map, round % 16, uplink_ue(0, n / 2, 2, ILM_MOD_QAM16, flow.mode, flow.list_size));
@@ -125,6 +128,14 @@ void wait_blocked(Harness& h, const std::vector<uint64_t>& accepts, uint64_t qui
       800000, what);
 }
 
+// Every cut of a mixed slot lands in its downlink part, so its uplink symbols are never sent.
+void push_cut_data(Harness& h, Pending& slot, const Flow& flow) {
+  if (flow.mixed)
+    push_layer_packets(h, layer_packets(h, slot.dl));
+  else
+    push_pending_data(h, slot);
+}
+
 // cycles from the first allowed cycle to the port's first transfer after reset, or -1
 int64_t log_first_accept(Harness& h, const std::string& port, const std::vector<uint64_t>& accepts, uint64_t first) {
   for (uint64_t cycle : accepts)
@@ -138,7 +149,7 @@ int64_t log_first_accept(Harness& h, const std::string& port, const std::vector<
 
 // one slot cut by reset at the given point, then a slot started in the first cycles after reset
 void cut_and_restart(Harness& h, const Flow& flow, Cut cut, int round) {
-  const bool down = flow.downlink;
+  const bool down = flow.downlink || flow.mixed;
   Source& data = down ? h.dl : h.rx;
   const std::vector<uint64_t>& data_accepts = down ? h.dl_accepts() : h.rx_accepts();
   Sink& output = down ? h.tx : h.llr;
@@ -162,7 +173,7 @@ void cut_and_restart(Harness& h, const Flow& flow, Cut cut, int round) {
       break;
     }
     case Cut::Data: {
-      push_pending_data(h, a);
+      push_cut_data(h, a, flow);
       const uint64_t symbol = beats_per_symbol(h);
       h.wait_until(
           [&] {
@@ -173,12 +184,12 @@ void cut_and_restart(Harness& h, const Flow& flow, Cut cut, int round) {
       break;
     }
     case Cut::Output:
-      push_pending_data(h, a);
+      push_cut_data(h, a, flow);
       wait_blocked(h, data_accepts, 200, "the input held by the stalled output");
       if (data.idle()) h.fail("test error: no beat queued on the held input");
       break;
     case Cut::Commit: {
-      push_pending_data(h, a);
+      push_cut_data(h, a, flow);
       h.wait_until([&] { return data_accepts.size() > beats_per_symbol(h) / 2; }, 800000, "half of a symbol");
       wait_write_page(h, 800000);
       Pending b = plan_pending(h, plan_of(h, flow, round + 1));
@@ -200,11 +211,12 @@ void cut_and_restart(Harness& h, const Flow& flow, Cut cut, int round) {
   c.ul.tag = 0;
   c.dl.tag = 0;
   push_pending_estimates(h, c);
-  if (data.idle()) {
+  for (Source* source : {&h.rx, &h.dl}) {
+    if (!source->idle() || (source == &h.dl && !down) || (source == &h.rx && flow.downlink)) continue;
     Beat stale;
     for (int i = 0; i < 8; ++i) stale.data[i] = uint32_t(h.rng()());
     stale.user = 0x3;
-    data.push(stale);
+    source->push(stale);
   }
   output.hold_until = 0;
   const size_t mark = h.model().framing().size();
@@ -225,6 +237,7 @@ void cut_and_restart(Harness& h, const Flow& flow, Cut cut, int round) {
   h.finish(800000);
   if (log_first_accept(h, "s_axis_ce", h.ce_accepts(), first) < 0) h.fail("s_axis_ce took no beat after reset");
   if (log_first_accept(h, data.name(), data_accepts, first) < 0) h.fail(data.name() + " took no beat after reset");
+  if (flow.mixed && log_first_accept(h, "s_axis_rx", h.rx_accepts(), first) < 0) h.fail("s_axis_rx took no beat after reset");
 
   if (h.model().framing().size() > mark)
     expect_framing(h, uint32_t(model_last_framing(h)), std::string("after the reset with ") + cut_name(cut));
@@ -252,6 +265,9 @@ ILM_TEST(reset_ports_df) { reset_rounds(h, Flow{int(ILM_MODE_DF), 1, false}); }
 ILM_TEST(reset_ports_chase) { reset_rounds(h, Flow{int(ILM_MODE_CHASE), 8, false}); }
 
 ILM_TEST(reset_ports_downlink) { reset_rounds(h, Flow{0, 1, true}); }
+
+// the same in a mixed slot, whose downlink part comes first
+ILM_TEST(reset_ports_mixed) { reset_rounds(h, Flow{int(ILM_MODE_LMMSE), 1, false, true}); }
 
 // The APB access phase, rather than the setup phase, falls in the first cycle after the quiet cycles.
 // The setup phase then lies in the last quiet cycle, where the block must not answer.
