@@ -66,7 +66,7 @@ Corner cases
      - ``late_job``
      - ``detect_late_mode_change``, ``late_job``
      - ``detect_late_mode_change``, ``late_job``
-     - ``dl_late_change``
+     - ``dl_late_change``, ``dl_late_change_lmmse``
    * - Uplink-downlink switch in a special slot
      - ``special_two_slots``, ``special_mixed_slot``, ``ul_dl_special_back_to_back``
      - ``special_slot_detect``

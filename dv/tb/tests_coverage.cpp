@@ -288,8 +288,10 @@ ILM_TEST(special_slot_detect) {
   h.expect_irq(0, "after the special slots");
 }
 
+namespace {
+
 // a downlink slot made late, then slots with another allocation and mode committed meanwhile
-ILM_TEST(dl_late_change) {
+void dl_late_slots(Harness& h, int uplink_mode, int list_size) {
   enable_interrupts(h);
   h.tx.random_stalls(0.7, 0.002, 20, 300);
   const int n = h.config().prbs;
@@ -330,7 +332,7 @@ ILM_TEST(dl_late_change) {
   push_layer_packets(h, layer_packets(h, second));
 
   SlotSpec third = spec_with(uplink_map(5, 2), ILM_GROUP_SIZE_2);
-  add_ue(third, 9, uplink_ue(0, n, 2, ILM_MOD_QAM16, ILM_MODE_CHASE, 8));
+  add_ue(third, 9, uplink_ue(0, n, 2, ILM_MOD_QAM16, uplink_mode, list_size));
   third.snr_db = 30;
   third.max_ber = 0.1;
   wait_write_page(h, 800000);
@@ -340,6 +342,13 @@ ILM_TEST(dl_late_change) {
   h.expect_irq(0, "LATE_JOB raised once for the late slot, and not for the next");
   h.expect_register(ILM_REG_LATE_TAG, uint32_t(first_map.tag), "LATE_TAG kept");
 }
+
+}  // namespace
+
+ILM_TEST(dl_late_change) { dl_late_slots(h, int(ILM_MODE_CHASE), 8); }
+
+// the same with the uplink slot in LMMSE mode
+ILM_TEST(dl_late_change_lmmse) { dl_late_slots(h, int(ILM_MODE_LMMSE), 1); }
 
 // one slot detected in decision-feedback mode and again, from the same estimates and samples, in Chase
 // mode with list size 1; the block's LLRs of the two slots must be equal
