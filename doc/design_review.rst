@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17. Each row gives the failing case, its severity, the fix now in the design, and the test or run that shows the fixed behaviour. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
+The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. Each row gives the failing case, its severity, the fix now in the design, and the test or run that shows the fixed behaviour. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -16,17 +16,17 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - A special slot committed as one slot cannot precode its downlink symbols until its own uplink estimates have arrived and every job has retired, well after the downlink air time.
      - critical
      - Slots are processing slots, taken in commit order. Software commits a special slot as two slots, downlink part first. A mixed symbol map remains legal and becomes active when all of its jobs retire. Downlink jobs come first in every job list.
-     - Not covered yet. The downlink path is not built, and downlink descriptors are dropped with reason DIRECTION.
+     - ``special_two_slots``: the downlink part flows before the uplink estimates arrive. ``special_mixed_slot`` (both configurations): one mixed slot switches direction, every sample and LLR bit-exact. ``ul_dl_special_back_to_back``.
    * - DR-02
      - Chase selection evaluated as eight full 8x8 sorted QRs costs about 6,000 complex MACs per job, so a full slot's weights take 82,000 to 109,000 cycles against 64,000.
      - critical
      - Candidate pivot norms come from a Schur-complement recursion, the full sorted QR of the triangular inverse runs once, and ``ilm_order`` is a pipeline of sections of at most 200 cycles each.
-     - Partly. ``make test-order`` measures 144 cycles per LMMSE job at 8 layers. The Chase sections are not built.
+     - ``make test-order`` measures the job interval per mode at 8 layers: 144 cycles LMMSE, 152 decision feedback and 187 Chase on average, with single Chase intervals up to 258 cycles. ``ref_weight_latency`` measures a full Chase slot's weights from the last estimate beat. The order unit still has far more than 32 complex multipliers, which is listed as a known issue.
    * - DR-03
      - With two layers and a full QPSK list, slicing the biased MMSE-DF value picks the inner 16QAM point where ML picks the outer one, so the decision differs from exhaustive ML.
      - major
      - Stages slice the unbiased value and drop the extended model's sigma^2 |b|^2 term, so the cost is the ML metric up to a common constant.
-     - Not covered yet. Decision feedback and Chase are not built.
+     - ``detect_two_layer_ml`` at both configurations against the model, and ``make test-model`` (``check_detect.py``): two layers with a full QPSK list against exhaustive ML for every modulation of the second layer, and list size 1 against a NumPy decision feedback.
    * - DR-04
      - Eight co-scheduled one-layer 256QAM UEs complete up to eight LLR beats from one vector, twice a four-beat credit, so the FIFO overflows under backpressure or the pipeline must stall.
      - major
@@ -36,7 +36,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - With per-PRB groups the Chase pipeline holds vectors of three groups, so a group-ahead coefficient stream overwrites coefficients still in use or stalls each group.
      - major
      - Each unit requests its own refill when it releases a cache entry, the weight store arbitrates its read port, and every stage selects its coefficients by the group marker carried with the vector.
-     - ``per_prb_line_rate``: distinct weights in every group, bit-exact, no input wait cycle inside the slot.
+     - ``per_prb_line_rate`` and ``detect_per_prb_line_rate``: distinct weights in every group, bit-exact, no input wait cycle inside the slot. ``make test-chase`` runs the detector's own line-rate case with a group change every 48 cycles.
    * - DR-06
      - A dropped descriptor leaves its PRBs' estimate blocks unmatched, so positional matching shifts every later slot's estimates, and one missing block hangs the slot.
      - critical
@@ -51,7 +51,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - A downlink-only slot never passes through ``ilm_llr``, so a drain condition taken at ``ilm_llr`` either swaps the banks with vectors in flight or never swaps.
      - major
      - A slot is drained when its last vector has reached its output FIFO in either direction and the LLR packers have flushed. The old active page is freed only then.
-     - Uplink drain by ``back_to_back``. The swap conditions are proved by ``make formal``. Consecutive downlink slots are not covered yet.
+     - ``dl_consecutive_scales``: consecutive downlink slots with different output scales, bit-exact. Uplink drain by ``back_to_back``. The swap conditions are proved by ``make formal``.
    * - DR-09
      - With all three pages in use, a descriptor write met two rules at once, and a repeated commit could run a slot twice.
      - minor
@@ -97,3 +97,8 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - major
      - Padded and zero-filled vectors are marked erased and give LLRs of value 0.
      - ``data_framing``: a short symbol.
+   * - DR-18
+     - Candidate costs taken as the sum of ``w |u - x|^2`` over the stages, on the unbiased values, differ from the ML metric by ``(1 - MSE) |u|^2 / c_M`` per stage after the first. That term depends on the candidate through its cancelled value, so list costs and max-log LLRs are off by up to about 20 LLR units on 4-layer 16QAM.
+     - major
+     - Each stage's metric also subtracts ``v |u|^2``, with the energy weight ``v = (1 - MSE) / c_M`` stored in the stage's own feedback field. Slicing and the fallback are unchanged.
+     - ``make test-model``: ``check_detect.py`` compares float64 candidate costs with the ML metric (within 2e-11) and the bit-accurate list detector with a NumPy list detector. ``detect_two_layer_ml`` and ``detect_modes`` at the top level.
