@@ -66,7 +66,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - The 400-cycle QR budget left out the initial column norms and the dependency stalls of the last steps.
      - minor
      - Column norms are computed in the load path, dot products use the unnormalized pivot and are scaled afterwards, and the wait for fresh norms is filled with the normalization of finished pivots.
-     - ``make test-qr`` measures 360 cycles per job at 8 layers, including tied column norms.
+     - ``make test-qr`` measures 366 cycles per job and lane at 8 layers, including tied column norms, and 183 cycles per job on average with two lanes.
    * - DR-12
      - A dropped descriptor's leftover estimate blocks arrive after its slot's jobs have all retired. They are taken as the next slot's estimates, that slot's real start-of-slot block then looks like a later slot's, and every following slot uses the previous slot's channels. When every descriptor of a slot is dropped, waiting for start of slot does not help.
      - critical
