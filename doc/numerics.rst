@@ -101,6 +101,10 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 
 .. include:: numerics/order.rst
 
+.. include:: numerics/order_detect.rst
+
 .. include:: numerics/store.rst
+
+.. include:: numerics/detect.rst
 
 .. include:: numerics/precoder.rst

@@ -13,6 +13,11 @@ rtl/ilm_io_rx.sv
 rtl/ilm_io_dl.sv
 rtl/ilm_io_tx.sv
 rtl/ilm_io.sv
+rtl/ilm_chase_metric.sv
+rtl/ilm_chase_fill.sv
+rtl/ilm_chase_list.sv
+rtl/ilm_chase_stage.sv
+rtl/ilm_chase.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
@@ -23,6 +28,10 @@ rtl/ilm_order_filter.sv
 rtl/ilm_order_gram.sv
 rtl/ilm_order_weight.sv
 rtl/ilm_order_inverse.sv
+rtl/ilm_order_pool.sv
+rtl/ilm_order_select.sv
+rtl/ilm_order_sort.sv
+rtl/ilm_order_stage.sv
 rtl/ilm_order_output.sv
 rtl/ilm_rsqrt_table.sv
 rtl/ilm_rsqrt.sv
