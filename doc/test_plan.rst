@@ -120,7 +120,7 @@ Design review
      - ``special_two_slots``, ``special_mixed_slot``, ``ul_dl_special_back_to_back``, ``special_slot_detect``
      - ``make test-top``, ``make test-top-ref``
    * - DR-02
-     - Cycles per LMMSE job measured by the order unit test. No test measures the Chase sections' cycle count, and ``ref_weight_latency`` is the only top-level figure.
+     - Job interval per mode at 8 layers measured by the order unit test. ``ref_weight_latency`` measures a full slot's weights at the top level.
      - ``make test-order``, ``make test-top-ref``
    * - DR-03
      - ``detect_two_layer_ml``
@@ -266,7 +266,7 @@ Gaps
 ----
 
 * Line and branch coverage is not measured, and the cover points above are not counted by a tool.
-* No unit test of ``ilm_order`` sets up post-sort ties, and no test measures the Chase sections' cycles per job (DR-02).
+* No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The interface specification does not say whether an APB access whose setup phase falls in the last quiet cycle after reset is served in its access phase. ``reset_apb_access_phase`` expects it to be.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
 * The accuracy targets are measured on the model only, never on the RTL.
