@@ -269,4 +269,5 @@ Gaps
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The interface specification does not say whether an APB access whose setup phase falls in the last quiet cycle after reset is served in its access phase. ``reset_apb_access_phase`` expects it to be.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
-* The accuracy targets are measured on the model only, never on the RTL.
+* The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.
+* The reset tests and the corner tests added for the downlink and the post-sort run at the implementation configuration only.
