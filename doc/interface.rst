@@ -3,7 +3,7 @@ Illimani-MIMO interface specification
 
 Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
 
-This release carries the uplink in LMMSE mode and the downlink datapath from ``s_axis_dl`` to ``m_axis_tx``. Downlink descriptors are accepted at commit and get their jobs. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
+Every uplink allocation is detected in the mode its descriptor names (LMMSE, BLAST-ordered MMSE decision feedback or Chase list), and every downlink allocation is precoded from its own estimates.
 
 Ports
 -----
