@@ -15,41 +15,44 @@ module ilm_qr_cmul
     output logic signed [PW-1:0] p_im
 );
 
-  localparam int unsigned LowW = 12;
-  localparam int unsigned HighW = BW - LowW;
+  localparam int unsigned LowW = 9;
+  localparam int unsigned MidW = 8;
+  localparam int unsigned MidShift = LowW;
+  localparam int unsigned HighShift = LowW + MidW;
   localparam int unsigned PartW = AW + LowW + 1;
 
-  // partial products, split on b
-  logic signed [PartW-1:0] rr_low;
-  logic signed [PartW-1:0] rr_high;
-  logic signed [PartW-1:0] ii_low;
-  logic signed [PartW-1:0] ii_high;
-  logic signed [PartW-1:0] ri_low;
-  logic signed [PartW-1:0] ri_high;
-  logic signed [PartW-1:0] ir_low;
-  logic signed [PartW-1:0] ir_high;
-  logic                    conj_1;
+  typedef logic signed [PartW-1:0] part_t;
+  typedef struct packed {
+    part_t low;
+    part_t mid;
+    part_t high;
+  } parts_t;
 
-  function automatic logic signed [PartW-1:0] times_low(logic signed [AW-1:0] a,
-                                                        logic [LowW-1:0] b_low);
-    return PartW'(a) * PartW'($signed({1'b0, b_low}));
+  // three partial products on slices of b keep the first stage within the clock
+  function automatic parts_t times(logic signed [AW-1:0] a, logic signed [BW-1:0] b);
+    parts_t out;
+    out.low  = PartW'(a) * PartW'($signed({1'b0, b[LowW-1:0]}));
+    out.mid  = PartW'(a) * PartW'($signed({1'b0, b[HighShift-1:MidShift]}));
+    out.high = PartW'(a) * PartW'($signed(b[BW-1:HighShift]));
+    return out;
   endfunction
 
-  function automatic logic signed [PartW-1:0] times_high(logic signed [AW-1:0] a,
-                                                         logic signed [HighW-1:0] b_high);
-    return PartW'(a) * PartW'(b_high);
+  function automatic logic signed [PW-1:0] combine(parts_t parts);
+    return (PW'(parts.high) <<< HighShift) + (PW'(parts.mid) <<< MidShift) + PW'(parts.low);
   endfunction
+
+  parts_t rr_parts;
+  parts_t ii_parts;
+  parts_t ri_parts;
+  parts_t ir_parts;
+  logic   conj_1;
 
   always_ff @(posedge clk) begin
-    rr_low  <= times_low(a_re, b_re[LowW-1:0]);
-    rr_high <= times_high(a_re, b_re[BW-1:LowW]);
-    ii_low  <= times_low(a_im, b_im[LowW-1:0]);
-    ii_high <= times_high(a_im, b_im[BW-1:LowW]);
-    ri_low  <= times_low(a_re, b_im[LowW-1:0]);
-    ri_high <= times_high(a_re, b_im[BW-1:LowW]);
-    ir_low  <= times_low(a_im, b_re[LowW-1:0]);
-    ir_high <= times_high(a_im, b_re[BW-1:LowW]);
-    conj_1  <= conj_a;
+    rr_parts <= times(a_re, b_re);
+    ii_parts <= times(a_im, b_im);
+    ri_parts <= times(a_re, b_im);
+    ir_parts <= times(a_im, b_re);
+    conj_1   <= conj_a;
   end
 
   // combine: conj(a) b = (ar br + ai bi) + j (ar bi - ai br)
@@ -58,10 +61,10 @@ module ilm_qr_cmul
   logic signed [PW-1:0] ri;
   logic signed [PW-1:0] ir;
 
-  assign rr = (PW'(rr_high) <<< LowW) + PW'(rr_low);
-  assign ii = (PW'(ii_high) <<< LowW) + PW'(ii_low);
-  assign ri = (PW'(ri_high) <<< LowW) + PW'(ri_low);
-  assign ir = (PW'(ir_high) <<< LowW) + PW'(ir_low);
+  assign rr = combine(rr_parts);
+  assign ii = combine(ii_parts);
+  assign ri = combine(ri_parts);
+  assign ir = combine(ir_parts);
 
   always_ff @(posedge clk) begin
     p_re <= conj_1 ? rr + ii : rr - ii;

@@ -786,20 +786,41 @@ module ilm_qr_core
   // saturations
 
   logic [1:0] saturation_seen;
+  logic [Layers-1:0][1:0] clipped_q;
+  logic [1:0] r_saturations_q;
+  logic c_saturation_q;
+  logic rsp_clip_q;
   logic [IncW-1:0] sat_total;
 
   always_comb begin
-    int unsigned total;
-    total = 0;
     saturation_seen = '0;
-    for (int bank = 0; bank < Layers; bank++) begin
-      total += int'(clipped[bank][0]) + int'(clipped[bank][1]);
-    end
-    if (total != 0) saturation_seen[op_3.buffer] = 1'b1;
+    if (clipped != '0) saturation_seen[op_3.buffer] = 1'b1;
     if (r_saturations != '0) saturation_seen[r_buffer] = 1'b1;
     if (c_saturation) saturation_seen[coef_write_buffer] = 1'b1;
     if (rsqrt_rsp_valid && rsp_exp_clip) saturation_seen[rsp_buffer] = 1'b1;
-    total += int'(r_saturations) + int'(c_saturation) + int'(rsqrt_rsp_valid && rsp_exp_clip);
+  end
+
+  // the count is summed a cycle after the clip flags, which sit at the end of the write path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clipped_q <= '0;
+      r_saturations_q <= '0;
+      c_saturation_q <= 1'b0;
+      rsp_clip_q <= 1'b0;
+    end else begin
+      clipped_q <= clipped;
+      r_saturations_q <= r_saturations;
+      c_saturation_q <= c_saturation;
+      rsp_clip_q <= rsqrt_rsp_valid && rsp_exp_clip;
+    end
+  end
+
+  always_comb begin
+    int unsigned total;
+    total = int'(r_saturations_q) + int'(c_saturation_q) + int'(rsp_clip_q);
+    for (int bank = 0; bank < Layers; bank++) begin
+      total += int'(clipped_q[bank][0]) + int'(clipped_q[bank][1]);
+    end
     sat_total = IncW'(total);
   end
 

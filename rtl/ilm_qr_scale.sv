@@ -156,6 +156,31 @@ module ilm_qr_scale
   entry_t selected;
   assign selected = diag_pop ? diag_head : dot_head;
 
+  // stage s: the popped entry and its scale, registered ahead of the wide products
+
+  logic s_valid;
+  logic s_diag;
+  entry_t s_entry;
+  logic [QrW-1:0] s_m;
+  logic [QrW-1:0] s_mu;
+  logic signed [ExpW-1:0] s_exp;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_valid <= 1'b0;
+    end else begin
+      s_valid <= diag_pop || dot_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s_diag <= diag_pop;
+    s_entry <= selected;
+    s_m <= scale_mant[selected.buffer];
+    s_mu <= scale_mu[selected.buffer];
+    s_exp <= scale_exp[selected.buffer];
+  end
+
   // stage a: partial products on 12-bit halves of m and mu
 
   logic a_valid;
@@ -172,28 +197,24 @@ module ilm_qr_scale
     if (!rst_n) begin
       a_valid <= 1'b0;
     end else begin
-      a_valid <= diag_pop || dot_pop;
+      a_valid <= s_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    logic [QrW-1:0] m;
-    logic [QrW-1:0] mu;
     logic signed [DotW-1:0] value;
-    m  = scale_mant[selected.buffer];
-    mu = scale_mu[selected.buffer];
-    a_diag <= diag_pop;
-    a_buffer <= selected.buffer;
-    a_step <= selected.step;
-    a_column <= selected.column;
-    a_exp <= scale_exp[selected.buffer];
-    a_zero <= (scale_exp[selected.buffer] == ZeroPivotExp);
+    a_diag <= s_diag;
+    a_buffer <= s_entry.buffer;
+    a_step <= s_entry.step;
+    a_column <= s_entry.column;
+    a_exp <= s_exp;
+    a_zero <= (s_exp == ZeroPivotExp);
     for (int part = 0; part < 2; part++) begin
-      value = (part == 0) ? selected.re : selected.im;
-      a_m_part[part][0]  <= PartW'(value) * PartW'($signed({1'b0, m[HalfW-1:0]}));
-      a_m_part[part][1]  <= PartW'(value) * PartW'($signed({1'b0, m[QrW-1:HalfW]}));
-      a_mu_part[part][0] <= PartW'(value) * PartW'($signed({1'b0, mu[HalfW-1:0]}));
-      a_mu_part[part][1] <= PartW'(value) * PartW'($signed({1'b0, mu[QrW-1:HalfW]}));
+      value = (part == 0) ? s_entry.re : s_entry.im;
+      a_m_part[part][0]  <= PartW'(value) * PartW'($signed({1'b0, s_m[HalfW-1:0]}));
+      a_m_part[part][1]  <= PartW'(value) * PartW'($signed({1'b0, s_m[QrW-1:HalfW]}));
+      a_mu_part[part][0] <= PartW'(value) * PartW'($signed({1'b0, s_mu[HalfW-1:0]}));
+      a_mu_part[part][1] <= PartW'(value) * PartW'($signed({1'b0, s_mu[QrW-1:HalfW]}));
     end
   end
 
