@@ -156,16 +156,16 @@ The array has ``Lmax`` complex MACs at 24 bits. Row ``i`` of a buffer belongs to
      - Value
      - Measured by
    * - Job interval of one lane at ``L = 8``, reference configuration, back to back
-     - 363 cycles
+     - 366 cycles
      - ``make test-qr``
    * - Job interval of two lanes at ``L = 8``, reference configuration, back to back
-     - 181.5 cycles on average
+     - 183 cycles on average
      - ``make test-qr``
    * - Job interval of one lane at ``L = 4``, implementation configuration, back to back
-     - 91 cycles
+     - 93 cycles
      - ``make test-qr``
    * - Job interval of two lanes at ``L = 4``, implementation configuration, back to back
-     - 45.5 cycles on average
+     - 46.5 cycles on average
      - ``make test-qr``
    * - Reciprocal square root latency
      - 10 cycles
