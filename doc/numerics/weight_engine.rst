@@ -23,7 +23,7 @@ and then ``e_acc = max(e_acc, e)``. The accumulators keep 5 fraction bits below 
 
 in units of ``y``, where ``g`` is 0, 1 or 2 for ``n`` equal to 1, 2 or 4, and 2 for ``n = 3``. A group whose blocks all have ``z = 1`` gives ``H = 0``, and a block with ``z = 1`` counts in ``n`` as a block of zeros.
 
-A group of 3 PRBs occurs only as the short last group of a carrier whose ``N`` is not a multiple of ``G = 4``. Its factor ``K_3`` scales each block by 4/3, to within a relative ``2^-21``, before the division by 4, so ``H`` is the mean of the three blocks. Groups of 1, 2 and 4 PRBs are exact as before.
+A group of 3 PRBs occurs only as the short last group of a carrier whose ``N`` is not a multiple of ``G = 4``. Its factor ``K_3`` scales each block by 4/3, to within a relative ``2^-21``, before the division by 4, so ``H`` is the mean of the three blocks. For groups of 1, 2 and 4 PRBs the division is exact.
 
 Noise level and normalization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
