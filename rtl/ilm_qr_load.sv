@@ -206,7 +206,7 @@ module ilm_qr_load
         end
         LOAD_SETUP: begin
           setup_count <= setup_count + 1'b1;
-          if (setup_count == 3'd4) state <= LOAD_PASS;
+          if (setup_count == 3'd5) state <= LOAD_PASS;
         end
         LOAD_PASS: begin
           if (pass_issue_done) state <= LOAD_FLUSH;
@@ -219,7 +219,8 @@ module ilm_qr_load
     end
   end
 
-  // stage 0 multiplies each part by K_n, which is 4/3 of 2^19 for a group of 3 PRBs
+  // stage 0 takes the beat, stage p multiplies each part by K_n, which is 4/3 of 2^19 for a
+  // group of 3 PRBs
 
   logic three;
   logic s0_valid;
@@ -230,7 +231,7 @@ module ilm_qr_load
   logic [ShiftW-1:0] s0_shift;
   logic [ColumnW-1:0] s0_column;
   logic [RowW-1:0] s0_row;
-  logic [PortsPerBeat-1:0][1:0][ProductW-1:0] s0_product;
+  logic [PortsPerBeat-1:0][1:0][SampleW:0] s0_value;
 
   assign three = (job.prb_count == 3'd3);
 
@@ -260,8 +261,43 @@ module ilm_qr_load
         re = '0;
         im = '0;
       end
-      s0_product[port][0] <= three ? ProductW'(re) * Third : ProductW'(re) <<< 19;
-      s0_product[port][1] <= three ? ProductW'(im) * Third : ProductW'(im) <<< 19;
+      s0_value[port][0] <= re;
+      s0_value[port][1] <= im;
+    end
+  end
+
+  logic p_valid;
+  logic p_write;
+  logic p_first;
+  logic p_up;
+  logic p_prb_start;
+  logic [ShiftW-1:0] p_shift;
+  logic [ColumnW-1:0] p_column;
+  logic [RowW-1:0] p_row;
+  logic [PortsPerBeat-1:0][1:0][ProductW-1:0] p_product;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p_valid <= 1'b0;
+    end else begin
+      p_valid <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p_write <= s0_write;
+    p_first <= s0_first;
+    p_up <= s0_up;
+    p_shift <= s0_shift;
+    p_prb_start <= s0_prb_start;
+    p_column <= s0_column;
+    p_row <= s0_row;
+    for (int port = 0; port < PortsPerBeat; port++) begin
+      for (int part = 0; part < 2; part++) begin
+        logic signed [ProductW-1:0] value;
+        value = ProductW'($signed(s0_value[port][part]));
+        p_product[port][part] <= three ? value * Third : value <<< 19;
+      end
     end
   end
 
@@ -281,23 +317,23 @@ module ilm_qr_load
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= s0_valid;
+      s1_valid <= p_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_write <= s0_write;
-    s1_first <= s0_first;
-    s1_up <= s0_up;
-    s1_shift <= s0_shift;
-    s1_prb_start <= s0_prb_start;
-    s1_column <= s0_column;
-    s1_row <= s0_row;
+    s1_write <= p_write;
+    s1_first <= p_first;
+    s1_up <= p_up;
+    s1_shift <= p_shift;
+    s1_prb_start <= p_prb_start;
+    s1_column <= p_column;
+    s1_row <= p_row;
     for (int port = 0; port < PortsPerBeat; port++) begin
       for (int part = 0; part < 2; part++) begin
         new_t scaled;
-        scaled = new_t'(round_product(s0_product[port][part]));
-        s1_new[port][part] <= s0_up ? scaled : round_new(scaled, s0_shift);
+        scaled = new_t'(round_product(p_product[port][part]));
+        s1_new[port][part] <= p_up ? scaled : round_new(scaled, p_shift);
       end
     end
   end
@@ -347,15 +383,15 @@ module ilm_qr_load
   always_ff @(posedge clk) begin
     if (state == LOAD_SETUP) begin
       unique case (setup_count)
-        3'd2: begin
+        3'd3: begin
           h_bits <= bit_length(magnitude_or);
           sigma_bits <= bit_length(QrW'(job.sigma_mant));
         end
-        3'd3: begin
+        3'd4: begin
           h_top <= ScaleW'(acc_exp) - ScaleW'(AccFraction) - ScaleW'(average_shift) + ScaleW'(h_bits);
           sigma_top <= sigma_exp + ScaleW'(sigma_bits);
         end
-        3'd4: begin
+        3'd5: begin
           logic signed [ScaleW-1:0] top;
           logic signed [ScaleW-1:0] sigma_shift;
           if (h_bits != '0 && (sigma_bits == '0 || h_top >= sigma_top)) top = h_top;
