@@ -198,7 +198,12 @@ package ilm_pkg;
     ILM_FRM_RX_INDEX    = 4'd7,
     ILM_FRM_RX_SHORT    = 4'd8,
     ILM_FRM_RX_LONG     = 4'd9,
-    ILM_FRM_RX_TIMEOUT  = 4'd10
+    ILM_FRM_RX_TIMEOUT  = 4'd10,
+    ILM_FRM_DL_NO_SOS   = 4'd11,
+    ILM_FRM_DL_EARLY_SOS = 4'd12,
+    ILM_FRM_DL_INDEX    = 4'd13,
+    ILM_FRM_DL_LENGTH   = 4'd14,
+    ILM_FRM_DL_TIMEOUT  = 4'd15
   } ilm_frm_e;
 
   localparam int unsigned IrqLateJob = 0;
@@ -336,6 +341,18 @@ package ilm_pkg;
     logic                                 last;
   } ilm_qr_word_t;
 
+  // precoder: a solved job, handed from the back-substitution to the scaling section
+
+  typedef struct packed {
+    ilm_job_t                         job;
+    logic signed [ExpW-1:0]           exponent;
+    logic [MaxLayers-1:0][LayerW-1:0] perm;
+    logic [4:0]                       lambda;
+    logic                             singular;
+    logic [31:0]                      omega_or;
+    logic                             bank;
+  } ilm_prec_job_t;
+
   // weight store
 
   typedef struct packed {
@@ -409,6 +426,7 @@ package ilm_pkg;
     logic                  next_valid;
     logic [3:0]            alloc;
     logic                  erased;
+    logic                  unallocated;
     logic                  first_of_group;
     logic                  last_of_symbol;
     logic                  last_of_slot;
