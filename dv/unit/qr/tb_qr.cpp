@@ -134,15 +134,28 @@ TbJob make_job(int layers, int group_size, const std::vector<cdouble>& h, double
   return job;
 }
 
-ilm::QrJobIn model_input(const TbJob& job) {
-  ilm::QrJobIn in = job.has_equivalent ? job.equivalent : job.in;
-  in.dir = job.dir ? ilm::kDirDl : ilm::kDirUl;
+ilm::QrJobIn with_dir(const ilm::QrJobIn& job_in, int dir) {
+  ilm::QrJobIn in = job_in;
+  in.dir = dir ? ilm::kDirDl : ilm::kDirUl;
   return in;
+}
+
+bool same_result(const ilm::QrResult& a, const ilm::QrResult& b, int layers) {
+  if (a.exponent != b.exponent || a.sigma != b.sigma || a.q1 != b.q1) return false;
+  for (int m = 0; m < layers; ++m) {
+    if (a.perm[m] != b.perm[m] || a.inv_r_mant[m] != b.inv_r_mant[m] ||
+        a.inv_r_exp[m] != b.inv_r_exp[m])
+      return false;
+    for (int k = 0; k < layers; ++k)
+      if (a.r[k][m] != b.r[k][m]) return false;
+  }
+  return true;
 }
 
 // A group of 3 PRBs accumulates v = rnd(699051 u, 14) per block. With the three blocks at one
 // exponent e, the sum x equals 32 (a1 + a2 + a3) + b, which a 4-PRB group with three blocks at e
-// and a fourth at e - 5 accumulates exactly, with the same g = 2. The model checks that group.
+// and a fourth at e - 5 accumulates exactly, with the same g = 2. The model's result for that
+// group cross-checks its own 3-PRB rule.
 void make_equivalent(TbJob& job) {
   const ilm::QrJobIn& in = job.in;
   ilm::QrJobIn eq = in;
@@ -709,10 +722,13 @@ class Bench {
     const TbJob& job = *expected_[port].front();
     expected_[port].pop_front();
     const int layers = job.in.layers;
-    ilm::QrResult model = ilm::qr_job(model_input(job));
+    ilm::QrResult model = ilm::qr_job(with_dir(job.in, job.dir));
     sat_expected_ += model.saturations;
     std::string name = "job " + std::to_string(job.seq) + " (" + job.label + ", L=" +
                        std::to_string(layers) + ", G=" + std::to_string(job.in.prbs.size()) + ")";
+    if (job.has_equivalent &&
+        !same_result(model, ilm::qr_job(with_dir(job.equivalent, job.dir)), layers))
+      fail(name + ": the model's 3-PRB average differs from the bench's equivalent 4-PRB group");
     size_t want = size_t(1 + layers + kPorts);
     if (words.size() != want) {
       fail(name + ": " + std::to_string(words.size()) + " words, expected " +
