@@ -77,7 +77,10 @@ int main(int argc, char** argv) {
   Activity total;
   uint64_t resets = 0;
   uint32_t reset_left = kResetCycles;
+  // a falling edge, so the asynchronous reset acts before the first clock samples any assertion
   top->clk = 0;
+  top->rst_n = 1;
+  top->eval();
   top->rst_n = 0;
   top->eval();
 
