@@ -86,11 +86,6 @@ module ilm_qr_core
     logic                       zero;
   } op_t;
 
-  function automatic product_t round_product(product_t value, logic [ShiftW-1:0] shift);
-    if (shift == '0) return value;
-    return (value >>> shift) + product_t'(value[shift-1'b1]);
-  endfunction
-
   function automatic part_t saturate(product_t value, output logic clipped);
     clipped = 1'b0;
     if (value > product_t'((1 << (QrW - 1)) - 1)) begin
@@ -550,15 +545,24 @@ module ilm_qr_core
     for (int bank = 0; bank < Layers; bank++) begin
       for (int part = 0; part < 2; part++) begin
         product_t value;
-        product_t rounded;
+        product_t shifted;
+        logic round_bit;
         value = (part == 0) ? product_t'($signed(product_re[bank])) :
             product_t'($signed(product_im[bank]));
-        rounded = round_product(value, op_3.shift);
+        shifted = value >>> op_3.shift;
+        round_bit = (op_3.shift != '0) && value[op_3.shift-1'b1];
+
+        // base - (shifted + round_bit) as one adder, the rounding bit folded into its carry
         if (op_3.kind == OP_UPDATE) begin
           result[bank][part*QrW+:QrW] = saturate(
-              product_t'($signed(base_3[bank][part*QrW+:QrW])) - rounded, clipped[bank][part]);
+            product_t'($signed(
+                base_3[bank][part*QrW+:QrW]
+            )) + ~shifted + product_t'(!round_bit),
+            clipped[bank][part]
+          );
         end else begin
-          result[bank][part*QrW+:QrW] = saturate(rounded, clipped[bank][part]);
+          result[bank][part*QrW+:QrW] =
+              saturate(shifted + product_t'(round_bit), clipped[bank][part]);
           if (op_3.zero) begin
             result[bank][part*QrW+:QrW] = '0;
             clipped[bank][part] = 1'b0;
