@@ -86,11 +86,6 @@ module ilm_qr_core
     logic                       zero;
   } op_t;
 
-  function automatic product_t round_product(product_t value, logic [ShiftW-1:0] shift);
-    if (shift == '0) return value;
-    return (value >>> shift) + product_t'(value[shift-1'b1]);
-  endfunction
-
   function automatic part_t saturate(product_t value, output logic clipped);
     clipped = 1'b0;
     if (value > product_t'((1 << (QrW - 1)) - 1)) begin
@@ -550,15 +545,24 @@ module ilm_qr_core
     for (int bank = 0; bank < Layers; bank++) begin
       for (int part = 0; part < 2; part++) begin
         product_t value;
-        product_t rounded;
+        product_t shifted;
+        logic round_bit;
         value = (part == 0) ? product_t'($signed(product_re[bank])) :
             product_t'($signed(product_im[bank]));
-        rounded = round_product(value, op_3.shift);
+        shifted = value >>> op_3.shift;
+        round_bit = (op_3.shift != '0) && value[op_3.shift-1'b1];
+
+        // base - (shifted + round_bit) as one adder, the rounding bit folded into its carry
         if (op_3.kind == OP_UPDATE) begin
           result[bank][part*QrW+:QrW] = saturate(
-              product_t'($signed(base_3[bank][part*QrW+:QrW])) - rounded, clipped[bank][part]);
+            product_t'($signed(
+                base_3[bank][part*QrW+:QrW]
+            )) + ~shifted + product_t'(!round_bit),
+            clipped[bank][part]
+          );
         end else begin
-          result[bank][part*QrW+:QrW] = saturate(rounded, clipped[bank][part]);
+          result[bank][part*QrW+:QrW] =
+              saturate(shifted + product_t'(round_bit), clipped[bank][part]);
           if (op_3.zero) begin
             result[bank][part*QrW+:QrW] = '0;
             clipped[bank][part] = 1'b0;
@@ -786,20 +790,41 @@ module ilm_qr_core
   // saturations
 
   logic [1:0] saturation_seen;
+  logic [Layers-1:0][1:0] clipped_q;
+  logic [1:0] r_saturations_q;
+  logic c_saturation_q;
+  logic rsp_clip_q;
   logic [IncW-1:0] sat_total;
 
   always_comb begin
-    int unsigned total;
-    total = 0;
     saturation_seen = '0;
-    for (int bank = 0; bank < Layers; bank++) begin
-      total += int'(clipped[bank][0]) + int'(clipped[bank][1]);
-    end
-    if (total != 0) saturation_seen[op_3.buffer] = 1'b1;
+    if (clipped != '0) saturation_seen[op_3.buffer] = 1'b1;
     if (r_saturations != '0) saturation_seen[r_buffer] = 1'b1;
     if (c_saturation) saturation_seen[coef_write_buffer] = 1'b1;
     if (rsqrt_rsp_valid && rsp_exp_clip) saturation_seen[rsp_buffer] = 1'b1;
-    total += int'(r_saturations) + int'(c_saturation) + int'(rsqrt_rsp_valid && rsp_exp_clip);
+  end
+
+  // the count is summed a cycle after the clip flags, which sit at the end of the write path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clipped_q <= '0;
+      r_saturations_q <= '0;
+      c_saturation_q <= 1'b0;
+      rsp_clip_q <= 1'b0;
+    end else begin
+      clipped_q <= clipped;
+      r_saturations_q <= r_saturations;
+      c_saturation_q <= c_saturation;
+      rsp_clip_q <= rsqrt_rsp_valid && rsp_exp_clip;
+    end
+  end
+
+  always_comb begin
+    int unsigned total;
+    total = int'(r_saturations_q) + int'(c_saturation_q) + int'(rsp_clip_q);
+    for (int bank = 0; bank < Layers; bank++) begin
+      total += int'(clipped_q[bank][0]) + int'(clipped_q[bank][1]);
+    end
     sat_total = IncW'(total);
   end
 
