@@ -91,12 +91,13 @@ module ilm_wstore
 
   // read arbitration
 
-  logic [ReaderW-1:0] rr_next;
-  logic [ReaderW-1:0] grant_index;
-  logic               grant_any;
-  logic               stream_busy;
-  logic               stream_ending;
-  logic               take;
+  logic [  ReaderW-1:0] rr_next;
+  logic [  ReaderW-1:0] grant_index;
+  logic                 grant_any;
+  logic [WsReaders-1:0] grant_readers;
+  logic                 stream_busy;
+  logic                 stream_ending;
+  logic                 take;
 
   always_comb begin
     grant_any   = 1'b0;
@@ -111,22 +112,30 @@ module ilm_wstore
     end
   end
 
+  // a reader waiting for the record region of the granted group joins the grant, so the
+  // combiner and the list detector take the two record words from one read
+  always_comb begin
+    for (int reader = 0; reader < WsReaders; reader++) begin
+      grant_readers[reader] = ReaderW'(reader) == grant_index || (req_valid[reader]
+          && req[grant_index].region == ILM_WS_RECORD && req[reader].region == ILM_WS_RECORD
+          && req[reader].group == req[grant_index].group);
+    end
+  end
+
   // a new request starts in the cycle the previous one issues its last word
   assign take = grant_any && (!stream_busy || stream_ending);
 
-  always_comb begin
-    req_ready = '0;
-    req_ready[grant_index] = take;
-  end
+  assign req_ready = take ? grant_readers : '0;
 
   // read stream
 
-  logic           [ ReaderW-1:0] st_reader;
-  logic           [   AddrW-1:0] st_base;
-  logic           [WordIdxW-1:0] st_word;
-  logic           [WordIdxW-1:0] st_last_word;
-  logic           [  GroupW-1:0] st_group;
-  ilm_ws_region_e                st_region;
+  logic           [  ReaderW-1:0] st_reader;
+  logic           [WsReaders-1:0] st_readers;
+  logic           [    AddrW-1:0] st_base;
+  logic           [ WordIdxW-1:0] st_word;
+  logic           [ WordIdxW-1:0] st_last_word;
+  logic           [   GroupW-1:0] st_group;
+  ilm_ws_region_e                 st_region;
 
   assign stream_ending = stream_busy && st_word == st_last_word;
 
@@ -136,11 +145,13 @@ module ilm_wstore
       rr_next <= '0;
       st_word <= '0;
       st_reader <= '0;
+      st_readers <= '0;
     end else begin
       if (take) begin
         stream_busy <= 1'b1;
         st_word <= '0;
         st_reader <= grant_index;
+        st_readers <= grant_readers;
         rr_next <= (grant_index == ReaderW'(WsReaders - 1)) ? '0 : grant_index + 1'b1;
       end else if (stream_ending) begin
         stream_busy <= 1'b0;
@@ -189,21 +200,24 @@ module ilm_wstore
 
   // response
 
-  logic                          out_valid;
-  logic                          out_bank;
-  logic           [ ReaderW-1:0] out_reader;
-  logic           [  GroupW-1:0] out_group;
-  logic           [WordIdxW-1:0] out_word;
-  logic                          out_last;
-  ilm_ws_region_e                out_region;
+  logic                           out_valid;
+  logic                           out_bank;
+  logic           [  ReaderW-1:0] out_reader;
+  logic           [WsReaders-1:0] out_readers;
+  logic           [   GroupW-1:0] out_group;
+  logic           [ WordIdxW-1:0] out_word;
+  logic                           out_last;
+  ilm_ws_region_e                 out_region;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
-      out_reader <= '0;
+      out_valid   <= 1'b0;
+      out_reader  <= '0;
+      out_readers <= '0;
     end else begin
-      out_valid  <= stream_busy;
-      out_reader <= st_reader;
+      out_valid   <= stream_busy;
+      out_reader  <= st_reader;
+      out_readers <= st_readers;
     end
   end
 
@@ -218,25 +232,24 @@ module ilm_wstore
   end
 
   always_comb begin
-    rsp_valid = '0;
-    rsp_valid[out_reader] = out_valid;
+    rsp_valid = out_valid ? out_readers : '0;
     rsp.group = out_group;
-    rsp.word = out_word;
-    rsp.data = bank_rdata[out_bank];
-    rsp.last = out_last;
+    rsp.word  = out_word;
+    rsp.data  = bank_rdata[out_bank];
+    rsp.last  = out_last;
   end
 
 `ifndef SYNTHESIS
-  logic                seen_retire;
-  logic [    SeqW-1:0] prev_retire_seq;
-  logic                rsp_open;
-  logic [ ReaderW-1:0] rsp_reader;
-  logic [WordIdxW-1:0] rsp_word;
+  logic                 seen_retire;
+  logic [     SeqW-1:0] prev_retire_seq;
+  logic                 rsp_open;
+  logic [WsReaders-1:0] rsp_readers;
+  logic [ WordIdxW-1:0] rsp_word;
 
-  logic                write_open;
-  logic [    SeqW-1:0] write_open_seq;
-  logic                seen_job;
-  logic [    SeqW-1:0] last_job_seq;
+  logic                 write_open;
+  logic [     SeqW-1:0] write_open_seq;
+  logic                 seen_job;
+  logic [     SeqW-1:0] last_job_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,7 +272,7 @@ module ilm_wstore
       seen_retire <= 1'b0;
       prev_retire_seq <= '0;
       rsp_open <= 1'b0;
-      rsp_reader <= '0;
+      rsp_readers <= '0;
       rsp_word <= '0;
     end else begin
       if (retire) begin
@@ -267,9 +280,9 @@ module ilm_wstore
         prev_retire_seq <= retire_seq;
       end
       if (out_valid) begin
-        rsp_open   <= !out_last;
-        rsp_reader <= out_reader;
-        rsp_word   <= out_word;
+        rsp_open <= !out_last;
+        rsp_readers <= out_readers;
+        rsp_word <= out_word;
       end
     end
   end
@@ -305,13 +318,27 @@ module ilm_wstore
       write_valid |-> write.group < GroupW'(Cfg.prbs) && write.word < 7'(Stride));
   ilm_wstore_req_group_range :
   assert property (@(posedge clk) disable iff (!rst_n) take |-> req[grant_index].group < GroupW'(Cfg.prbs));
+  ilm_wstore_grant_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0);
+  ilm_wstore_grant_one_region :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !$onehot(
+      grant_readers
+  ) |-> req[grant_index].region == ILM_WS_RECORD);
+  // only a record region is shared, so every other stream goes to exactly one reader
   ilm_wstore_rsp_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rsp_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_region != ILM_WS_RECORD |-> $onehot(
+      rsp_valid
+  ));
+  ilm_wstore_rsp_reader :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> rsp_valid[out_reader]);
+  ilm_wstore_record_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) take && !$onehot(grant_readers));
   ilm_wstore_rsp_first :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !rsp_open |-> out_word == '0);
   ilm_wstore_rsp_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_open |-> out_valid && out_reader == rsp_reader && out_word == rsp_word + 1'b1);
+      rsp_open |-> out_valid && out_readers == rsp_readers && out_word == rsp_word + 1'b1);
   ilm_wstore_rsp_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_last == (out_word == region_last(
@@ -324,6 +351,10 @@ module ilm_wstore
   ));
 
   for (genvar reader = 0; reader < WsReaders; reader++) begin : g_req_check
+    ilm_wstore_grant_same_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        take && grant_readers[reader] |-> req[reader].region == req[grant_index].region
+        && req[reader].group == req[grant_index].group);
     ilm_wstore_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[reader] && !req_ready[reader] |=> req_valid[reader] && $stable(

@@ -103,7 +103,7 @@ Stage 0 lists the candidates once per vector. It ranks the levels of each dimens
    * - ``ilm_llr``, per bit lane
      - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
 
-The terms of a group are read once through the weight store's port (``WsReadChase``) into one of two entries, feedback region first and record region second, the second asked for as soon as the first is granted, when the first vector of the previous group arrives, or at the start of a slot for its first group. The entry is published when its last word arrives, and each stage copies its own feedback row, layer terms and shift into its buffer for that entry a fixed number of cycles later, equal to the stage's distance from the input. Since the pipeline never stalls, the copy lands after the last vector that used the replaced terms has left the stage and before the first vector of the new group reaches it, even though the pipeline holds vectors of up to three groups. An entry is not refilled while any stage copy of it is still due. The output buffer copies the layer records, mode, layer count and order in the same way and hands them to ``ilm_llr`` with each vector, so ``ilm_llr`` does not read the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
+The terms of a group are read once through the weight store's port (``WsReadChase``) into one of two entries, feedback region first and record region second, the second asked for as soon as the first is granted, when the first vector of the previous group arrives, or at the start of a slot for its first group. The record words come from the read that also serves the combiner when the two record requests meet, as described under the weight store's read port. The entry is published when its last word arrives, and each stage copies its own feedback row, layer terms and shift into its buffer for that entry a fixed number of cycles later, equal to the stage's distance from the input. Since the pipeline never stalls, the copy lands after the last vector that used the replaced terms has left the stage and before the first vector of the new group reaches it, even though the pipeline holds vectors of up to three groups. An entry is not refilled while any stage copy of it is still due. The output buffer copies the layer records, mode, layer count and order in the same way and hands them to ``ilm_llr`` with each vector, so ``ilm_llr`` does not read the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
 
 ``ilm_llr`` gathers the four pairs of a vector, orders the candidates by cost, and for each bit takes the first candidate in that order whose bit differs from the best one as the counter-hypothesis. The fallback uses the LMMSE PAM distances of the best candidate's ``u``, less the distance change between the nearest level and the best candidate's level in the list layer of Chase vectors.
 
@@ -118,7 +118,10 @@ The terms of a group are read once through the weight store's port (``WsReadChas
      - 4.000 cycles
      - ``make test-chase``
    * - Input wait at the top level, reference configuration, LMMSE slot of one-PRB groups at line rate
-     - 1,629 cycles per slot
+     - 0 cycles per slot
      - ``make test-top-ref`` (``per_prb_line_rate``)
+   * - Input wait at the top level, reference configuration, decision-feedback and Chase slots of one-PRB groups at line rate
+     - 0 cycles per slot
+     - ``make test-top-ref`` (``detect_per_prb_line_rate``, ``ref_full_slot``)
 
-The specification's limit is one vector every 4 cycles with no input wait inside a slot. The top level misses it in the reference configuration, where the combiner's 34 words and the detector's 10 words of every group leave the store port too little slack in a 48-cycle group.
+The specification's limit is one vector every 4 cycles with no input wait inside a slot.

@@ -25,6 +25,32 @@ Each bank holds one record of ``ws_stride`` 288-bit words per PRB group, at word
 
 An uplink job writes the filter, feedback and record regions of its group, and a downlink job writes the precoder region. A group that has both an uplink and a downlink allocation in one slot therefore keeps both sets of terms.
 
+Read port
+~~~~~~~~~
+
+The active bank has one read port, which the combiner (``WsReadSfa``) and the list detector (``WsReadChase``) share. A reader asks for one region of one group and receives its words in order, one per cycle, starting two cycles after the grant. Regions are streamed back to back, and the next grant is given in the cycle the previous region issues its last word. Requests are granted round robin. A reader that asks for the record region of the same group as the granted record request joins that grant, so both readers receive the two record words of one read.
+
+Each reader keeps the terms of two groups. When the first vector of a group reaches a reader, the reader asks for the next group's regions as soon as no vector or stage copy still reads its other entry, and at the start of a slot it asks for the slot's first group. No word is written into an entry that is still read. The combiner asks for its filter region and then its record region, and the list detector for its feedback region and then its record region. In a downlink slot the combiner reads only the precoder region.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Words per group
+     - Reference configuration
+     - Implementation configuration
+   * - Combiner (filter and record)
+     - 34
+     - 6
+   * - List detector (feedback and record)
+     - 10
+     - 6
+   * - Port busy, record read shared
+     - 42
+     - 10
+
+With one-PRB groups a group lasts 48 cycles (12 vectors of 4 cycles), so the port is busy 42 of every 48 cycles in the reference configuration. At line rate the list detector's feedback stream follows the combiner's filter stream, and the two record requests meet while it is read. Without the shared read the port would be busy 44 cycles per group, and a group's terms would arrive too late for its first vector.
+
 Detection stages
 ~~~~~~~~~~~~~~~~
 
