@@ -1,33 +1,32 @@
 # Illimani-MIMO
 
-Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz NR TDD carrier on a 32T32R radio. In uplink symbols it combines 32 receive ports into up to 8 layers and returns soft bits up to 256QAM to the LDPC decoder. In downlink symbols the same complex multiply array precodes up to 8 layers onto 32 ports. Weights are computed a slot ahead from the channel estimates, per PRB group, into two weight banks that swap at slot boundaries. The block runs on one 368.64 MHz clock and takes one 32-port vector every 4 cycles.
+Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz NR TDD carrier on a 32T32R radio. In uplink symbols it combines 32 receive ports into up to 8 layers, detects them by linear MMSE, BLAST-ordered MMSE decision feedback or Chase list detection, and returns soft bits up to 256QAM to the LDPC decoder. In downlink symbols the same complex multiply array applies a regularized zero-forcing precoder to up to 8 layers and drives 32 ports. Weights are computed a slot ahead from the channel estimates, per PRB group, into two weight banks that swap at slot boundaries. The block runs on one 368.64 MHz clock and takes one 32-port vector every 4 cycles.
 
 ```
-            APB ──► ilm_regs ──► ilm_sched ──────────────────────┐ slot and job control
-                       ▲  irq      │ allocation tables            ▼
- s_axis_ce ──► ilm_io ─┼──────► ilm_qr ──► ilm_order ──► ilm_wstore (bank A, bank B)
-                       │          ▲ ilm_rsqrt                     │ group coefficients
- s_axis_rx ──► ilm_io ─┴──► ilm_sfa ──────────────► ilm_llr ──► ilm_io ──► m_axis_llr
- s_axis_dl ──► ilm_io (held)                                   ilm_io ──► m_axis_tx (idle)
+            APB ──► ilm_regs ──► ilm_sched ─────────────────────────────────┐ slot and job control
+                       ▲  irq      │ allocation tables                       ▼
+ s_axis_ce ──► ilm_io ─┼──► ilm_qr lane 0 ─┐              ┌► ilm_order (UL) ─┐
+                       │    ilm_qr lane 1 ─┴► ilm_qr_route ┤                  ├► ilm_ws_merge ► ilm_wstore
+                       │     (shared ilm_rsqrt)            └► ilm_prec  (DL) ─┘   (bank A, bank B)
+                       │                                                                │ group terms
+ s_axis_rx ──► ilm_io ─┴──► ilm_sfa ──► ilm_chase ──► ilm_llr ──► ilm_io ──► m_axis_llr │
+ s_axis_dl ──► ilm_io ─────► ilm_sfa ─────────────────────────► ilm_io ──► m_axis_tx  ◄─┘
 ```
 
 ## Features
 
-This release carries the uplink in LMMSE mode end to end:
-
-- APB registers, three descriptor pages with COMMIT, malformed-descriptor checks, allocation groups with co-scheduled UEs, interrupts and saturation counters;
-- channel-estimate ingest matched by slot tag, direction and PRB, with group averaging over 1, 2 or 4 PRBs;
-- one sorted modified Gram-Schmidt QR lane on the MMSE extended matrix, with a shared table-and-Newton reciprocal square root;
-- the LMMSE filter with a correction for the loss of orthogonality of the 24-bit QR, per-layer SINR and LLR weights;
-- double-buffered weight banks that swap only when the pending slot's jobs have retired and the active slot has drained;
-- the combining array (ports x layers / 4 complex MACs), max-log LLRs in NR bit order, and per-UE LLR packing with TDEST, TKEEP and TLAST;
-- framing recovery on every port: start-of-slot resynchronization, zero fill of lost symbols, erased padding, an idle timeout, and reset in mid-traffic.
-
-Decision feedback, the Chase list detector, the precoder and the second QR lane are not built yet. Downlink descriptors are dropped at commit with reason DIRECTION, `s_axis_dl` holds `tready` low and `m_axis_tx` never asserts `tvalid`.
+- APB registers, three descriptor pages with COMMIT, malformed-descriptor checks for every field, uplink and downlink allocation groups with co-scheduled UEs, interrupts and saturation counters (combiner, LLR clipping, downlink clipping, weight engine, list detector).
+- Channel-estimate ingest matched by slot tag, direction and PRB, with group averaging over 1, 2 or 4 PRBs (and a short last group of any length), conjugated loads and `sqrt(alpha)` for downlink jobs.
+- Two sorted modified Gram-Schmidt QR lanes on the extended matrix, sharing one table-and-Newton reciprocal square root, with results routed in job sequence order.
+- The order unit: the LMMSE filter with a correction for the loss of orthogonality of the 24-bit QR; the BLAST post-sort, unit-triangular feedback terms and unbiased front-end filter for decision feedback; the list layer of Selection Algorithm #1 through a Schur-complement recursion for Chase mode.
+- The precoder: `W = Q1 R^-H` by back-substitution, layer amplitudes and per-port power normalization by `beta = min(1, sqrt(Plimit / max P))`.
+- Double-buffered weight banks written in job sequence order, which swap only when the pending slot's jobs have retired and the active slot has drained in both directions.
+- The combining array (ports x layers / 4 complex MACs) for uplink combining and downlink precoding, the list detector (eight stages, two candidates per cycle each, fixed work per vector) with an ML-consistent cost, max-log LLRs with the fallback for bits without a counter-hypothesis, in NR bit order, and per-UE LLR packing with TDEST, TKEEP and TLAST.
+- Framing recovery on every port: start-of-slot resynchronization, zero fill of lost symbols, erased padding, an idle timeout, mixed uplink and downlink symbol maps, and reset in mid-traffic.
 
 ## Configurations
 
-The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) is the product. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build.
+The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 32 order-unit and 8 precoder multipliers) is the product. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build.
 
 ## Layout
 
@@ -35,10 +34,10 @@ The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The r
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file, file lists, the generated rsqrt table and its generator in `rtl/gen/` |
 | `include/ilm_regs.h` | register header for software and the testbench |
-| `doc/` | interface, numerics, design review and formal documents (reStructuredText) |
-| `dv/model/` | C++ reference model, float64 and bit-accurate, and the channel generator |
+| `doc/` | interface, numerics, design review, test plan and formal documents (reStructuredText) |
+| `dv/model/` | C++ reference model, float64 and bit-accurate, the channel generator and the accuracy measurements |
 | `dv/tb/` | C++ Verilator harness and top-level tests |
-| `dv/unit/` | testbenches of the QR lane and the order unit |
+| `dv/unit/` | testbenches of the QR lanes, the order unit, the list detector, the precoder, the combiner's downlink arithmetic and the coefficient cache |
 | `dv/py/` | NumPy, SciPy and py3gpp checks |
 | `dv/mutants/` | mutant table (deliberate test bugs) and its scripts |
 | `dv/tests/` | seeds and case lists, and the known-issues list of failing tests |
@@ -53,7 +52,7 @@ The test command, which `.ci/run` calls after installing what it needs, is:
 make lint elab test mutants
 ```
 
-Other targets: `make accuracy` (LMMSE accuracy against the float64 model), `make formal`, `make synth` and `make pnr` (OpenROAD flow, outside CI). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+`make test` runs every unit and top-level test target side by side and closes with `N passed, N failed`. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), `make formal`, `make eqy-ilm_sfa`, `make synth` and `make pnr` (OpenROAD flow, outside CI). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
 ## Measured results
 
@@ -61,42 +60,60 @@ Each figure is the one printed by the make target named beside it, at the config
 
 | Figure | Limit | Measured | Target |
 |---|---|---|---|
-| QR lane, cycles per 40 x 8 job, back to back (reference) | 400 | 360 | `make test-qr` |
-| Order unit, cycles per job at 8 layers (reference) | 200 | 144 | `make test-order` |
-| Input wait cycles in a full 273-PRB, 8-layer, 256QAM, per-PRB slot, LLR port ready (reference) | 0 | 0 | `make test-top-ref` (`ref_full_slot`) |
-| Input wait cycles in a per-PRB slot at line rate (implementation) | 0 | 0 | `make test-top` (`per_prb_line_rate`) |
-| Uplink weights of a full slot, cycles from the first accepted estimate beat, estimates at line rate (reference) | 64,000 | 98,824 (missed) | `make test-top-ref` (`ref_weight_latency`) |
+| QR lane, cycles per 40 x 8 job, back to back (reference) | 400 | 366 per lane, 183 on average with two lanes | `make test-qr` |
+| Order unit, cycles per job at 8 layers (reference) | 200 | LMMSE 144, decision feedback 151.9, Chase (list of 8) 186.9 on average, single Chase intervals up to 258 | `make test-order` |
+| Precoder, cycles per job at 32 ports and 8 layers (reference) | 200 | 151.2 on average, longest single interval 176 | `make test-prec` |
+| List detector, cycles per vector with a group change every 48 cycles | 4 | 4.000 | `make test-chase` |
+| Uplink weights of a full 273-PRB Chase slot, cycles from the last estimate beat (reference) | 64,000 | 2,209 | `make test-top-ref` (`ref_weight_latency`) |
+| The same, from the first accepted estimate beat, estimates at line rate (reference) | 64,000 | 53,972 | `make test-top-ref` (`ref_weight_latency`) |
+| Input wait cycles in a full 273-PRB, 8-layer, 256QAM, list-of-8, per-PRB Chase slot, LLR port ready (reference) | 0 | 0 | `make test-top-ref` (`ref_full_slot`, also under LLR backpressure in `ref_full_slot_backpressure`) |
+| Input wait cycles in per-PRB LMMSE, decision-feedback and Chase slots at line rate (reference) | 0 | 0 | `make test-top-ref` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
+| Input wait cycles in a per-PRB slot at line rate (implementation) | 0 | 0 | `make test-top` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
 | LMMSE per-layer SINR against float64, worst deviation up to 30 dB (32 ports, 8 layers, Kronecker channels at 4 to 30 degrees) | 0.1 dB | 0.042 dB | `make accuracy` |
-| Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.52 of bound | `make test-qr` |
-| Bank handover and in-order retirement | proved | proved unbounded (k-induction, k = 4) at 8 ports, 2 layers, 4 PRBs | `make formal` |
-| Mutants (deliberate test bugs) killed | every enabled row | 24 of 24 enabled; of the 30 rows, 2 are waived as equivalent and 4 survive (see known issues) | `make mutants` |
+| Uncoded BER at 1e-3, bit-accurate against float64 of the same mode, 64QAM 4 layers and 16QAM 8 layers, 4 and 15 degrees | 0.25 dB | worst +0.190 dB (Chase, 64QAM, 4 degrees); LMMSE -0.022 to 0, decision feedback -0.106 to +0.013 | `make accuracy` |
+| Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 98.72 % (missed) | `make accuracy` |
+| Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
+| Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
+| Bank handover, in-order retirement, in-order routing of two QR lanes | proved | proved unbounded (k-induction, k = 4) at small sizes | `make formal` |
+| Mutants (deliberate test bugs) killed | every enabled row | MUTANTS | `make mutants` |
 
-Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth`, stock flow with `SYNTH_ARGS = -noabc`):
+The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-| Unit | Cells | Area (um^2) | Worst setup slack (ps) |
-|---|---|---|---|
-| `ilm_qr` (one lane with its rsqrt) | 272,913 | 32,519 | -222 (missed) |
-| `ilm_sfa` | 89,246 | 11,586 | +609 |
-| `ilm_order` (with its rsqrt and the orthogonality correction) | 518,986 | 71,608 | +65 |
+Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`). Multipliers are counted as generic `$mul` cells or by hand from the RTL where no synthesis ran:
 
-The whole top level and place-and-route were not run this release.
+| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Layout |
+|---|---|---|---|---|---|
+| `ilm_qr` (one lane) | 295,253 | 35,169 | -112 (missed) | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | reduced size needed |
+| `ilm_order` | ORDER | | | about 43 complex in all, by hand (16 complex in the pool, the rest in the LMMSE sections) | reduced size needed |
+| `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | reduced size needed |
+| `ilm_chase` | CHASE | | | | reduced size needed |
+| `ilm_sfa` | 129,055 | 16,484 | +673 | 8 complex MACs (32 real 16 x 18) and 8 real 19 x 16 for the downlink scale | reduced size needed |
+| `ilm_io` | 84,163 | 12,877 | +862 | none | reduced size needed |
+| `ilm_sched` | 40,392 | 5,542 | +119 | none | implementation configuration |
+| `ilm_llr` (before the list detector's rewrite) | 41,580 | 5,250 | +572 | | implementation configuration |
+| `ilm_regs` | 26,618 | 3,488 | +542 | none | implementation configuration |
+| `ilm_wstore` | 3,992 and 8 `fakeram7_256x256` | 22,463 | +822 | none | implementation configuration |
+
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and is laid out at a reduced size of the same configuration struct. PNR
 
 ## Known issues
 
-Features not yet built, targets missed and weaknesses found, each with its reason. Failing tests are also listed in `dv/tests/known_issues.txt`, which the test runner reads, so they are reported without failing CI.
+Targets missed and weaknesses found, each with its reason. Failing tests are also listed in `dv/tests/known_issues.txt`, which the test runners read, so they are reported without failing CI.
 
 | Item | Reason |
 |---|---|
-| Decision feedback, Chase list detection, the LLR fallback for bits without a counter-hypothesis | Not built yet. Descriptors with these modes are detected as LMMSE. The BER and LLR accuracy targets that depend on them are not measured. |
-| Downlink precoder (`ilm_prec`), `s_axis_dl`, `m_axis_tx` | Not built yet. Downlink descriptors are dropped with reason DIRECTION and downlink symbols are treated as empty. The downlink EVM target is not measured. Design-review rows DR-01, DR-03 and the downlink half of DR-08 have no test yet. |
-| Uplink weight latency, `ref_weight_latency` | 98,824 cycles against the specification's 64,000 from the first estimate beat. Only one of the two QR lanes is built, and one lane at 360 cycles per job cannot keep up with 273 jobs. |
-| Cells per unit | Every unit synthesized so far is above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table). The scheduler's three allocation tables alone gave about 46,000 cells in a generic synthesis. |
-| QR lane timing | -222 ps worst setup slack at the slow corner after two synthesis runs. The path forms the magnitude of a 79-bit projection coefficient and its bit length in one cycle (`ilm_qr_scale`), and needs a second stage. |
-| Mutants m11, m13, m18 and m26 | They survive their tests and are kept out of the CI run. m11 and m18 look equivalent, m13 and m26 need a QR case with column norms one unit apart. No equivalence proof was run for any of them. |
+| Weight-store read port at the reference line rate | With one-PRB groups at 32 ports and 8 layers the port is busy 42 of every 48 cycles, because the combiner and the list detector share one read of the record words. The sharing happens because both record requests wait at the same moment at line rate; no grant rule forces it, so a change of pipeline latency could bring back 44 words per group and an input stall. The grant path was not synthesized after this change. |
+| Pre-clip LLR accuracy | 98.72 % of LLRs within 2 LSB against the specification's 99 %. The misses are LLRs far outside the 8-bit range on 4-degree channels at 30 to 36 dB per port, where the 9 fraction bits of the combiner output limit their precision. Every LLR whose float64 value lies within the 8-bit range agrees. `make accuracy` reports the miss and does not count it. |
+| Order-unit multipliers | The specification's pool of about 32 complex multipliers (16 at the implementation configuration) is built for the decision-feedback and Chase sections only. The LMMSE sections keep their own multipliers, so the unit has about 43 complex multipliers at the implementation configuration, and the selection and post-sort run in three and two engines that take jobs in turn. Single Chase job intervals reach 258 cycles at 8 layers, although the average is 186.9. |
+| Reference elaboration | `make elab-ref` took about 11 minutes and peaked near 15 GB in one run, probably for the order unit's selection engines at 8 layers, so `.ci/run` runs it alone. |
+| QR lane timing | -112 ps worst setup slack at the slow corner in the committed RTL, after four synthesis runs that cleared the scaler, the MAC products and the load path. The best run reached -40 ps. The remaining path is the square of the reciprocal square root response in `ilm_qr_core`, which starts at a unit input with 30 % of the period as input delay. |
+| Cells per unit | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table). The whole `ilm_top` was not synthesized, because it is several times the size that synthesis and timing can handle on one 24 GB machine. |
+| APB access in the last quiet cycle after reset (`reset_apb_access_phase`) | An APB read whose setup phase falls in the last quiet cycle after reset, so that its access phase falls in the first allowed cycle, is completed one cycle late. The interface specification does not yet state the outcome of a setup phase inside the quiet cycles. |
+| Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
+| Mutant m11 | Survives its test. eqy proves 5,042 of 5,051 partitions of `ilm_sfa` equal and finds a counterexample in the other nine only from an idle cycle at phase 3, which the design never produces. The row stays disabled. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The 16-bit combiner output saturates. Counted in `SFA_SAT`. |
-| Short groups of 3 PRBs | The group average scales H by 3/4. Neither configuration can produce such a group. |
-| Formal environment | The proofs assume the order unit writes jobs in sequence order and that the datapath has no refill in flight when it reports a slot done. Neither assumption is proved. |
-| Input buffer area | The 54-beat uplink input buffer maps onto four 128 x 64 register-file macros that are mostly unused. |
-| Timing of `ilm_sched`, `ilm_io`, `ilm_llr`, `ilm_wstore`, `ilm_regs` | Not synthesized this release. The scheduler's allocation-table read is combinational into `ilm_io`. |
-| CI run time | `.ci/run` took 18 minutes on 8 cores, most of it in the mutant runs and the reference-configuration elaboration. On 2 cores it is expected to exceed the 10-minute aim. |
+| Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. |
+| Coverage | No `make coverage` target yet, so line and branch coverage and the test plan's cover points are not measured. |
+| Input buffer area | The 54-beat uplink input buffer maps onto register-file macros that are mostly unused, and the downlink input buffer is 4,096 flops at the implementation configuration. |
+| CI run time | CITIME |
