@@ -3,7 +3,7 @@ Illimani-MIMO interface specification
 
 Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
 
-This release carries the uplink in LMMSE mode and the downlink datapath from ``s_axis_dl`` to ``m_axis_tx``. Downlink descriptors are accepted at commit and get their jobs. Decision-feedback and Chase modes are accepted at commit and detected as LMMSE. These limits are listed in the README.
+Every uplink allocation is detected in the mode its descriptor names (LMMSE, BLAST-ordered MMSE decision feedback or Chase list), and every downlink allocation is precoded from its own estimates.
 
 Ports
 -----
@@ -321,7 +321,7 @@ In a slot whose map holds both directions, ``s_axis_rx_tready`` stays low until 
 Throughput
 ~~~~~~~~~~
 
-The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/8`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/8`` beats in every 4 cycles, one beat per cycle in the reference configuration.
+The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/8`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/8`` beats in every 4 cycles, one beat per cycle in the reference configuration. Weights are ready in this sense for groups as small as one PRB in every detection mode, because the combiner and the list detector fetch the next group's terms while the current group streams.
 
 Registers
 ---------

@@ -33,10 +33,12 @@ run_one() {
   dir=$out/$id
   snapshot "$dir"
 
-  # the text identifies the line, and the number only breaks ties, so edits above it do not lose it
+  # the text identifies the line, and the number only breaks ties, so edits above it do not lose it;
+  # runs of blanks compare as one, so a realigned line is still found
   export MUTANT_OLD=$old MUTANT_NEW=$new
-  line=$(awk -v n="$line" '{ text = $0; sub(/^ +/, "", text) }
-    text == ENVIRON["MUTANT_OLD"] { count++; found = NR; if (NR == n) exact = NR }
+  line=$(awk -v n="$line" 'BEGIN { want = ENVIRON["MUTANT_OLD"]; gsub(/[ \t]+/, " ", want) }
+    { text = $0; sub(/^[ \t]+/, "", text); gsub(/[ \t]+/, " ", text) }
+    text == want { count++; found = NR; if (NR == n) exact = NR }
     END { print exact ? exact : (count == 1 ? found : 0) }' "$dir/$file")
   if [ "$line" -eq 0 ]; then
     status=line-gone
