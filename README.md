@@ -75,7 +75,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
 | Bank handover, in-order retirement, in-order routing of two QR lanes | proved | proved unbounded (k-induction, k = 4) at small sizes | `make formal` |
-| Mutants (deliberate test bugs) killed | every enabled row | MUTANTS | `make mutants` |
+| Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled; of the 52 rows, 2 are waived as equivalent and 4 survive (see known issues) | `make mutants` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
@@ -84,9 +84,9 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Layout |
 |---|---|---|---|---|---|
 | `ilm_qr` (one lane) | 295,253 | 35,169 | -112 (missed) | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | reduced size needed |
-| `ilm_order` | ORDER | | | about 43 complex in all, by hand (16 complex in the pool, the rest in the LMMSE sections) | reduced size needed |
+| `ilm_order` | not run | | | about 43 complex in all, by hand (16 complex in the pool, the rest in the LMMSE sections) | reduced size needed |
 | `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | reduced size needed |
-| `ilm_chase` | CHASE | | | | reduced size needed |
+| `ilm_chase` | 238,938 | 31,750 | +699 | not counted; each of the eight stages has two candidate lanes with their cancellation, square and metric products | reduced size needed |
 | `ilm_sfa` | 129,055 | 16,484 | +673 | 8 complex MACs (32 real 16 x 18) and 8 real 19 x 16 for the downlink scale | reduced size needed |
 | `ilm_io` | 84,163 | 12,877 | +862 | none | reduced size needed |
 | `ilm_sched` | 40,392 | 5,542 | +119 | none | implementation configuration |
@@ -94,7 +94,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | `ilm_regs` | 26,618 | 3,488 | +542 | none | implementation configuration |
 | `ilm_wstore` | 3,992 and 8 `fakeram7_256x256` | 22,463 | +822 | none | implementation configuration |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and is laid out at a reduced size of the same configuration struct. PNR
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet. `make pnr` has not completed for any unit: two runs of `ilm_regs` were stopped in detailed routing for memory while other builds ran on the machine, and `ilm_wstore` failed in clock-tree synthesis, where hold repair ran out of buffers on paths from input ports whose 20 ps minimum input delay is shorter than the clock-tree delay.
 
 ## Known issues
 
@@ -110,7 +110,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Cells per unit | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table). The whole `ilm_top` was not synthesized, because it is several times the size that synthesis and timing can handle on one 24 GB machine. |
 | APB access in the last quiet cycle after reset (`reset_apb_access_phase`) | An APB read whose setup phase falls in the last quiet cycle after reset, so that its access phase falls in the first allowed cycle, is completed one cycle late. The interface specification does not yet state the outcome of a setup phase inside the quiet cycles. |
 | Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
-| Mutant m11 | Survives its test. eqy proves 5,042 of 5,051 partitions of `ilm_sfa` equal and finds a counterexample in the other nine only from an idle cycle at phase 3, which the design never produces. The row stays disabled. |
+| Mutants m11, m31, m43 and m45 | They survive their tests and are kept out of the CI run. m11: eqy proves 5,042 of 5,051 partitions of `ilm_sfa` equal and finds a counterexample in the other nine only from an idle cycle at phase 3, which the design never produces. m31 forces the valid bit of the group record, which `ilm_chase` does not read; an eqy run called it equivalent but also called a control mutant equivalent, so that proof is not trusted. m43 removes the write merge's lock, which changes only the owning input's ready during a gap in its valid. m45 forces bit 0 of one product of the order unit's pool, which no bit-exact compare has shown. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The 16-bit combiner output saturates. Counted in `SFA_SAT`. |
 | Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. |
