@@ -94,7 +94,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | `ilm_regs` | 26,618 | 3,488 | +542 | none | implementation configuration |
 | `ilm_wstore` | 3,992 and 8 `fakeram7_256x256` | 22,463 | +822 | none | implementation configuration |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet. `make pnr` has not completed for any unit: two runs of `ilm_regs` were stopped in detailed routing for memory while other builds ran on the machine, and `ilm_wstore` failed in clock-tree synthesis, where hold repair ran out of buffers on paths from input ports whose 20 ps minimum input delay is shorter than the clock-tree delay.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet. `make pnr` has not completed for any unit: three runs of `ilm_regs` at the implementation configuration were stopped in detailed routing, once by the kernel for lack of memory and twice to free memory for other builds, and `ilm_wstore` failed in clock-tree synthesis, where hold repair ran out of buffers on paths from input ports whose 20 ps minimum input delay is shorter than the clock-tree delay.
 
 ## Known issues
 
