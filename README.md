@@ -116,4 +116,4 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. |
 | Coverage | No `make coverage` target yet, so line and branch coverage and the test plan's cover points are not measured. |
 | Input buffer area | The 54-beat uplink input buffer maps onto register-file macros that are mostly unused, and the downlink input buffer is 4,096 flops at the implementation configuration. |
-| CI run time | `.ci/run` on a fresh clone with an empty HOME passed in 37 minutes on this 8-core machine (196 CPU-minutes): about 10 for the reference elaboration, which runs alone, 11 for the test targets side by side and 19 for the 46 enabled mutants. That is above the 30-minute aim, and on 2 cores the CPU time alone comes to about 100 minutes, close to CI's 120-minute limit. The next savings are the order unit's reference builds and its mutant rows. |
+| CI run time | `.ci/run` on a fresh clone with an empty HOME passed in 37 minutes on this 8-core machine (196 CPU-minutes): about 10 for lint and elaboration (the reference elaboration runs alone), 11 for the test targets side by side and 19 for the 46 enabled mutants. That is above the 30-minute aim, and on 2 cores the CPU time alone comes to about 100 minutes, close to CI's 120-minute limit. The next savings are the order unit's reference builds and its mutant rows. |
