@@ -191,27 +191,30 @@ void commit_slot(Harness& h, Slot& slot) {
   }
 }
 
-std::vector<std::vector<Beat>> estimate_blocks(Harness& h, const Slot& slot) {
+std::vector<Beat> estimate_block(Harness& h, const ilm::QuantizedPrb& est, int prb, int dir, int tag,
+                                 int layers) {
   const ilm::Config& cfg = h.config();
   const int beats = h.beats_per_vector();
+  const uint32_t user = uint32_t(prb) | (uint32_t(dir) << 9) | ((uint32_t(est.exponent) & 63) << 10) |
+                        (uint32_t(tag & 0xff) << 16);
+  std::vector<Beat> block;
+  for (int c = 0; c < layers; ++c)
+    for (int b = 0; b < beats; ++b) {
+      Beat beat;
+      for (int i = 0; i < 8; ++i) beat.data[i] = pack_sample(est.h[size_t(c) * cfg.ports + 8 * b + i]);
+      beat.user = user;
+      block.push_back(beat);
+    }
+  block.back().last = true;
+  return block;
+}
+
+std::vector<std::vector<Beat>> estimate_blocks(Harness& h, const Slot& slot) {
   std::vector<std::vector<Beat>> blocks;
-  for (int prb = 0; prb < cfg.prbs; ++prb) {
+  for (int prb = 0; prb < h.config().prbs; ++prb) {
     const int a = slot.owner[prb];
     if (a < 0) continue;
-    const ilm::QuantizedPrb& est = slot.estimate[prb];
-    const int layers = slot.allocations[a].layers;
-    const uint32_t user = uint32_t(prb) | (uint32_t(ILM_DIR_UL) << 9) | ((uint32_t(est.exponent) & 63) << 10) |
-                          (uint32_t(slot.tag & 0xff) << 16);
-    std::vector<Beat> block;
-    for (int c = 0; c < layers; ++c)
-      for (int b = 0; b < beats; ++b) {
-        Beat beat;
-        for (int i = 0; i < 8; ++i) beat.data[i] = pack_sample(est.h[size_t(c) * cfg.ports + 8 * b + i]);
-        beat.user = user;
-        block.push_back(beat);
-      }
-    block.back().last = true;
-    blocks.push_back(block);
+    blocks.push_back(estimate_block(h, slot.estimate[prb], prb, ILM_DIR_UL, slot.tag, slot.allocations[a].layers));
   }
   return blocks;
 }

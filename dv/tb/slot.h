@@ -69,6 +69,9 @@ Slot plan_slot(Harness& h, const SlotSpec& spec);
 void program_slot(Harness& h, const Slot& slot);
 void commit_slot(Harness& h, Slot& slot);
 
+// one PRB's estimate block, columns of P/8 beats, tlast on the final beat
+std::vector<Beat> estimate_block(Harness& h, const ilm::QuantizedPrb& est, int prb, int dir, int tag,
+                                 int layers);
 std::vector<std::vector<Beat>> estimate_blocks(Harness& h, const Slot& slot);
 std::vector<Beat> raw_block(Harness& h, int prb, int dir, int tag, int columns);
 void push_block(Harness& h, const std::vector<Beat>& block);
