@@ -40,3 +40,9 @@ test-prec: $(PREC_BUILD)/ref/Vilm_prec_tb $(PREC_BUILD)/impl/Vilm_prec_tb $(PREC
 	grep -E "^(PASS|FAIL) |^  error: " $(PREC_BUILD)/merge/run.log || true
 	grep -q "^1 passed, 0 failed$$" $(PREC_BUILD)/merge/run.log
 	dv/unit/prec/run.sh $(PREC_BUILD) $(PREC_CASES)
+
+# equivalence of ilm_ws_merge with the copy in MUTANT_GOLD, for mutant rows
+.PHONY: prove-ws-merge
+
+prove-ws-merge:
+	dv/mutants/prove.sh $(BUILD) ilm_ws_merge $(MUTANT_GOLD)

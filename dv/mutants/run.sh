@@ -4,6 +4,7 @@ self=$(realpath "$0")
 cd "$(dirname "$self")/../.."
 
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
+controls=dv/mutants/controls.tsv
 out=build/mutants
 # each build compiles on every core itself, so half the cores run mutants side by side
 jobs=${MUTANT_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
@@ -27,25 +28,50 @@ snapshot() {
   git ls-files -z -co --exclude-standard | tar --null -T - -cf - | tar -xf - -C "$1"
 }
 
+# apply_edit DIR FILE LINE OLD NEW prints the line it changed, or 0 where the text is gone
+apply_edit() {
+  local dir=$1 file=$2 line
+  # the text identifies the line, and the number only breaks ties, so edits above it do not lose it;
+  # runs of blanks compare as one, so a realigned line is still found
+  export MUTANT_OLD=$4 MUTANT_NEW=$5
+  line=$(awk -v n="$3" 'BEGIN { want = ENVIRON["MUTANT_OLD"]; gsub(/[ \t]+/, " ", want) }
+    { text = $0; sub(/^[ \t]+/, "", text); gsub(/[ \t]+/, " ", text) }
+    text == want { count++; found = NR; if (NR == n) exact = NR }
+    END { print exact ? exact : (count == 1 ? found : 0) }' "$dir/$file")
+  if [ "$line" -ne 0 ]; then
+    awk -v n="$line" 'NR == n { match($0, /^ */); $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] } { print }' \
+      "$dir/$file" > "$dir/$file.mutant"
+    mv "$dir/$file.mutant" "$dir/$file"
+  fi
+  echo "$line"
+}
+
+# an equivalence proof counts only if the same setup refutes each control mutant of its row,
+# deliberate test bugs that do change behaviour
+controls_refuted() {
+  local row=$1 target=$2 id file line old new dir
+  [ -f "$controls" ] || return 1
+  while IFS=$'\t' read -r id _ file line old new _; do
+    dir=$out/$id
+    snapshot "$dir"
+    [ "$(apply_edit "$dir" "$file" "$line" "$old" "$new")" -ne 0 ] || return 1
+    # shellcheck disable=SC2086
+    timeout "$limit" make -C "$dir" --no-print-directory $shared $target > "$dir/test.log" 2>&1 && return 1
+    grep -q "^refuted " "$dir/test.log" || return 1
+  done < <(awk -F'\t' -v row="$row" 'NR > 1 && $2 == row' "$controls")
+  awk -F'\t' -v row="$row" 'NR > 1 && $2 == row { found = 1 } END { exit !found }' "$controls"
+}
+
 run_one() {
   local id file line old new unit class target enabled dir status
   IFS=$'\t' read -r id file line old new unit class target enabled _ < <(awk -F'\t' -v id="$1" '$1 == id' "$table")
   dir=$out/$id
   snapshot "$dir"
 
-  # the text identifies the line, and the number only breaks ties, so edits above it do not lose it;
-  # runs of blanks compare as one, so a realigned line is still found
-  export MUTANT_OLD=$old MUTANT_NEW=$new
-  line=$(awk -v n="$line" 'BEGIN { want = ENVIRON["MUTANT_OLD"]; gsub(/[ \t]+/, " ", want) }
-    { text = $0; sub(/^[ \t]+/, "", text); gsub(/[ \t]+/, " ", text) }
-    text == want { count++; found = NR; if (NR == n) exact = NR }
-    END { print exact ? exact : (count == 1 ? found : 0) }' "$dir/$file")
+  line=$(apply_edit "$dir" "$file" "$line" "$old" "$new")
   if [ "$line" -eq 0 ]; then
     status=line-gone
   else
-    awk -v n="$line" 'NR == n { match($0, /^ */); $0 = substr($0, 1, RLENGTH) ENVIRON["MUTANT_NEW"] } { print }' \
-      "$dir/$file" > "$dir/$file.mutant"
-    mv "$dir/$file.mutant" "$dir/$file"
     set +e
     # shellcheck disable=SC2086
     timeout "$limit" make -C "$dir" --no-print-directory $shared $target > "$dir/test.log" 2>&1
@@ -54,7 +80,11 @@ run_one() {
     if [ "$enabled" = equivalent ]; then
       # the target is an equivalence proof of the mutant against the unchanged unit
       if [ $rc -eq 0 ] && grep -q "^proved " "$dir/test.log"; then
-        status=proved
+        if controls_refuted "$id" "$target"; then
+          status=proved
+        else
+          status=control-not-refuted
+        fi
       elif [ $rc -eq 124 ]; then
         status=timeout
       else
