@@ -28,3 +28,9 @@ $(CHASE_BUILD)/impl/Vilm_chase_tb: $(CHASE_DEPS)
 
 test-chase: $(CHASE_BUILD)/ref/Vilm_chase_tb $(CHASE_BUILD)/impl/Vilm_chase_tb
 	dv/unit/chase/run.sh $(CHASE_BUILD) $(CHASE_CASES)
+
+# equivalence of ilm_chase with the copy in MUTANT_GOLD, for mutant rows
+.PHONY: prove-chase
+
+prove-chase:
+	dv/mutants/prove.sh $(BUILD) ilm_chase $(MUTANT_GOLD)

@@ -35,7 +35,10 @@ if [ -f "$here/$unit.sby" ]; then
   done
   verdict proved "equivalent to $gold (tasks ${tasks[*]} pass)"
 elif [ -f "$here/$unit.ys" ]; then
-  sed -e "s#\${GOLD}#$gold#g" -e "s#\${GATE}#$gate#g" "$here/$unit.ys" > "$work/$unit.ys"
+  # both trees are read whole, from their own implementation file lists
+  gold_files=$(grep -v '^+' "$gold/rtl/ilm_impl.f" | sed "s#^#$gold/#" | tr '\n' ' ')
+  gate_files=$(grep -v '^+' "$gate/rtl/ilm_impl.f" | sed "s#^#$gate/#" | tr '\n' ' ')
+  sed -e "s#\${GOLD_FILES}#$gold_files#" -e "s#\${GATE_FILES}#$gate_files#" "$here/$unit.ys" > "$work/$unit.ys"
   yosys -q -l "$work/yosys.log" "$work/$unit.ys" > "$work/yosys.out" 2>&1
   rc=$?
   unproven=$(grep -oE 'Found [0-9]+ unproven \$equiv cells' "$work/yosys.log" | tail -n 1)
