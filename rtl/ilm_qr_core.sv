@@ -347,9 +347,9 @@ module ilm_qr_core
   logic [1:0] finish;
   logic mu_buffer;
   logic [1:0] mu_pipe_valid;
+  logic [QrW-1:0] mu_mant;
   logic [2*QrW-1:0] mu_low;
   logic [2*QrW-1:0] mu_high;
-  logic [QrW-1:0] mu_value;
 
   logic [Layers-1:0] remaining_before;
 
@@ -418,12 +418,15 @@ module ilm_qr_core
       scale_exp[rsp_buffer] <= rsqrt_rsp.exponent;
     end
     if (mu_pipe_valid[1]) begin
-      scale_mu[mu_buffer] <= mu_value;
+      scale_mu[mu_buffer] <= QrW'(((mu_high << (QrW / 2)) + mu_low + (2 * QrW)'(1 << 23)) >> 24);
     end
   end
 
   // mu = rnd(m * m, 24)
 
+  // The mantissa is registered before the square, because the response comes from the shared
+  // unit with 70 % of the period left. The rounded sum is written straight into scale_mu, with
+  // no register of its own, so the extra stage costs no cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mu_pipe_valid <= '0;
@@ -433,11 +436,11 @@ module ilm_qr_core
   end
 
   always_ff @(posedge clk) begin
-    mu_low  <= (2 * QrW)'(rsqrt_rsp.mant) * (2 * QrW)'(rsqrt_rsp.mant[QrW/2-1:0]);
-    mu_high <= (2 * QrW)'(rsqrt_rsp.mant) * (2 * QrW)'(rsqrt_rsp.mant[QrW-1:QrW/2]);
-    if (mu_pipe_valid[0]) begin
-      mu_value <= QrW'(((mu_high << (QrW / 2)) + mu_low + (2 * QrW)'(1 << 23)) >> 24);
+    if (rsqrt_rsp_valid) begin
+      mu_mant <= rsqrt_rsp.mant;
     end
+    mu_low  <= (2 * QrW)'(mu_mant) * (2 * QrW)'(mu_mant[QrW/2-1:0]);
+    mu_high <= (2 * QrW)'(mu_mant) * (2 * QrW)'(mu_mant[QrW-1:QrW/2]);
   end
 
   logic mu_buffer_0;
