@@ -34,13 +34,6 @@ module ilm_chase_fill
     output logic                                             publish_entry
 );
 
-  typedef enum logic [1:0] {
-    EntryFree,
-    EntryWanted,
-    EntryLoading,
-    EntryValid
-  } entry_state_e;
-
   // the record region is asked for as soon as the feedback region is granted, so the two streams
   // follow each other on the port without a turnaround
   typedef enum logic [1:0] {
@@ -50,208 +43,96 @@ module ilm_chase_fill
     FillWait
   } fill_state_e;
 
-  entry_state_e [   Entries-1:0]             entry_state;
-  entry_state_e [   Entries-1:0]             entry_state_next;
-  logic         [   Entries-1:0][GroupW-1:0] entry_group;
-  logic         [   Entries-1:0][GroupW-1:0] entry_group_next;
+  fill_state_e                  fill_state;
+  fill_state_e                  fill_state_step;
+  fill_state_e                  fill_state_next;
+  logic                         fill_entry;
+  logic        [    GroupW-1:0] fill_group;
+  logic                         fill_record;
+  logic                         fill_record_next;
+  logic                         fill_discard;
+  logic        [WordIndexW-1:0] fill_count;
 
-  logic                                      current;
-  logic                                      current_next;
-  logic                                      current_valid;
-  logic                                      current_valid_next;
-
-  fill_state_e                               fill_state;
-  fill_state_e                               fill_state_next;
-  logic                                      fill_entry;
-  logic                                      fill_entry_next;
-  logic         [    GroupW-1:0]             fill_group;
-  logic         [    GroupW-1:0]             fill_group_next;
-  logic                                      fill_record;
-  logic                                      fill_record_next;
-  logic                                      fill_discard;
-  logic                                      fill_discard_next;
-  logic                                      fill_short;
-  logic                                      fill_short_next;
-  logic         [WordIndexW-1:0]             fill_count;
-  logic         [WordIndexW-1:0]             fill_count_next;
-
-  logic         [   Entries-1:0]             hit;
-  logic                                      new_group;
-  logic                                      other;
-  logic                                      keep_other;
-  logic         [WordIndexW-1:0]             region_words;
-  logic                                      region_done;
-  logic                                      prefetch_held;
-  logic                                      start;
-  logic                                      start_entry;
-  logic                                      done;
-
-  // lookup
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      hit[e] = entry_state[e] == EntryValid && entry_group[e] == arrive_group;
-    end
-  end
-
-  assign arrive_entry = hit[1];
-  assign new_group = arrive && (!current_valid || entry_group[current] != arrive_group);
-  assign other = !arrive_entry;
+  logic        [WordIndexW-1:0] region_words;
+  logic                         region_done;
+  logic                         start;
+  logic                         start_entry;
+  logic                         done;
 
   assign region_words = fill_record ? WordIndexW'(WsRecordWords) : WordIndexW'(FeedbackWords);
-  assign region_done = ws_rsp_valid && ws_rsp.last;
+  assign region_done  = ws_rsp_valid && ws_rsp.last;
 
-  // entry and fill state
+  ilm_coef_entries u_entries (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .swap             (swap),
+      .prefetch         (prefetch),
+      .cache_state      (cache_state),
+      .arrive           (arrive),
+      .arrive_group     (arrive_group),
+      .arrive_next_valid(arrive_next_valid),
+      .arrive_next_group(arrive_next_group),
+      .arrive_entry     (arrive_entry),
+      .busy             (hold),
+      .fill_idle        (fill_state == FillIdle),
+      .fill_running     (fill_state_step != FillIdle),
+      .word_valid       (ws_rsp_valid),
+      .region_done      (region_done),
+      .region_words     (region_words),
+      .fill_done        (region_done && fill_record),
+      .start            (start),
+      .start_entry      (start_entry),
+      .fill_entry       (fill_entry),
+      .fill_group       (fill_group),
+      .fill_discard     (fill_discard),
+      .fill_count       (fill_count),
+      .filled           (done)
+  );
+
+  // requests, then response words with the feedback region first
 
   always_comb begin
-    entry_state_next = entry_state;
-    entry_group_next = entry_group;
-    current_next = current;
-    current_valid_next = current_valid;
-    fill_state_next = fill_state;
-    fill_entry_next = fill_entry;
-    fill_group_next = fill_group;
+    fill_state_step  = fill_state;
     fill_record_next = fill_record;
-    fill_discard_next = fill_discard;
-    fill_short_next = fill_short;
-    fill_count_next = fill_count;
-    keep_other = 1'b0;
-    prefetch_held = 1'b0;
-    start = 1'b0;
-    start_entry = 1'b0;
-    done = 1'b0;
 
-    // requests
     case (fill_state)
       FillFeedback: begin
         if (ws_req_ready) begin
-          fill_state_next = FillRecord;
+          fill_state_step = FillRecord;
         end
       end
       FillRecord: begin
         if (ws_req_ready) begin
-          fill_state_next = FillWait;
+          fill_state_step = FillWait;
         end
       end
       default: ;
     endcase
 
-    // response words, feedback region first
-    if (ws_rsp_valid) begin
-      fill_count_next = fill_count + 1'b1;
-    end
     if (region_done) begin
-      if (fill_count + 1'b1 != region_words) begin
-        fill_short_next = 1'b1;
-      end
-      fill_count_next = '0;
       if (!fill_record) begin
         fill_record_next = 1'b1;
       end else begin
-        fill_state_next = FillIdle;
-        if (!fill_discard) begin
-          // a fill with missing words is asked for again rather than reported
-          entry_state_next[fill_entry] = fill_short_next ? EntryWanted : EntryValid;
-          done = !fill_short_next;
-        end
+        fill_state_step = FillIdle;
       end
     end
 
-    // first vector of a group
-    if (new_group) begin
-      current_next = arrive_entry;
-      current_valid_next = 1'b1;
-      keep_other = arrive_next_valid && entry_state_next[other] != EntryFree &&
-          entry_group_next[other] == arrive_next_group;
-      if (!keep_other) begin
-        if (entry_state_next[other] == EntryLoading) begin
-          fill_discard_next = 1'b1;
-        end
-        entry_state_next[other] = EntryFree;
-        if (arrive_next_valid && arrive_next_group != arrive_group) begin
-          entry_state_next[other] = EntryWanted;
-          entry_group_next[other] = arrive_next_group;
-        end
-      end
-    end
-
-    // prefetch into a free entry
-    for (int e = 0; e < Entries; e++) begin
-      if (entry_state_next[e] != EntryFree && entry_group_next[e] == prefetch.group) begin
-        prefetch_held = 1'b1;
-      end
-    end
-    if (prefetch.valid && !prefetch_held) begin
-      if (entry_state_next[0] == EntryFree) begin
-        entry_state_next[0] = EntryWanted;
-        entry_group_next[0] = prefetch.group;
-      end else if (entry_state_next[1] == EntryFree) begin
-        entry_state_next[1] = EntryWanted;
-        entry_group_next[1] = prefetch.group;
-      end
-    end
-
-    // swap
-    if (swap) begin
-      for (int e = 0; e < Entries; e++) begin
-        entry_state_next[e] = EntryFree;
-      end
-      current_valid_next = 1'b0;
-      if (fill_state_next != FillIdle) begin
-        fill_discard_next = 1'b1;
-      end
-      done = 1'b0;
-    end
-
-    // next fill, once no vector or stage copy still reads the entry
-    if (fill_state == FillIdle) begin
-      if (entry_state_next[0] == EntryWanted && !hold[0]) begin
-        start = 1'b1;
-        start_entry = 1'b0;
-      end else if (entry_state_next[1] == EntryWanted && !hold[1]) begin
-        start = 1'b1;
-        start_entry = 1'b1;
-      end
-    end
+    fill_state_next = fill_state_step;
     if (start) begin
-      entry_state_next[start_entry] = EntryLoading;
-      fill_state_next = FillFeedback;
-      fill_entry_next = start_entry;
-      fill_group_next = entry_group_next[start_entry];
+      fill_state_next  = FillFeedback;
       fill_record_next = 1'b0;
-      fill_discard_next = 1'b0;
-      fill_short_next = 1'b0;
-      fill_count_next = '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_state <= {Entries{EntryFree}};
-      entry_group <= '0;
-      current <= 1'b0;
-      current_valid <= 1'b0;
       fill_state <= FillIdle;
-      fill_entry <= 1'b0;
-      fill_group <= '0;
       fill_record <= 1'b0;
-      fill_discard <= 1'b0;
-      fill_short <= 1'b0;
-      fill_count <= '0;
       publish <= 1'b0;
       publish_entry <= 1'b0;
     end else begin
-      entry_state <= entry_state_next;
-      entry_group <= entry_group_next;
-      current <= current_next;
-      current_valid <= current_valid_next;
       fill_state <= fill_state_next;
-      fill_entry <= fill_entry_next;
-      fill_group <= fill_group_next;
       fill_record <= fill_record_next;
-      fill_discard <= fill_discard_next;
-      fill_short <= fill_short_next;
-      fill_count <= fill_count_next;
       publish <= done;
       publish_entry <= fill_entry;
     end
@@ -280,20 +161,11 @@ module ilm_chase_fill
 
   // outputs
 
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      cache_state.valid[e] = entry_state[e] == EntryValid;
-      cache_state.group[e] = entry_group[e];
-    end
-  end
-
   assign ws_req_valid  = fill_state == FillFeedback || fill_state == FillRecord;
   assign ws_req.group  = fill_group;
   assign ws_req.region = (fill_state == FillRecord) ? ILM_WS_RECORD : ILM_WS_FEEDBACK;
 
 `ifndef SYNTHESIS
-  ilm_chase_fill_arrive_cached :
-  assert property (@(posedge clk) disable iff (!rst_n) arrive |-> |hit);
   ilm_chase_fill_rsp_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
       ws_rsp_valid |-> fill_state == FillRecord || fill_state == FillWait);
@@ -314,13 +186,8 @@ module ilm_chase_fill
   ));
   ilm_chase_fill_no_held_write :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !hold[fill_entry]);
-  ilm_chase_fill_current_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      current_valid |-> entry_state[current] == EntryValid);
-  ilm_chase_fill_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      entry_state[0] != EntryFree && entry_state[1] != EntryFree |->
-      entry_group[0] != entry_group[1]);
+  ilm_chase_fill_no_held_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !hold[start_entry]);
 `endif
 
 endmodule
