@@ -9,6 +9,7 @@ rtl/ilm_coef_cache.sv
 rtl/ilm_io_ce.sv
 rtl/ilm_io_llr.sv
 rtl/ilm_io_admit.sv
+rtl/ilm_io_frame.sv
 rtl/ilm_io_rx.sv
 rtl/ilm_io_dl.sv
 rtl/ilm_io_tx.sv

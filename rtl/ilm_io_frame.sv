@@ -1,0 +1,640 @@
+module ilm_io_frame
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter bit Downlink = 1'b0,
+    parameter int unsigned DataDepth = 4,
+    parameter int unsigned TagDepth = 4,
+    localparam int unsigned DataCountW = $clog2(DataDepth + 1),
+    localparam int unsigned TagCountW = $clog2(TagDepth + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic               s_axis_tvalid,
+    output logic               s_axis_tready,
+    input  logic [  AxisW-1:0] s_axis_tdata,
+    input  logic [RxUserW-1:0] s_axis_tuser,
+    input  logic               s_axis_tlast,
+
+    // reads the slot's tag, map, group size and allocation range only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ilm_slot_t                    active_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [         4:0] active_alloc_index,
+    input  ilm_alloc_t                   active_alloc,
+    input  logic          [TimeoutW-1:0] idle_timeout,
+    input  logic                         swap,
+    input  logic                         slot_start,
+    input  logic                         wait_turn,
+    output ilm_prefetch_t                prefetch,
+
+    output logic                          data_push,
+    output logic         [     AxisW-1:0] data,
+    input  logic                          data_pop,
+    input  logic         [DataCountW-1:0] data_count,
+    output logic                          tag_push,
+    output ilm_vec_tag_t                  tag,
+    output logic         [           1:0] tag_drop,
+    input  logic                          tag_pop,
+    input  logic         [ TagCountW-1:0] tag_count,
+
+    output logic       allocated,
+    output logic       last_vector,
+    output logic       last_allocated,
+    output logic       later_symbols,
+    output logic [6:0] span_llrs,
+
+    output logic           slot_done,
+    output logic           slot_has_vectors,
+    output ilm_io_events_t events
+);
+
+  localparam int unsigned Beats = Downlink ? 1 : beats_per_vector(Cfg);
+  localparam int unsigned Prbs = Cfg.prbs;
+  localparam logic [3:0] LastSc = 4'(ScPerPrb - 1);
+  localparam ilm_sym_e SymbolKind = Downlink ? ILM_SYM_DL : ILM_SYM_UL;
+
+  localparam ilm_frm_e CauseNoSos = Downlink ? ILM_FRM_DL_NO_SOS : ILM_FRM_RX_NO_SOS;
+  localparam ilm_frm_e CauseEarlySos = Downlink ? ILM_FRM_DL_EARLY_SOS : ILM_FRM_RX_EARLY_SOS;
+  localparam ilm_frm_e CauseIndex = Downlink ? ILM_FRM_DL_INDEX : ILM_FRM_RX_INDEX;
+  localparam ilm_frm_e CauseShort = Downlink ? ILM_FRM_DL_LENGTH : ILM_FRM_RX_SHORT;
+  localparam ilm_frm_e CauseLong = Downlink ? ILM_FRM_DL_LENGTH : ILM_FRM_RX_LONG;
+  localparam ilm_frm_e CauseTimeout = Downlink ? ILM_FRM_DL_TIMEOUT : ILM_FRM_RX_TIMEOUT;
+
+  typedef struct packed {
+    logic [PrbW-1:0]   prb_start;
+    logic [PrbW-1:0]   prb_end;
+    logic [GroupW-1:0] group_first;
+    logic [GroupW-1:0] group_last;
+    logic [6:0]        llrs;
+  } span_t;
+
+  typedef struct packed {
+    logic [AxisW-1:0]   data;
+    logic [RxUserW-1:0] user;
+    logic               last;
+  } beat_t;
+
+  typedef enum logic [2:0] {
+    FRAME_SEEK,
+    FRAME_HEAD,
+    FRAME_DATA,
+    FRAME_DISCARD,
+    FRAME_FILL,
+    FRAME_WAIT
+  } state_e;
+
+  typedef enum logic [1:0] {
+    FILL_PAD,
+    FILL_INDEX,
+    FILL_CLOSE
+  } fill_e;
+
+  typedef enum logic [2:0] {
+    POS_HOLD,
+    POS_BEAT,
+    POS_ADVANCE,
+    POS_JUMP,
+    POS_RESET
+  } pos_op_e;
+
+  // a span keeps the few allocation fields that the walk needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic span_t to_span(ilm_alloc_t alloc);
+    span_t span;
+    span.prb_start = alloc.prb_start;
+    span.prb_end = alloc.prb_start + alloc.prb_count;
+    span.group_first = alloc.group_first;
+    span.group_last = alloc.group_first + alloc.group_count - 1'b1;
+    span.llrs = alloc.llr_total;
+    return span;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [SymW-1:0] lowest(logic [NumSymbols-1:0] mask);
+    lowest = '0;
+    for (int s = NumSymbols - 1; s >= 0; s--) begin
+      if (mask[s]) begin
+        lowest = SymW'(s);
+      end
+    end
+  endfunction
+
+  // slot parameters
+
+  logic  [      TagW-1:0] slot_tag;
+  logic  [NumSymbols-1:0] symbol_mask;
+  logic  [           4:0] alloc_end;
+  logic  [           4:0] first_index;
+  span_t                  first_span;
+  logic                   has_groups;
+  logic  [           1:0] group_shift;
+  logic  [NumSymbols-1:0] start_mask;
+  logic  [           1:0] start_shift;
+  logic  [           4:0] start_first;
+  logic  [           4:0] start_end;
+
+  always_comb begin
+    for (int s = 0; s < NumSymbols; s++) begin
+      start_mask[s] = active_slot.symbol_map[s] == SymbolKind;
+    end
+    case (active_slot.group_size)
+      3'd2: start_shift = 2'd1;
+      3'd4: start_shift = 2'd2;
+      default: start_shift = 2'd0;
+    endcase
+  end
+
+  // downlink allocations come first in the slot's table, uplink ones from ul_alloc_first
+  assign start_first = Downlink ? '0 : active_slot.ul_alloc_first;
+  assign start_end   = Downlink ? active_slot.ul_alloc_first : active_slot.alloc_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_tag <= '0;
+      symbol_mask <= '0;
+      alloc_end <= '0;
+      first_index <= '0;
+      first_span <= '0;
+      has_groups <= 1'b0;
+      group_shift <= '0;
+    end else if (slot_start) begin
+      slot_tag <= active_slot.tag;
+      symbol_mask <= start_mask;
+      alloc_end <= start_end;
+      first_index <= start_first;
+      first_span <= to_span(active_alloc);
+      has_groups <= start_first < start_end;
+      group_shift <= start_shift;
+    end
+  end
+
+  assign prefetch.valid = slot_start && start_mask != '0 && start_first < start_end;
+  assign prefetch.group = active_alloc.group_first;
+
+  // framing state
+
+  state_e                  state;
+  fill_e                   fill_mode;
+  logic   [      SymW-1:0] fill_target;
+  logic   [NumSymbols-1:0] remaining;
+  logic   [      SymW-1:0] symbol;
+  logic   [      PrbW-1:0] prb;
+  logic   [           3:0] sc_in_prb;
+  logic   [           1:0] beat_index;
+  logic   [       ScW-1:0] sc;
+  // group_first of the current span is never needed, only that of the first and next spans
+  /* verilator lint_off UNUSEDSIGNAL */
+  span_t                   cur;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    cur_valid;
+  logic   [           3:0] cur_index;
+  logic   [           4:0] next_index;
+  logic                    hold_valid;
+  beat_t                   hold;
+  logic                    packet_start;
+  logic   [  TimeoutW-1:0] idle_count;
+  logic                    ready_q;
+
+  assign s_axis_tready = ready_q;
+  assign active_alloc_index = slot_start ? start_first : next_index;
+
+  // beat source
+
+  logic             axis_take;
+  logic             hold_take;
+  logic             in_valid;
+  beat_t            in_beat;
+  logic             in_sos;
+  logic  [SymW-1:0] in_symbol;
+
+  assign axis_take = s_axis_tvalid && ready_q;
+  assign hold_take = hold_valid && !slot_start && !wait_turn
+      && (state == FRAME_SEEK || state == FRAME_HEAD)
+      && 32'(data_count) < DataDepth && 32'(tag_count) < TagDepth;
+  assign in_valid = axis_take || hold_take;
+  assign in_beat = hold_valid ? hold : '{
+          data: s_axis_tdata,
+          user: s_axis_tuser,
+          last: s_axis_tlast
+      };
+  assign in_sos = in_beat.user[4];
+  assign in_symbol = in_beat.user[SymW-1:0];
+  assign data = in_beat.data;
+
+  // position
+
+  logic               slot_open;
+  logic  [  SymW-1:0] expected;
+  logic               next_exists;
+  span_t              next_span;
+  logic  [  SymW-1:0] tag_symbol;
+  logic               carries_tag;
+  logic  [GroupW-1:0] group;
+
+  assign slot_open = remaining != '0;
+  assign expected = lowest(remaining);
+  assign allocated = cur_valid && prb >= cur.prb_start;
+  assign next_exists = next_index < alloc_end;
+  assign next_span = to_span(active_alloc);
+  assign last_vector = prb == PrbW'(Prbs - 1) && sc_in_prb == LastSc;
+  assign last_allocated = prb == cur.prb_end - 1'b1 && sc_in_prb == LastSc && !next_exists;
+  assign later_symbols = (symbol_mask >> tag_symbol >> 1) != '0;
+  assign span_llrs = cur.llrs;
+  assign group = GroupW'(prb >> group_shift);
+
+  // downlink vectors outside every allocation still carry a tag, so the transmit side keeps
+  // its subcarrier count, and uplink ones are skipped
+  assign carries_tag = Downlink || allocated;
+
+  // framing decisions
+
+  state_e                    state_n;
+  fill_e                     fill_mode_n;
+  logic     [      SymW-1:0] fill_target_n;
+  logic     [NumSymbols-1:0] remaining_n;
+  logic     [      SymW-1:0] symbol_n;
+  pos_op_e                   pos_op;
+  logic                      hold_store;
+  logic                      hold_started;
+  logic                      hold_clear;
+  logic                      tag_erased;
+  logic                      timeout;
+  logic                      idle;
+  ilm_frm_e                  cause;
+
+  assign idle = slot_open && ready_q && !s_axis_tvalid
+      && (state == FRAME_SEEK || state == FRAME_HEAD || state == FRAME_DATA
+          || state == FRAME_DISCARD);
+  assign timeout = idle && idle_timeout != '0 && idle_count + 1'b1 >= idle_timeout;
+
+  always_comb begin
+    logic vector_end;
+    logic [NumSymbols-1:0] left;
+
+    state_n = state;
+    fill_mode_n = fill_mode;
+    fill_target_n = fill_target;
+    remaining_n = remaining;
+    symbol_n = symbol;
+    pos_op = POS_HOLD;
+    hold_store = 1'b0;
+    hold_started = 1'b0;
+    hold_clear = hold_take;
+    data_push = 1'b0;
+    tag_push = 1'b0;
+    tag_erased = 1'b0;
+    tag_drop = '0;
+    tag_symbol = symbol;
+    cause = ILM_FRM_NONE;
+    vector_end = Beats == 1 || beat_index == 2'(Beats - 1);
+    left = remaining & ~(NumSymbols'(1) << symbol);
+
+    unique case (state)
+      FRAME_SEEK, FRAME_HEAD: begin
+        if (in_valid) begin
+          if (in_sos && (state == FRAME_HEAD || !slot_open)) begin
+            // start of slot while a slot runs, or before one is active
+            hold_store = 1'b1;
+            if (state == FRAME_HEAD) begin
+              cause = CauseEarlySos;
+              symbol_n = expected;
+              fill_mode_n = FILL_CLOSE;
+              state_n = FRAME_FILL;
+            end else begin
+              state_n = FRAME_WAIT;
+            end
+          end else if (!in_sos && state == FRAME_SEEK) begin
+            if (packet_start) begin
+              cause = CauseNoSos;
+            end
+          end else if (remaining[in_symbol] && in_symbol == expected) begin
+            symbol_n = in_symbol;
+            tag_symbol = in_symbol;
+            state_n = FRAME_DATA;
+            data_push = allocated;
+            if (vector_end) begin
+              tag_push = carries_tag;
+              pos_op   = POS_ADVANCE;
+            end else begin
+              pos_op = POS_BEAT;
+            end
+            if (in_beat.last && !(vector_end && last_vector)) begin
+              cause = CauseShort;
+              if (!vector_end) begin
+                tag_push = carries_tag;
+                tag_erased = 1'b1;
+                tag_drop = beat_index + 1'b1;
+                pos_op = POS_ADVANCE;
+              end
+              fill_mode_n = FILL_PAD;
+              state_n = FRAME_FILL;
+            end
+          end else if (remaining[in_symbol]) begin
+            cause = CauseIndex;
+            hold_store = 1'b1;
+            hold_started = 1'b1;
+            symbol_n = expected;
+            fill_mode_n = FILL_INDEX;
+            fill_target_n = in_symbol;
+            state_n = FRAME_FILL;
+          end else begin
+            cause   = CauseIndex;
+            state_n = in_beat.last ? FRAME_HEAD : FRAME_DISCARD;
+          end
+        end else if (timeout) begin
+          cause = CauseTimeout;
+          symbol_n = expected;
+          fill_mode_n = FILL_CLOSE;
+          state_n = FRAME_FILL;
+        end
+      end
+
+      FRAME_DATA: begin
+        if (in_valid && in_sos) begin
+          cause = CauseEarlySos;
+          hold_store = 1'b1;
+        end else if (in_valid) begin
+          data_push = allocated;
+          if (vector_end) begin
+            tag_push = carries_tag;
+          end
+          if (vector_end && last_vector) begin
+            remaining_n = left;
+            pos_op = POS_RESET;
+            if (in_beat.last) begin
+              state_n = left != '0 ? FRAME_HEAD : FRAME_WAIT;
+            end else begin
+              cause   = CauseLong;
+              state_n = FRAME_DISCARD;
+            end
+          end else if (in_beat.last) begin
+            cause = CauseShort;
+            if (!vector_end) begin
+              tag_push   = carries_tag;
+              tag_erased = 1'b1;
+              tag_drop   = beat_index + 1'b1;
+            end
+            pos_op = POS_ADVANCE;
+            fill_mode_n = FILL_PAD;
+            state_n = FRAME_FILL;
+          end else begin
+            pos_op = vector_end ? POS_ADVANCE : POS_BEAT;
+          end
+        end else if (timeout) begin
+          cause = CauseTimeout;
+        end
+
+        // close the slot from the current vector, erasing a partly received one
+        if ((in_valid && in_sos) || (!in_valid && timeout)) begin
+          if (beat_index != '0) begin
+            tag_push = carries_tag;
+            tag_erased = 1'b1;
+            tag_drop = beat_index;
+            pos_op = POS_ADVANCE;
+          end
+          fill_mode_n = FILL_CLOSE;
+          state_n = FRAME_FILL;
+        end
+      end
+
+      FRAME_DISCARD: begin
+        if (in_valid && in_sos) begin
+          hold_store = 1'b1;
+          if (slot_open) begin
+            cause = CauseEarlySos;
+            symbol_n = expected;
+            fill_mode_n = FILL_CLOSE;
+            state_n = FRAME_FILL;
+          end else begin
+            state_n = FRAME_WAIT;
+          end
+        end else if (in_valid && in_beat.last) begin
+          state_n = slot_open ? FRAME_HEAD : FRAME_WAIT;
+        end else if (!in_valid && timeout) begin
+          cause = CauseTimeout;
+          symbol_n = expected;
+          fill_mode_n = FILL_CLOSE;
+          state_n = FRAME_FILL;
+        end
+      end
+
+      FRAME_FILL: begin
+        if (prb == PrbW'(Prbs)) begin
+          remaining_n = left;
+          pos_op = POS_RESET;
+          unique case (fill_mode)
+            FILL_PAD: state_n = left != '0 ? FRAME_HEAD : FRAME_WAIT;
+            FILL_INDEX: begin
+              if (lowest(left) == fill_target) begin
+                state_n = FRAME_HEAD;
+              end else begin
+                symbol_n = lowest(left);
+              end
+            end
+            default: begin
+              if (left != '0) begin
+                symbol_n = lowest(left);
+              end else begin
+                state_n = FRAME_WAIT;
+              end
+            end
+          endcase
+        end else if (!carries_tag) begin
+          pos_op = POS_JUMP;
+        end else if (32'(tag_count) < TagDepth) begin
+          tag_push = 1'b1;
+          tag_erased = 1'b1;
+          pos_op = POS_ADVANCE;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // vector tag
+
+  always_comb begin
+    tag = '0;
+    tag.dir = Downlink ? ILM_DIR_DL : ILM_DIR_UL;
+    tag.slot_tag = slot_tag;
+    tag.symbol = tag_symbol;
+    tag.sc = sc;
+    tag.group = group;
+    tag.alloc = cur_index;
+    tag.first_of_group = sc_in_prb == '0 && (prb & ((PrbW'(1) << group_shift) - 1'b1)) == '0;
+    if (group != cur.group_last) begin
+      tag.next_group = group + 1'b1;
+      tag.next_valid = 1'b1;
+    end else if (next_exists) begin
+      tag.next_group = next_span.group_first;
+      tag.next_valid = 1'b1;
+    end else if (later_symbols) begin
+      tag.next_group = first_span.group_first;
+      tag.next_valid = 1'b1;
+    end
+    tag.erased = tag_erased;
+  end
+
+  // registers
+
+  logic ready_n;
+  logic hold_n;
+
+  assign hold_n = hold_store || (hold_valid && !hold_clear);
+  assign ready_n = !swap && !wait_turn && !hold_n
+      && (state_n == FRAME_SEEK || state_n == FRAME_HEAD || state_n == FRAME_DATA
+          || state_n == FRAME_DISCARD)
+      && 32'(data_count) + 32'(data_push) - 32'(data_pop) < DataDepth
+      && 32'(tag_count) + 32'(tag_push) - 32'(tag_pop) < TagDepth;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= FRAME_SEEK;
+      fill_mode <= FILL_PAD;
+      fill_target <= '0;
+      remaining <= '0;
+      symbol <= '0;
+      prb <= '0;
+      sc_in_prb <= '0;
+      beat_index <= '0;
+      sc <= '0;
+      cur <= '0;
+      cur_valid <= 1'b0;
+      cur_index <= '0;
+      next_index <= '0;
+      hold_valid <= 1'b0;
+      packet_start <= 1'b1;
+      idle_count <= '0;
+      ready_q <= 1'b0;
+      events <= '0;
+    end else begin
+      ready_q <= ready_n;
+      hold_valid <= hold_n;
+      events.framing <= cause != ILM_FRM_NONE;
+      events.cause <= cause;
+
+      if (axis_take || !idle || timeout) begin
+        idle_count <= '0;
+      end else begin
+        idle_count <= idle_count + 1'b1;
+      end
+
+      if (axis_take && state == FRAME_SEEK) begin
+        packet_start <= in_beat.last || in_sos;
+      end else if (slot_start) begin
+        packet_start <= 1'b1;
+      end
+
+      if (slot_start) begin
+        state <= start_mask != '0 ? FRAME_SEEK : FRAME_WAIT;
+        remaining <= start_mask;
+        symbol <= '0;
+        prb <= '0;
+        sc_in_prb <= '0;
+        beat_index <= '0;
+        sc <= '0;
+        cur <= to_span(active_alloc);
+        cur_valid <= start_first < start_end;
+        cur_index <= start_first[3:0];
+        next_index <= start_first + 1'b1;
+      end else begin
+        state <= state_n;
+        fill_mode <= fill_mode_n;
+        fill_target <= fill_target_n;
+        remaining <= remaining_n;
+        symbol <= symbol_n;
+
+        unique case (pos_op)
+          POS_BEAT: beat_index <= beat_index + 1'b1;
+          POS_ADVANCE: begin
+            beat_index <= '0;
+            sc <= sc + 1'b1;
+            if (sc_in_prb == LastSc) begin
+              sc_in_prb <= '0;
+              prb <= prb + 1'b1;
+              if (cur_valid && prb + 1'b1 == cur.prb_end) begin
+                cur_valid <= next_exists;
+                if (next_exists) begin
+                  cur <= next_span;
+                  cur_index <= next_index[3:0];
+                  next_index <= next_index + 1'b1;
+                end
+              end
+            end else begin
+              sc_in_prb <= sc_in_prb + 1'b1;
+            end
+          end
+          POS_JUMP: begin
+            beat_index <= '0;
+            sc_in_prb  <= '0;
+            if (cur_valid) begin
+              prb <= cur.prb_start;
+              sc  <= ScW'({cur.prb_start, 3'b000}) + ScW'({cur.prb_start, 2'b00});
+            end else begin
+              prb <= PrbW'(Prbs);
+            end
+          end
+          POS_RESET: begin
+            prb <= '0;
+            sc_in_prb <= '0;
+            beat_index <= '0;
+            sc <= '0;
+            cur <= first_span;
+            cur_valid <= has_groups;
+            cur_index <= first_index[3:0];
+            next_index <= first_index + 1'b1;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // a beat parked while skipped symbols are filled has already started the slot, so its sos is
+  // dropped to keep it from closing the slot when it is taken again
+  always_ff @(posedge clk) begin
+    if (hold_store) begin
+      hold <= in_beat;
+      if (hold_started) begin
+        hold.user[4] <= 1'b0;
+      end
+    end
+  end
+
+  assign slot_done = remaining == '0 && state == FRAME_WAIT;
+  assign slot_has_vectors = has_groups && symbol_mask != '0;
+
+`ifndef SYNTHESIS
+  ilm_io_frame_hold_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(axis_take && hold_valid));
+  ilm_io_frame_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_start |-> state == FRAME_WAIT || state == FRAME_SEEK);
+  // a symbol always starts at its first vector, so a first beat is never the symbol's last
+  ilm_io_frame_head_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == FRAME_SEEK || state == FRAME_HEAD |-> prb == '0 && sc_in_prb == '0
+      && beat_index == '0);
+  // the allocation read port belongs to the uplink side once the downlink side waits for the
+  // next swap, and to the downlink side while the uplink side waits its turn
+  ilm_io_frame_alloc_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_start && (Downlink ? state != FRAME_WAIT : !wait_turn) && cur_valid && next_exists
+      |-> next_span.prb_start >= cur.prb_end);
+  ilm_io_frame_alloc_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_start && cur_valid |-> next_index <= alloc_end);
+  ilm_io_frame_prb_range :
+  assert property (@(posedge clk) disable iff (!rst_n) prb <= PrbW'(Prbs));
+  if (Beats == 1) begin : g_one_beat
+    ilm_io_frame_one_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) beat_index == '0);
+  end
+`endif
+
+endmodule
