@@ -369,10 +369,9 @@ package ilm_pkg;
     ILM_WS_PRECODER = 2'd3
   } ilm_ws_region_e;
 
-  localparam int unsigned WsReaders = 3;
+  localparam int unsigned WsReaders = 2;
   localparam int unsigned WsReadSfa = 0;
-  localparam int unsigned WsReadLlr = 1;
-  localparam int unsigned WsReadChase = 2;
+  localparam int unsigned WsReadChase = 1;
 
   typedef struct packed {
     logic [GroupW-1:0] group;

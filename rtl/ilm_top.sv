@@ -424,9 +424,6 @@ module ilm_top
       .clip_inc (llr_clip_inc)
   );
 
-  assign ws_req_valid[WsReadLlr] = 1'b0;
-  assign ws_req[WsReadLlr] = '0;
-
   ilm_io #(
       .Cfg(Cfg)
   ) u_io (
