@@ -244,8 +244,8 @@ module ilm_io_frame
   assign span_llrs = cur.llrs;
   assign group = GroupW'(prb >> group_shift);
 
-  // downlink vectors outside every allocation still carry a tag, so the transmit side keeps
-  // its subcarrier count, and uplink ones are skipped
+  // a downlink vector outside every allocation still gets a tag because the transmit port
+  // carries every subcarrier, while an uplink one is skipped
   assign carries_tag = Downlink || allocated;
 
   // framing decisions
@@ -615,7 +615,7 @@ module ilm_io_frame
   ilm_io_frame_slot_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start |-> state == FRAME_WAIT || state == FRAME_SEEK);
-  // a symbol always starts at its first vector, so a first beat is never the symbol's last
+  // the first beat of a symbol is taken at the symbol's first vector, which is never its last
   ilm_io_frame_head_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       state == FRAME_SEEK || state == FRAME_HEAD |-> prb == '0 && sc_in_prb == '0
