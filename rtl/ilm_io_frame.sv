@@ -63,11 +63,11 @@ module ilm_io_frame
   localparam ilm_frm_e CauseTimeout = Downlink ? ILM_FRM_DL_TIMEOUT : ILM_FRM_RX_TIMEOUT;
 
   typedef struct packed {
+    logic [6:0]        llrs;
     logic [PrbW-1:0]   prb_start;
     logic [PrbW-1:0]   prb_end;
     logic [GroupW-1:0] group_first;
     logic [GroupW-1:0] group_last;
-    logic [6:0]        llrs;
   } span_t;
 
   typedef struct packed {
