@@ -276,6 +276,7 @@ ILM_TEST(reset_apb_access_phase) {
   enable_interrupts(h);
   const Flow flow{int(ILM_MODE_LMMSE), 1, false};
   for (int round = 0; round < 3; ++round) {
+    h.clear_accepts();
     Pending a = plan_pending(h, plan_of(h, flow, round));
     commit_pending(h, a);
     push_pending_estimates(h, a);
@@ -286,7 +287,7 @@ ILM_TEST(reset_apb_access_phase) {
     h.clear_accepts();
     Pending c = plan_pending(h, plan_of(h, flow, round + 2));
     c.ul.tag = 0;
-    push_pending_estimates(h, c);
+    if (round < 2) push_pending_estimates(h, c);
     h.release_reset();
     h.run(1);
 
@@ -299,8 +300,8 @@ ILM_TEST(reset_apb_access_phase) {
     } else {
       const ilm::CommitResult empty = h.commit();
       if (empty.status != ilm::kCommitOk || empty.tag != 0) h.fail("model: first commit after reset is not tag 0");
+      // the estimates wait for the empty commit, so they carry tag 1 from the start
       c.ul.tag = 1;
-      h.ce.clear();
       push_pending_estimates(h, c);
       enable_interrupts(h);
     }
