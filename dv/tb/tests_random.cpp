@@ -1,0 +1,918 @@
+#include <algorithm>
+#include <climits>
+#include <cmath>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <iterator>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "common.h"
+#include "downlink.h"
+
+using namespace tb;
+
+namespace {
+
+constexpr const char* kTestName = "random_traffic";
+constexpr int kDefaultSlots = 8;
+
+// a tight DEADLINE lies below the time any job needs from its first estimate beat to retirement
+constexpr int kTightDeadline = 8;
+constexpr uint64_t kWatchdog = 100000;
+
+std::vector<std::string> command_line() {
+  std::ifstream file("/proc/self/cmdline", std::ios::binary);
+  const std::string text((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+  std::vector<std::string> args;
+  size_t start = 0;
+  for (size_t i = 0; i < text.size(); ++i)
+    if (text[i] == '\0') {
+      args.push_back(text.substr(start, i - start));
+      start = i + 1;
+    }
+  return args;
+}
+
+std::string plusarg(const std::string& name) {
+  const std::string prefix = "+" + name + "=";
+  for (const std::string& arg : command_line())
+    if (arg.rfind(prefix, 0) == 0) return arg.substr(prefix.size());
+  return "";
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+enum class Kind { Uplink, Downlink, Mixed, Special, JobsOnly, Empty };
+
+const char* kind_name(Kind kind) {
+  switch (kind) {
+    case Kind::Uplink: return "uplink";
+    case Kind::Downlink: return "downlink";
+    case Kind::Mixed: return "mixed";
+    case Kind::Special: return "special";
+    case Kind::JobsOnly: return "jobs only";
+    default: return "empty";
+  }
+}
+
+struct Style {
+  bool tight = false;
+  uint32_t deadline = ILM_DEADLINE_MASK;
+  uint32_t idle_timeout = ILM_IDLE_TIMEOUT_RESET;
+  uint32_t irq_enable = ILM_IRQ_ALL;
+  double pause_chance = 0.3;
+  double reset_chance = 0.15;
+  double read_chance = 0.02;
+};
+
+struct Planned {
+  Slot ul;
+  DlSlot dl;
+  std::vector<std::vector<Beat>> blocks;
+  size_t ce_beats = 0;
+  bool check_bits = false;
+  bool malformed = false;
+  uint32_t mal_info = 0;
+};
+
+class Traffic {
+ public:
+  explicit Traffic(Harness& h) : h_(h) {}
+  void run(int slots);
+
+ private:
+  // setup
+  void program_globals();
+  void draw_backpressure();
+  int batch(int count, int first);
+  void setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, int index);
+  Planned plan(Kind kind, uint32_t symbol_map, bool downlink, bool uplink);
+  void allocate(std::vector<int>& ues, int direction, int group, SlotSpec& ul, DlSpec& dl, bool& plain);
+  uint32_t add_malformed(std::vector<int>& ues, int group, SlotSpec& spec);
+  uint32_t draw_symbols(int first, int last, int kind);
+
+  // the cycle loop
+  void step();
+  void wait_for(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+  uint32_t read(uint32_t address, bool expect_error = false);
+  void wait_write_page();
+  void try_overflow();
+  void start_read();
+  void finish_read();
+  bool reset_allowed();
+  void reset_now();
+
+  // checks at quiet points
+  void drain_batch();
+  void check_registers(const std::string& what);
+  void check_framing_info(const std::string& what);
+  uint32_t model_status_word(uint32_t& mask);
+
+  Harness& h_;
+  Style style_;
+
+  // batch
+  size_t batch_ce_beats_ = 0;
+  size_t batch_data_beats_ = 0;
+  std::vector<std::pair<int, size_t>> batch_slots_;  // tag and estimate beats, in push order
+  bool reset_armed_ = false;
+  size_t reset_after_ = 0;
+  bool cut_ = false;
+
+  // estimate pause
+  size_t pause_at_ = SIZE_MAX;
+  uint64_t pause_cycles_ = 0;
+  uint64_t resume_at_ = 0;
+
+  // register read in flight
+  bool reading_ = false;
+  uint32_t read_address_ = 0;
+  uint32_t read_expected_ = 0;
+  int read_kind_ = 0;
+  bool page_read_allowed_ = false;
+
+  // expected registers since the last check
+  size_t framing_mark_ = 0;
+  bool overflow_ = false;
+  bool late_ = false;
+  uint32_t late_tag_ = 0;
+  uint32_t mal_info_ = 0;
+  uint64_t counter_base_[5] = {};
+};
+
+// globals
+
+void Traffic::program_globals() {
+  h_.write(ILM_REG_IRQ_ENABLE, style_.irq_enable);
+  h_.write(ILM_REG_DEADLINE, style_.deadline);
+  h_.write(ILM_REG_IDLE_TIMEOUT, style_.idle_timeout);
+}
+
+void Traffic::draw_backpressure() {
+  for (Sink* sink : {&h_.llr, &h_.tx}) {
+    if (h_.uniform(0, 3) == 0)
+      sink->always_ready();
+    else
+      sink->random_stalls(0.3 + 0.7 * h_.unit(), 0.003 * h_.unit(), 5, h_.uniform(5, 800));
+  }
+  h_.ce.set_gaps(0.3 * h_.unit(), h_.uniform(1, 6));
+  h_.rx.set_gaps(0.2 * h_.unit(), h_.uniform(1, 4));
+  h_.dl.set_gaps(0.2 * h_.unit(), h_.uniform(1, 4));
+}
+
+// slot contents
+
+uint32_t Traffic::draw_symbols(int first, int last, int kind) {
+  uint8_t kinds[ILM_NUM_SYMBOLS] = {};
+  const int span = last - first;
+  if (span <= 0) return 0;
+  const int count = std::min(span, h_.unit() < 0.15 ? h_.uniform(5, 14) : h_.uniform(1, 4));
+  std::vector<int> symbols;
+  for (int s = first; s < last; ++s) symbols.push_back(s);
+  std::shuffle(symbols.begin(), symbols.end(), h_.rng());
+  for (int n = 0; n < count; ++n) kinds[symbols[size_t(n)]] = uint8_t(kind);
+  return ilm_symbol_map(kinds);
+}
+
+// allocation groups over the carrier in whole PRB groups, with gaps, co-scheduled UEs sharing a range
+void Traffic::allocate(std::vector<int>& ues, int direction, int group, SlotSpec& ul, DlSpec& dl, bool& plain) {
+  const ilm::Config& cfg = h_.config();
+  const int spread = h_.uniform(1, 3);
+  int prb = 0;
+  while (prb < cfg.prbs && !ues.empty()) {
+    const int groups_left = (cfg.prbs - prb + group - 1) / group;
+    const int count = std::min(cfg.prbs - prb, group * h_.uniform(1, std::max(1, groups_left / spread)));
+    if (h_.uniform(0, 3) == 0) {
+      prb += count;
+      continue;
+    }
+    const int mode = h_.uniform(0, 2);
+    const int list_size = h_.uniform(1, 8);
+    int remaining = h_.uniform(1, cfg.layers);
+    int first_ue = -1;
+    int first_layers = 0;
+    while (remaining > 0 && !ues.empty()) {
+      const int layers = h_.uniform(1, remaining);
+      const int ue = ues.back();
+      ues.pop_back();
+      if (direction == ILM_DIR_UL) {
+        ilm::Descriptor desc = uplink_ue(prb, count, layers, 1, mode, list_size);
+        for (int k = 0; k < layers; ++k) desc.layer_code[k] = h_.uniform(1, 4);
+        add_ue(ul, ue, desc);
+
+        // two users with one channel
+        if (first_ue >= 0 && first_ue < ue && first_layers == layers && h_.unit() < 0.05) {
+          ul.same_channel.push_back({ue, first_ue});
+          plain = false;
+        }
+      } else {
+        ilm::Descriptor desc = downlink_ue(prb, count, layers);
+        for (int k = 0; k < layers; ++k) desc.layer_code[k] = h_.uniform(0, 15);
+        dl.descriptors.push_back({ue, desc});
+      }
+      if (first_ue < 0) {
+        first_ue = ue;
+        first_layers = layers;
+      }
+      remaining -= layers;
+    }
+    prb += count;
+  }
+}
+
+// one descriptor dropped at commit for a rule that looks at the descriptor alone
+uint32_t Traffic::add_malformed(std::vector<int>& ues, int group, SlotSpec& spec) {
+  const ilm::Config& cfg = h_.config();
+  const int ue = ues.back();
+  ues.pop_back();
+  const int start = group * h_.uniform(0, (cfg.prbs - 1) / group);
+  ilm::Descriptor desc = uplink_ue(start, group, h_.uniform(1, cfg.layers), h_.uniform(1, 4), h_.uniform(0, 2),
+                                   h_.uniform(1, 8));
+  const bool downlink = h_.uniform(0, 1) == 1;
+  if (downlink) desc = downlink_ue(start, group, desc.layers, h_.uniform(0, 15));
+  int reason = 0;
+  switch (h_.uniform(0, 4)) {
+    case 0:
+      desc.layers = h_.uniform(0, 1) ? 0 : h_.uniform(cfg.layers + 1, 15);
+      reason = ILM_MAL_LAYERS;
+      break;
+    case 1:
+      if (downlink) {
+        desc.mode = h_.uniform(1, 3);
+        reason = ILM_MAL_MODE;
+      } else {
+        desc.layer_code[h_.uniform(0, desc.layers - 1)] = h_.uniform(0, 1) ? 0 : h_.uniform(5, 15);
+        reason = ILM_MAL_MOD;
+      }
+      break;
+    case 2:
+      if (downlink)
+        desc.mode = h_.uniform(1, 3);
+      else
+        desc.mode = 3;
+      reason = ILM_MAL_MODE;
+      break;
+    case 3:
+      desc.list_size = downlink ? h_.uniform(1, 15) : (h_.uniform(0, 1) ? 0 : h_.uniform(9, 15));
+      reason = ILM_MAL_LIST;
+      break;
+    default:
+      if (h_.uniform(0, 1)) {
+        desc.prb_count = 0;
+      } else {
+        desc.prb_start = group * h_.uniform(0, (cfg.prbs - 1) / group);
+        desc.prb_count = cfg.prbs - desc.prb_start + group * h_.uniform(1, 4);
+      }
+      reason = ILM_MAL_RANGE;
+      break;
+  }
+  add_ue(spec, ue, desc);
+  spec.expect_drop_mask = uint16_t(1u << ue);
+  spec.expect_first_reason = reason;
+  return uint32_t(ue) | uint32_t(reason) << ILM_MAL_INFO_REASON_SHIFT | (1u << ue) << ILM_MAL_INFO_DROPPED_SHIFT;
+}
+
+Planned Traffic::plan(Kind kind, uint32_t symbol_map, bool downlink, bool uplink) {
+  const int group_code = h_.uniform(0, 2);
+  const int group = 1 << group_code;
+  SlotSpec spec = spec_with(symbol_map, group_code);
+  spec.snr_db = h_.unit() < 0.7 ? 30 + 14 * h_.unit() : -10 + 56 * h_.unit();
+  spec.amplitude = 400 * std::pow(30.0, h_.unit());
+  spec.angle_spread_deg = 4 + 56 * h_.unit();
+  // a channel per PRB only where each PRB is its own group, or the group average fits none of them
+  spec.spread = group_code == 0 ? ChannelSpread(h_.uniform(0, 2)) : h_.uniform(0, 1) ? ChannelSpread::Group : ChannelSpread::Allocation;
+  spec.llr_scale = uint16_t(h_.unit() < 0.3 ? 256 : std::lround(8 * std::pow(4095 / 8.0, h_.unit())));
+  spec.full_scale = h_.unit() < 0.03;
+  spec.tied_norms = h_.unit() < 0.03;
+  spec.max_ber = 0.2;
+
+  DlSpec dl;
+  dl.port_power = 0.05 + 0.45 * h_.unit();
+  dl.angle_spread_deg = 4 + 56 * h_.unit();
+  dl.alpha_ratio = 0.01 * std::pow(200.0, h_.unit());
+  dl.dl_scale = uint16_t(h_.uniform(2048, 65535));
+  dl.power_limit = uint16_t(h_.uniform(2000, 65535));
+  dl.symbol_rms = 300 * std::pow(40.0, h_.unit());
+  dl.spread = spec.spread;
+
+  std::vector<int> ues;
+  for (int ue = 0; ue < 16; ++ue) ues.push_back(ue);
+  std::shuffle(ues.begin(), ues.end(), h_.rng());
+  Planned planned;
+  if (h_.unit() < 0.08) {
+    planned.mal_info = add_malformed(ues, group, spec);
+    planned.malformed = true;
+  }
+
+  // allocations also come without symbols of their direction, whose weights are then never applied
+  bool plain = true;
+  if (kind != Kind::Empty) {
+    const bool both = kind == Kind::JobsOnly || h_.unit() < 0.1;
+    const bool first_down = downlink || (both && h_.uniform(0, 1));
+    const bool first_up = uplink || (both && h_.uniform(0, 1));
+    if (first_down && h_.unit() < 0.95) allocate(ues, ILM_DIR_DL, group, spec, dl, plain);
+    if (first_up && h_.unit() < 0.95) allocate(ues, ILM_DIR_UL, group, spec, dl, plain);
+  }
+
+  planned.ul = plan_slot(h_, spec);
+  planned.dl = plan_downlink(h_, dl, symbol_map, group_code);
+  planned.check_bits = uplink && plain && spec.snr_db >= 36 && spec.angle_spread_deg >= 20 &&
+                       spec.llr_scale >= 128 && !spec.full_scale && !spec.tied_norms;
+  return planned;
+}
+
+// one processing slot: plan, program, commit, queue its estimates and data
+void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, int index) {
+  wait_write_page();
+  page_read_allowed_ = false;
+  Planned p = plan(kind, symbol_map, downlink, uplink);
+
+  // estimates offered before the commit wait at the port until their slot is pending
+  const int timing = h_.uniform(0, 9);
+  const ilm::Status status = h_.model().status();
+  const int predicted = status.last_tag_valid ? (status.last_tag + 1) & 0xff : 0;
+  const bool early = timing < 2;
+  const uint64_t delay = timing >= 2 && timing < 4 ? uint64_t(h_.uniform(100, 5000)) : 0;
+  auto push_blocks = [&] {
+    for (const auto& block : downlink_blocks(h_, p.dl)) p.blocks.push_back(block);
+    for (const auto& block : estimate_blocks(h_, p.ul)) p.blocks.push_back(block);
+    const uint64_t release = h_.cycle() + delay;
+    for (auto& block : p.blocks)
+      for (Beat& beat : block) {
+        beat.not_before = release;
+        h_.ce.push(beat);
+        ++p.ce_beats;
+      }
+  };
+  if (early) {
+    p.ul.tag = predicted;
+    p.dl.tag = predicted;
+    push_blocks();
+  }
+
+  // a register of the write page read back before the commit
+  program_downlink(h_, p.dl);
+  program_slot(h_, p.ul);
+  if (h_.unit() < 0.3) {
+    const ilm::Page& page = h_.write_page();
+    const int n = h_.uniform(0, 15);
+    h_.expect_register(ILM_REG_DESC_LO(n), ilm::desc_lo(page.desc[n]), "DESC_LO of the write page");
+    h_.expect_register(ILM_REG_DESC_HI(n), ilm::desc_hi(page.desc[n]), "DESC_HI of the write page");
+    h_.expect_register(ILM_REG_SIGMA, ilm_sigma(page.cfg.sigma_mant, page.cfg.sigma_exp), "SIGMA of the write page");
+    h_.expect_register(ILM_REG_ALPHA, ilm_sigma(page.cfg.alpha_mant, page.cfg.alpha_exp), "ALPHA of the write page");
+    h_.expect_register(ILM_REG_POWER_LIMIT, page.cfg.power_limit, "POWER_LIMIT of the write page");
+  }
+  commit_slot(h_, p.ul);
+  p.dl.tag = p.ul.tag;
+  if (early && p.ul.tag != predicted)
+    h_.fail("test error: slot tag " + std::to_string(p.ul.tag) + ", estimates were sent as " + std::to_string(predicted));
+  page_read_allowed_ = false;
+  if (p.malformed) mal_info_ = p.mal_info;
+  if (!early) push_blocks();
+
+  // the pause falls between two blocks of this slot
+  if (pause_at_ == SIZE_MAX && p.blocks.size() >= 2 && h_.unit() < style_.pause_chance) {
+    const int before = h_.uniform(1, int(p.blocks.size()) - 1);
+    size_t beats = batch_ce_beats_;
+    for (int b = 0; b < before; ++b) beats += p.blocks[size_t(b)].size();
+    pause_at_ = beats;
+    pause_cycles_ = uint64_t(h_.uniform(100, 6000));
+  }
+  batch_ce_beats_ += p.ce_beats;
+  batch_slots_.push_back({p.ul.tag, p.ce_beats});
+
+  // data of both directions, sometimes long after the commit
+  const uint64_t data_delay = h_.unit() < 0.25 ? uint64_t(h_.uniform(100, 6000)) : 0;
+  const uint64_t release = h_.cycle() + data_delay;
+  for (Packet& packet : layer_packets(h_, p.dl))
+    for (Beat& beat : packet.beats) {
+      beat.not_before = release;
+      h_.dl.push(beat);
+      ++batch_data_beats_;
+    }
+  for (Packet& packet : symbol_packets(h_, p.ul))
+    for (Beat& beat : packet.beats) {
+      beat.not_before = release;
+      h_.rx.push(beat);
+      ++batch_data_beats_;
+    }
+  if (p.check_bits) expect_slot_bits(h_, p.ul);
+
+  std::ostringstream text;
+  text << "slot " << index << " (tag " << p.ul.tag << "): " << kind_name(kind) << ", map " << hex(symbol_map)
+       << ", group code " << p.ul.spec.group_code << ", " << p.ul.allocations.size() << " uplink and "
+       << p.dl.allocations.size() << " downlink groups, " << p.blocks.size() << " estimate blocks"
+       << (early ? " sent before the commit" : delay ? " delayed" : "") << (data_delay ? ", data delayed" : "")
+       << (p.malformed ? ", one malformed descriptor" : "") << (p.check_bits ? ", bits checked" : "");
+  h_.log(text.str());
+  std::ostringstream detail;
+  const ilm::SlotConfig& cfg = h_.model().slot(p.ul.tag)->cfg;
+  detail << "  SIGMA " << hex(ilm_sigma(cfg.sigma_mant, cfg.sigma_exp)) << ", ALPHA "
+         << hex(ilm_sigma(cfg.alpha_mant, cfg.alpha_exp)) << ", LLR_SCALE " << cfg.llr_scale << ", DL_SCALE "
+         << cfg.dl_scale << ", POWER_LIMIT " << cfg.power_limit;
+  for (const ilm::Alloc& alloc : h_.model().slot(p.ul.tag)->allocs) {
+    detail << "; " << (alloc.dir == ILM_DIR_UL ? "UL" : "DL") << " PRB " << alloc.prb_start << "+" << alloc.prb_count
+           << " mode " << alloc.mode << " list " << alloc.list_size << " codes";
+    for (int k = 0; k < alloc.layers; ++k) detail << " " << alloc.layer_code[k];
+  }
+  h_.log(detail.str());
+}
+
+// one batch of slots committed back to back, then drained and checked
+int Traffic::batch(int count, int first) {
+  h_.clear_accepts();
+  batch_ce_beats_ = 0;
+  batch_data_beats_ = 0;
+  batch_slots_.clear();
+  pause_at_ = SIZE_MAX;
+  cut_ = false;
+  draw_backpressure();
+
+  int used = 0;
+  while (used < count) {
+    const int draw = h_.uniform(0, 19);
+    Kind kind = draw < 7 ? Kind::Uplink
+                : draw < 11 ? Kind::Downlink
+                : draw < 14 ? Kind::Mixed
+                : draw < 17 ? Kind::Special
+                : draw < 19 ? Kind::JobsOnly
+                            : Kind::Empty;
+    if (kind == Kind::Special && used + 2 > count) kind = Kind::Mixed;
+    const int split = h_.uniform(1, 13);
+    switch (kind) {
+      case Kind::Uplink:
+        setup(kind, draw_symbols(0, 14, ILM_SYM_UL), false, true, first + used);
+        break;
+      case Kind::Downlink:
+        setup(kind, draw_symbols(0, 14, ILM_SYM_DL), true, false, first + used);
+        break;
+      case Kind::Mixed:
+        setup(kind, draw_symbols(0, split, ILM_SYM_DL) | draw_symbols(split, 14, ILM_SYM_UL), true, true,
+              first + used);
+        break;
+      case Kind::Special:
+        setup(kind, draw_symbols(0, split, ILM_SYM_DL), true, false, first + used);
+        ++used;
+        setup(kind, draw_symbols(split, 14, ILM_SYM_UL), false, true, first + used);
+        break;
+      default:
+        setup(kind, 0, false, false, first + used);
+        break;
+    }
+    ++used;
+  }
+
+  reset_armed_ = h_.unit() < style_.reset_chance && batch_data_beats_ > 0;
+  reset_after_ = reset_armed_ ? size_t(h_.uniform(0, int(batch_data_beats_) - 1)) : 0;
+  drain_batch();
+  if (reset_armed_) h_.log("the planned reset found no data port mid-traffic");
+  reset_armed_ = false;
+  check_registers("after slot " + std::to_string(first + used - 1) + (cut_ ? ", cut by reset" : ""));
+  return used;
+}
+
+// the cycle loop
+
+void Traffic::step() {
+  if (pause_at_ != SIZE_MAX && h_.ce_accepts().size() >= pause_at_) {
+    h_.ce.paused = true;
+    resume_at_ = h_.cycle() + pause_cycles_;
+    pause_at_ = SIZE_MAX;
+  }
+  if (h_.ce.paused && h_.cycle() >= resume_at_) h_.ce.paused = false;
+  if (reading_ && !h_.apb_busy()) finish_read();
+  if (reset_allowed()) reset_now();
+  if (!reading_ && !h_.apb_busy() && h_.unit() < style_.read_chance) start_read();
+  h_.tick();
+}
+
+// The harness counts a register access as progress, so the random reads would hide a hang from its
+// watchdog. This one counts only stream transfers.
+void Traffic::wait_for(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  const uint64_t start = h_.cycle();
+  uint64_t last_progress = start;
+  size_t transfers = 0;
+  while (!done()) {
+    const size_t now = h_.ce_accepts().size() + h_.rx_accepts().size() + h_.dl_accepts().size() +
+                       size_t(h_.llr_beats() + h_.tx_beats());
+    if (now != transfers || h_.ce.paused) {
+      transfers = now;
+      last_progress = h_.cycle();
+    }
+    const bool hung = h_.cycle() - last_progress > kWatchdog;
+    if (hung || h_.cycle() - start > limit) {
+      std::ostringstream text;
+      text << (hung ? "watchdog: no stream transfer for " + std::to_string(kWatchdog) + " cycles"
+                    : "timed out after " + std::to_string(limit) + " cycles")
+           << " waiting for " << what << " (ce " << h_.ce.queued() << ", rx " << h_.rx.queued() << ", dl "
+           << h_.dl.queued() << " beats queued, output beats expected:";
+      for (int ue = 0; ue < 16; ++ue)
+        if (!h_.model().llr(ue).empty()) text << " UE " << ue << " " << h_.model().llr(ue).size();
+      if (!h_.model().tx().empty()) text << " m_axis_tx " << h_.model().tx().size();
+      text << ", " << h_.llr_beats() << " m_axis_llr and " << h_.tx_beats() << " m_axis_tx beats seen)";
+      h_.fail(text.str());
+    }
+    step();
+  }
+}
+
+uint32_t Traffic::read(uint32_t address, bool expect_error) {
+  wait_for([&] { return !reading_ && !h_.apb_busy(); }, 1000, "the bus");
+  h_.apb_start(address, 0, false, 0, expect_error);
+  wait_for([&] { return !h_.apb_busy(); }, 1000, "a register read");
+  return h_.apb_data();
+}
+
+void Traffic::wait_write_page() {
+  const uint64_t start = h_.cycle();
+  while (!(read(ILM_REG_STATUS) & ILM_STATUS_WRITE_PAGE_VALID)) {
+    try_overflow();
+    if (h_.cycle() - start > 2000000) h_.fail("no write page within 2000000 cycles");
+  }
+}
+
+// With the estimate port paused in the pending slot's walk, neither the block nor the model can
+// swap, so a commit here must meet no write page in both.
+void Traffic::try_overflow() {
+  if (overflow_ || !h_.ce.paused || !h_.model().ce_expected() || h_.model().status().write_page_valid) return;
+  if (h_.unit() < 0.5) return;
+  h_.write(ILM_REG_LLR_SCALE, uint32_t(h_.uniform(0, 4095)), 0xf, true);
+  h_.expect_register(ILM_REG_DESC_LO(h_.uniform(0, 15)), 0, "DESC_LO read with no write page");
+  const ilm::CommitResult result = h_.commit();
+  if (result.status != ilm::kCommitOverflow) h_.fail("model: commit with no write page is not OVERFLOW");
+  overflow_ = true;
+  page_read_allowed_ = false;
+  h_.log("COMMIT with every page committed");
+}
+
+// registers whose value the test knows while traffic runs
+void Traffic::start_read() {
+  const ilm::Config& cfg = h_.config();
+  read_kind_ = h_.uniform(0, 11);
+  bool error = false;
+  switch (read_kind_) {
+    case 0:
+      read_address_ = ILM_REG_ID;
+      read_expected_ = ILM_ID_VALUE;
+      break;
+    case 1:
+      read_address_ = ILM_REG_CONFIG;
+      read_expected_ = ilm_config(uint32_t(cfg.ports), uint32_t(cfg.layers), uint32_t(cfg.prbs), uint32_t(cfg.ues), 2);
+      break;
+    case 2:
+      read_address_ = ILM_REG_CTRL;
+      read_expected_ = 0;
+      break;
+    case 3:
+      read_address_ = ILM_REG_IRQ_ENABLE;
+      read_expected_ = style_.irq_enable;
+      break;
+    case 4:
+      read_address_ = h_.uniform(0, 1) ? ILM_REG_DEADLINE : ILM_REG_IDLE_TIMEOUT;
+      read_expected_ = read_address_ == ILM_REG_DEADLINE ? style_.deadline : style_.idle_timeout;
+      break;
+    case 5: {
+      const ilm::Status status = h_.model().status();
+      read_address_ = ILM_REG_LAST_TAG;
+      read_expected_ = status.last_tag_valid ? uint32_t(status.last_tag) | ILM_LAST_TAG_VALID : 0;
+      break;
+    }
+    case 6: {
+      const uint32_t gaps[3][2] = {{0x048, 0x07C}, {0x09C, 0x0FC}, {0x180, 0xFFC}};
+      const auto& gap = gaps[h_.uniform(0, 2)];
+      read_address_ = gap[0] + 4 * uint32_t(h_.uniform(0, int(gap[1] - gap[0]) / 4));
+      read_expected_ = 0;
+      error = true;
+      break;
+    }
+    case 7:
+      read_address_ = ILM_REG_IRQ_STATUS;
+      break;
+    case 8: {
+      const uint32_t counters[5] = {ILM_REG_SFA_SAT, ILM_REG_LLR_CLIP, ILM_REG_TX_CLIP, ILM_REG_WEIGHT_SAT,
+                                    ILM_REG_DETECT_SAT};
+      read_address_ = counters[h_.uniform(0, 4)];
+      break;
+    }
+    case 9:
+    case 10:
+      if (page_read_allowed_) {
+        const uint32_t page_registers[7] = {ILM_REG_SYMBOL_MAP, ILM_REG_GROUP_SIZE, ILM_REG_SIGMA, ILM_REG_ALPHA,
+                                            ILM_REG_LLR_SCALE, ILM_REG_DL_SCALE, ILM_REG_POWER_LIMIT};
+        const ilm::Page& page = h_.write_page();
+        const int choice = h_.uniform(0, 8);
+        if (choice < 7) {
+          read_address_ = page_registers[choice];
+          const ilm::SlotConfig& c = page.cfg;
+          const uint32_t values[7] = {c.symbol_map, uint32_t(c.group_code), ilm_sigma(c.sigma_mant, c.sigma_exp),
+                                      ilm_sigma(c.alpha_mant, c.alpha_exp), c.llr_scale, c.dl_scale, c.power_limit};
+          read_expected_ = values[choice];
+        } else {
+          const int n = h_.uniform(0, 15);
+          const bool high = choice == 8;
+          read_address_ = high ? ILM_REG_DESC_HI(n) : ILM_REG_DESC_LO(n);
+          read_expected_ = high ? ilm::desc_hi(page.desc[n]) : ilm::desc_lo(page.desc[n]);
+        }
+        break;
+      }
+      read_kind_ = 11;
+      [[fallthrough]];
+    default:
+      read_address_ = ILM_REG_STATUS;
+      break;
+  }
+  h_.apb_start(read_address_, 0, false, 0, error);
+  reading_ = true;
+}
+
+void Traffic::finish_read() {
+  reading_ = false;
+  const uint32_t value = h_.apb_data();
+  const std::string what = "read of " + hex(read_address_) + " during traffic";
+  switch (read_kind_) {
+    case 7:
+      return;
+    case 8: {
+      // the block counts after the model, which counts as each beat is accepted
+      const uint64_t model[5] = {h_.model().sfa_sat(), h_.model().llr_clip(), h_.model().tx_clip(),
+                                 h_.model().weight_sat(), h_.model().detect_sat()};
+      const uint32_t counters[5] = {ILM_REG_SFA_SAT, ILM_REG_LLR_CLIP, ILM_REG_TX_CLIP, ILM_REG_WEIGHT_SAT,
+                                    ILM_REG_DETECT_SAT};
+      for (int i = 0; i < 5; ++i)
+        if (counters[i] == read_address_ && value > model[i] - counter_base_[i])
+          h_.fail(what + ": " + std::to_string(value) + ", above the model's " +
+                  std::to_string(model[i] - counter_base_[i]));
+      return;
+    }
+    case 11: {
+      int states[3];
+      int free_pages = 0;
+      int active = 0;
+      int pending = 0;
+      int queued = 0;
+      for (int p = 0; p < 3; ++p) {
+        states[p] = int(ilm_page_state(value, uint32_t(p)));
+        free_pages += states[p] == ILM_PAGE_FREE;
+        active += states[p] == ILM_PAGE_ACTIVE;
+        pending += states[p] == ILM_PAGE_PENDING;
+        queued += states[p] == ILM_PAGE_QUEUED;
+      }
+      const bool write_valid = value & ILM_STATUS_WRITE_PAGE_VALID;
+      const int write_page = int((value & ILM_STATUS_WRITE_PAGE_MASK) >> ILM_STATUS_WRITE_PAGE_SHIFT);
+      const ilm::Status model = h_.model().status();
+      int model_free = 0;
+      for (int p = 0; p < 3; ++p) model_free += model.page_state[p] == ILM_PAGE_FREE;
+      std::string fault;
+      if (active > 1 || pending > 1 || (queued && !pending)) fault = "page states that cannot occur";
+      if (write_valid != (free_pages > 0)) fault = "write page valid bit against the free pages";
+      if (write_valid && (write_page > 2 || states[write_page] != ILM_PAGE_FREE)) fault = "write page not FREE";
+      if (bool(value & ILM_STATUS_ACTIVE_VALID) != (active == 1)) fault = "ACTIVE bit against the page states";
+      if (bool(value & ILM_STATUS_PENDING_VALID) != (pending == 1)) fault = "PENDING bit against the page states";
+
+      // the block swaps no earlier than the model, which swaps as soon as the conditions are known
+      if (free_pages > model_free) fault = "more free pages than the model has";
+      if (!fault.empty()) h_.fail(what + ": STATUS " + hex(value) + ", " + fault);
+      page_read_allowed_ = write_valid;
+      return;
+    }
+    default:
+      if (value != read_expected_) h_.fail(what + ": " + hex(value) + ", expected " + hex(read_expected_));
+      return;
+  }
+}
+
+// reset
+
+// mid-traffic, with the estimate port idle, and no start of slot on offer at a data port
+bool Traffic::reset_allowed() {
+  if (!reset_armed_ || reading_ || h_.apb_busy() || !h_.ce.idle()) return false;
+  if (h_.rx_accepts().size() + h_.dl_accepts().size() < reset_after_) return false;
+  if (h_.rx.idle() && h_.dl.idle()) return false;
+  for (Source* source : {&h_.rx, &h_.dl})
+    if (source->valid() && (source->beat().user & 0x10)) return false;
+  return true;
+}
+
+// the upstream sources are not reset: a source in mid-packet finishes it, and drops what follows
+void keep_current_packet(Source& source) {
+  if (!source.valid()) {
+    source.clear();
+    return;
+  }
+  std::vector<Beat> rest;
+  for (const Beat& beat : source.queue()) {
+    rest.push_back(beat);
+    if (beat.last) break;
+  }
+  source.clear();
+  for (Beat& beat : rest) {
+    beat.not_before = 0;
+    source.push(beat);
+  }
+}
+
+void Traffic::reset_now() {
+  reset_armed_ = false;
+  cut_ = true;
+  h_.log("reset with " + std::to_string(h_.rx.queued()) + " s_axis_rx and " + std::to_string(h_.dl.queued()) +
+         " s_axis_dl beats queued");
+  h_.assert_reset();
+  keep_current_packet(h_.rx);
+  keep_current_packet(h_.dl);
+  h_.ce.paused = false;
+  pause_at_ = SIZE_MAX;
+  h_.run(uint64_t(h_.uniform(1, 6)));
+  h_.release_reset();
+  h_.run(2);
+  program_globals();
+  framing_mark_ = 0;
+  overflow_ = false;
+  late_ = false;
+  late_tag_ = 0;
+  mal_info_ = 0;
+  for (auto& base : counter_base_) base = 0;
+  batch_slots_.clear();
+  page_read_allowed_ = false;
+}
+
+// checks
+
+void Traffic::drain_batch() {
+  wait_for(
+      [&] {
+        return h_.ce.idle() && h_.rx.idle() && (h_.dl.idle() || !h_.model().dl_open()) &&
+               h_.outstanding_beats() == 0 && !h_.apb_busy() && !reading_;
+      },
+      4000000, "every queued beat taken and every expected output beat");
+  h_.drain(100000);
+}
+
+uint32_t Traffic::model_status_word(uint32_t& mask) {
+  const ilm::Status s = h_.model().status();
+  uint32_t word = uint32_t(s.page_state[0]) | uint32_t(s.page_state[1]) << 2 | uint32_t(s.page_state[2]) << 4;
+  mask = 0x3f | ILM_STATUS_WRITE_PAGE_VALID | ILM_STATUS_ACTIVE_VALID | ILM_STATUS_PENDING_VALID;
+  if (s.write_page_valid) {
+    word |= (uint32_t(s.write_page) << ILM_STATUS_WRITE_PAGE_SHIFT) | ILM_STATUS_WRITE_PAGE_VALID;
+    mask |= ILM_STATUS_WRITE_PAGE_MASK;
+  }
+  if (s.active) {
+    word |= ILM_STATUS_ACTIVE_VALID | (uint32_t(s.active_tag) << ILM_STATUS_ACTIVE_TAG_SHIFT);
+    mask |= ILM_STATUS_ACTIVE_TAG_MASK;
+  }
+  if (s.pending) {
+    word |= ILM_STATUS_PENDING_VALID | (uint32_t(s.pending_tag) << ILM_STATUS_PENDING_TAG_SHIFT);
+    mask |= ILM_STATUS_PENDING_TAG_MASK;
+  }
+  return word;
+}
+
+// The order in which the block records events of different ports a few cycles apart is not
+// specified, so where the last events since the previous check come from several ports, the last
+// cause of any of them is accepted.
+void Traffic::check_framing_info(const std::string& what) {
+  const auto& framing = h_.model().framing();
+  const uint32_t seen = h_.read(ILM_REG_FRAMING_INFO);
+  if (framing.empty()) {
+    if (seen != 0) h_.fail(what + ": FRAMING_INFO " + std::to_string(seen) + " with no framing event since reset");
+    return;
+  }
+  auto port = [](int cause) { return cause <= 4 ? 0 : cause <= 10 ? 1 : 2; };
+  std::vector<int> allowed = {framing.back().cause};
+  bool seen_port[3] = {};
+  seen_port[port(framing.back().cause)] = true;
+  for (size_t i = framing.size() - 1; i-- > framing_mark_;) {
+    const int cause = framing[i].cause;
+    if (!seen_port[port(cause)]) {
+      seen_port[port(cause)] = true;
+      allowed.push_back(cause);
+    }
+  }
+  if (std::find(allowed.begin(), allowed.end(), int(seen)) == allowed.end()) {
+    std::string list;
+    for (int cause : allowed) list += " " + std::to_string(cause);
+    h_.fail(what + ": FRAMING_INFO " + std::to_string(seen) + ", expected one of" + list);
+  }
+}
+
+void Traffic::check_registers(const std::string& what) {
+  // the swap of a slot without symbols waits only for its jobs, well inside the weight budget
+  uint32_t mask = 0;
+  uint32_t expected = model_status_word(mask);
+  uint32_t seen = 0;
+  const uint64_t start = h_.cycle();
+  while (((seen = read(ILM_REG_STATUS)) & mask) != expected) {
+    if (h_.cycle() - start > 64000)
+      h_.fail(what + ": STATUS " + hex(seen) + ", expected " + hex(expected) + " in the fields " + hex(mask));
+    expected = model_status_word(mask);
+  }
+
+  const ilm::Status s = h_.model().status();
+  const uint32_t tags = read(ILM_REG_PAGE_TAGS);
+  for (int p = 0; p < 3; ++p)
+    if (s.page_state[p] != ILM_PAGE_FREE && int((tags >> (8 * p)) & 0xff) != s.page_tag[p])
+      h_.fail(what + ": PAGE_TAGS " + hex(tags) + ", page " + std::to_string(p) + " holds tag " +
+              std::to_string(s.page_tag[p]));
+  h_.expect_register(ILM_REG_LAST_TAG, s.last_tag_valid ? uint32_t(s.last_tag) | ILM_LAST_TAG_VALID : 0,
+                     what + ", LAST_TAG");
+
+  // in the tight style every slot whose estimates started is late
+  if (style_.tight)
+    for (const auto& [tag, beats] : batch_slots_)
+      if (beats > 0) {
+        late_ = true;
+        late_tag_ = uint32_t(tag);
+      }
+  batch_slots_.clear();
+  const auto& framing = h_.model().framing();
+  uint32_t irq = 0;
+  if (late_) irq |= ILM_IRQ_LATE_JOB;
+  if (overflow_) irq |= ILM_IRQ_OVERFLOW;
+  if (framing.size() > framing_mark_) irq |= ILM_IRQ_FRAMING;
+  h_.expect_irq(irq, what);
+  check_framing_info(what);
+  h_.expect_register(ILM_REG_LATE_TAG, late_tag_, what + ", LATE_TAG");
+  h_.expect_register(ILM_REG_MAL_INFO, mal_info_, what + ", MAL_INFO");
+  h_.check_counters();
+
+  h_.clear_irq(ILM_IRQ_ALL);
+  h_.expect_irq(0, what + ", after clearing");
+  framing_mark_ = framing.size();
+  late_ = false;
+  overflow_ = false;
+
+  // counters cleared now and then while nothing is in flight
+  if (h_.unit() < 0.2) {
+    const uint32_t counters[5] = {ILM_REG_SFA_SAT, ILM_REG_LLR_CLIP, ILM_REG_TX_CLIP, ILM_REG_WEIGHT_SAT,
+                                  ILM_REG_DETECT_SAT};
+    const uint64_t model[5] = {h_.model().sfa_sat(), h_.model().llr_clip(), h_.model().tx_clip(),
+                               h_.model().weight_sat(), h_.model().detect_sat()};
+    for (int i = 0; i < 5; ++i) {
+      h_.write(counters[i], uint32_t(h_.rng()()));
+      counter_base_[i] = model[i];
+    }
+    h_.check_counters();
+  }
+}
+
+void Traffic::run(int slots) {
+  style_.tight = h_.unit() < 0.3;
+  style_.deadline = style_.tight ? uint32_t(h_.uniform(1, kTightDeadline)) : ILM_DEADLINE_MASK;
+  const int timeout = h_.uniform(0, 2);
+  style_.idle_timeout = timeout == 0 ? 0 : timeout == 1 ? ILM_IDLE_TIMEOUT_RESET : uint32_t(h_.uniform(30000, 200000));
+  style_.irq_enable = uint32_t(h_.uniform(0, 15));
+  style_.read_chance = 0.005 + 0.03 * h_.unit();
+  h_.log("DEADLINE " + std::to_string(style_.deadline) + ", IDLE_TIMEOUT " + std::to_string(style_.idle_timeout) +
+         ", IRQ_ENABLE " + hex(style_.irq_enable) + ", " + std::to_string(slots) + " slots");
+  program_globals();
+
+  int done = 0;
+  while (done < slots) done += batch(std::min(h_.uniform(1, 3), slots - done), done);
+  h_.finish(400000);
+  check_registers("at the end");
+}
+
+void random_traffic(Harness& h) {
+  const std::string name = plusarg("test");
+  std::string slots_text = plusarg("slots");
+  if (slots_text.empty() && name.size() > std::string(kTestName).size() + 1)
+    slots_text = name.substr(std::string(kTestName).size() + 1);
+  const int slots = slots_text.empty() ? kDefaultSlots : std::atoi(slots_text.c_str());
+  if (slots < 1) h.fail("test error: slot count '" + slots_text + "' in the name or in +slots");
+  try {
+    Traffic(h).run(slots);
+  } catch (const Failure&) {
+    // the model's framing events and the block's registers help sort a failure, though reading the
+    // registers runs the clock on and can meet the next mismatch first
+    std::string causes = "model framing causes:";
+    for (const ilm::FramingEvent& event : h.model().framing()) causes += " " + std::to_string(event.cause);
+    h.log(causes);
+    try {
+      while (h.apb_busy()) h.tick();
+      h.log("IRQ_STATUS " + hex(h.read(ILM_REG_IRQ_STATUS)) + ", FRAMING_INFO " +
+            std::to_string(h.read(ILM_REG_FRAMING_INFO)) + ", STATUS " + hex(h.read(ILM_REG_STATUS)));
+    } catch (const Failure&) {
+    }
+    throw;
+  }
+}
+
+// The case list gives a name and a seed only, so its random cases carry the slot count in the name
+// (random_traffic_N or random_traffic_N_label) and are registered under the name they are run as.
+struct RandomRegistration {
+  RandomRegistration() {
+    test_registry()[kTestName] = random_traffic;
+    const std::string name = plusarg("test");
+    if (name.rfind(std::string(kTestName) + "_", 0) == 0) test_registry()[name] = random_traffic;
+  }
+};
+
+const RandomRegistration random_registration;
+
+}  // namespace
