@@ -136,10 +136,12 @@ class Traffic {
   uint32_t read_address_ = 0;
   uint32_t read_expected_ = 0;
   int read_kind_ = 0;
+  uint64_t reads_ = 0;
   bool page_read_allowed_ = false;
 
   // expected registers since the last check
   size_t framing_mark_ = 0;
+  uint32_t framing_info_ = 0;
   bool overflow_ = false;
   bool late_ = false;
   uint32_t late_tag_ = 0;
@@ -485,8 +487,10 @@ void Traffic::step() {
     h_.ce.paused = true;
     resume_at_ = h_.cycle() + pause_cycles_;
     pause_at_ = SIZE_MAX;
+    h_.log("s_axis_ce paused for " + std::to_string(pause_cycles_) + " cycles");
   }
   if (h_.ce.paused && h_.cycle() >= resume_at_) h_.ce.paused = false;
+  if (!h_.model().errors().empty()) h_.fail("model reported: " + h_.model().errors().front());
   if (reading_ && !h_.apb_busy()) finish_read();
   if (reset_allowed()) reset_now();
   if (!reading_ && !h_.apb_busy() && h_.unit() < style_.read_chance) start_read();
@@ -630,6 +634,7 @@ void Traffic::start_read() {
   }
   h_.apb_start(read_address_, 0, false, 0, error);
   reading_ = true;
+  ++reads_;
 }
 
 void Traffic::finish_read() {
@@ -733,6 +738,7 @@ void Traffic::reset_now() {
   h_.run(2);
   program_globals();
   framing_mark_ = 0;
+  framing_info_ = 0;
   overflow_ = false;
   late_ = false;
   late_tag_ = 0;
@@ -779,8 +785,10 @@ uint32_t Traffic::model_status_word(uint32_t& mask) {
 void Traffic::check_framing_info(const std::string& what) {
   const auto& framing = h_.model().framing();
   const uint32_t seen = h_.read(ILM_REG_FRAMING_INFO);
-  if (framing.empty()) {
-    if (seen != 0) h_.fail(what + ": FRAMING_INFO " + std::to_string(seen) + " with no framing event since reset");
+  if (framing.size() == framing_mark_) {
+    if (seen != framing_info_)
+      h_.fail(what + ": FRAMING_INFO " + std::to_string(seen) + " with no framing event since it read " +
+              std::to_string(framing_info_));
     return;
   }
   auto port = [](int cause) { return cause <= 4 ? 0 : cause <= 10 ? 1 : 2; };
@@ -799,6 +807,7 @@ void Traffic::check_framing_info(const std::string& what) {
     for (int cause : allowed) list += " " + std::to_string(cause);
     h_.fail(what + ": FRAMING_INFO " + std::to_string(seen) + ", expected one of" + list);
   }
+  framing_info_ = seen;
 }
 
 void Traffic::check_registers(const std::string& what) {
@@ -876,6 +885,11 @@ void Traffic::run(int slots) {
   while (done < slots) done += batch(std::min(h_.uniform(1, 3), slots - done), done);
   h_.finish(400000);
   check_registers("at the end");
+  std::ostringstream text;
+  text << reads_ << " register reads during traffic; model counts SFA_SAT " << h_.model().sfa_sat() << ", LLR_CLIP "
+       << h_.model().llr_clip() << ", TX_CLIP " << h_.model().tx_clip() << ", WEIGHT_SAT " << h_.model().weight_sat()
+       << ", DETECT_SAT " << h_.model().detect_sat() << " since the last reset";
+  h_.log(text.str());
 }
 
 void random_traffic(Harness& h) {
