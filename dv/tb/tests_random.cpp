@@ -1,5 +1,4 @@
 #include <algorithm>
-#include <climits>
 #include <cmath>
 #include <cstdlib>
 #include <fstream>
@@ -19,7 +18,8 @@ namespace {
 constexpr const char* kTestName = "random_traffic";
 constexpr int kDefaultSlots = 8;
 
-// a tight DEADLINE lies below the time any job needs from its first estimate beat to retirement
+// Every job is taken to need more than this many cycles from its first estimate beat to retirement,
+// so a tight DEADLINE makes every slot with estimates late. The interface gives no minimum.
 constexpr int kTightDeadline = 8;
 constexpr uint64_t kWatchdog = 100000;
 
@@ -289,7 +289,9 @@ Planned Traffic::plan(Kind kind, uint32_t symbol_map, bool downlink, bool uplink
   spec.amplitude = 400 * std::pow(30.0, h_.unit());
   spec.angle_spread_deg = 4 + 56 * h_.unit();
   // a channel per PRB only where each PRB is its own group, or the group average fits none of them
-  spec.spread = group_code == 0 ? ChannelSpread(h_.uniform(0, 2)) : h_.uniform(0, 1) ? ChannelSpread::Group : ChannelSpread::Allocation;
+  spec.spread = group_code == 0      ? ChannelSpread(h_.uniform(0, 2))
+                : h_.uniform(0, 1) ? ChannelSpread::Group
+                                   : ChannelSpread::Allocation;
   spec.llr_scale = uint16_t(h_.unit() < 0.3 ? 256 : std::lround(8 * std::pow(4095 / 8.0, h_.unit())));
   spec.full_scale = h_.unit() < 0.03;
   spec.tied_norms = h_.unit() < 0.03;
@@ -317,10 +319,10 @@ Planned Traffic::plan(Kind kind, uint32_t symbol_map, bool downlink, bool uplink
   bool plain = true;
   if (kind != Kind::Empty) {
     const bool both = kind == Kind::JobsOnly || h_.unit() < 0.1;
-    const bool first_down = downlink || (both && h_.uniform(0, 1));
-    const bool first_up = uplink || (both && h_.uniform(0, 1));
-    if (first_down && h_.unit() < 0.95) allocate(ues, ILM_DIR_DL, group, spec, dl, plain);
-    if (first_up && h_.unit() < 0.95) allocate(ues, ILM_DIR_UL, group, spec, dl, plain);
+    const bool with_downlink = downlink || (both && h_.uniform(0, 1));
+    const bool with_uplink = uplink || (both && h_.uniform(0, 1));
+    if (with_downlink && h_.unit() < 0.95) allocate(ues, ILM_DIR_DL, group, spec, dl, plain);
+    if (with_uplink && h_.unit() < 0.95) allocate(ues, ILM_DIR_UL, group, spec, dl, plain);
   }
 
   planned.ul = plan_slot(h_, spec);
@@ -359,9 +361,10 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
     push_blocks();
   }
 
-  // a register of the write page read back before the commit
   program_downlink(h_, p.dl);
   program_slot(h_, p.ul);
+
+  // write page read back before the commit
   if (h_.unit() < 0.3) {
     const ilm::Page& page = h_.write_page();
     const int n = h_.uniform(0, 15);
