@@ -128,7 +128,7 @@ Every downlink symbol of the active slot's map leaves ``m_axis_tx`` as one packe
 Reset
 -----
 
-``rst_n`` resets the whole block, which is one clock domain. Reset clears every register in the register map to its reset value, frees all three descriptor pages, invalidates both weight banks and empties every FIFO. RAM contents are not cleared and are never read before they are written. While ``rst_n`` is low, and in the two cycles after it rises, ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low and ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low. An APB access or a stream beat offered in the first cycle after that is served normally.
+``rst_n`` resets the whole block, which is one clock domain. Reset clears every register in the register map to its reset value, frees all three descriptor pages, invalidates both weight banks and empties every FIFO. RAM contents are not cleared and are never read before they are written. While ``rst_n`` is low, and in the two cycles after it rises, ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low and ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low. An APB access or a stream beat offered in the first cycle after that is served normally. An APB access whose access phase falls in that cycle also completes there with ``pready`` high, even when its setup phase fell in the last quiet cycle.
 
 An upstream source is not reset with the block. After reset each data port discards beats with FRAMING until a beat with ``sos`` set, and the estimate port accepts blocks only once a slot is committed.
 

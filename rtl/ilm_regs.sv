@@ -5,7 +5,7 @@ module ilm_regs
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
-    // the assertions use rst_n in disable iff, which Verilator takes for a synchronous use
+    // rst_n gates pready, and the assertions use it in disable iff
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
@@ -101,7 +101,6 @@ module ilm_regs
 
   // register state
 
-  logic                                      started;
   commit_state_e                             commit_state;
   logic          [    IrqW-1:0]              irq_status;
   logic          [    IrqW-1:0]              irq_enable;
@@ -171,21 +170,21 @@ module ilm_regs
 
   // a COMMIT write is held until the scheduler answers, and a commit is issued only once
   // per transfer because the state leaves IDLE as commit_req is raised.
-  assign pready = started && !(commit_hit && commit_state != COMMIT_FINISH);
+  // pready is gated by the synchronized reset itself rather than by a flop behind it, so that
+  // an access phase in the first cycle out of reset completes even when its setup phase did not.
+  assign pready = rst_n && !(commit_hit && commit_state != COMMIT_FINISH);
   assign pslverr = access && pready && error;
   assign write_en = access && pready && pwrite && !error;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started <= 1'b0;
       commit_state <= COMMIT_IDLE;
-      commit_req <= 1'b0;
+      commit_req   <= 1'b0;
     end else begin
-      started <= 1'b1;
       commit_req <= 1'b0;
       case (commit_state)
         COMMIT_IDLE: begin
-          if (commit_hit && started) begin
+          if (commit_hit) begin
             commit_state <= COMMIT_WAIT;
             commit_req   <= 1'b1;
           end
@@ -449,6 +448,8 @@ module ilm_regs
   ilm_regs_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_events.commit_done |-> commit_state == COMMIT_WAIT);
+  ilm_regs_only_commit_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !pready |-> commit_hit);
   ilm_regs_error_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
   ilm_regs_clear_not_write_page :
