@@ -45,14 +45,18 @@ $(addprefix lint-,$(CONFIGS)): lint-%: rtl/ilm_%.f
 	$(SLANG) --top $(TOP) -f $< --quiet -Werror 2>&1 | tee $(BUILD)/lint/$*/slang.log
 
 # elaboration checks
+# The hierarchy is kept and each module is checked on its own, because a flat netlist of the
+# reference configuration needs several times the memory. A combinational loop through module
+# ports is left to lint, where Verilator reports it as UNOPTFLAT.
 elab: $(addprefix elab-,$(CONFIGS))
 
 ELAB_DIR = $(BUILD)/elab/$*
 ELAB_LATCHES = t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-ELAB_SCRIPT = read_slang --top $(TOP) -f $< $(wildcard syn/models/*.sv); hierarchy -check -top $(TOP); proc; flatten; opt_clean; \
+ELAB_SCRIPT = read_slang --best-effort-hierarchy --top $(TOP) -f $< $(wildcard syn/models/*.sv); \
+	hierarchy -check -top $(TOP); proc; opt_clean; \
 	tee -q -o $(ELAB_DIR)/check.log check; \
 	tee -q -o $(ELAB_DIR)/latches.log select -count $(ELAB_LATCHES); \
-	select w:*; write_json -selected $(ELAB_DIR)/netlist.json
+	select w:* c:* t:$$* %d; write_json -selected $(ELAB_DIR)/netlist.json
 
 $(addprefix elab-,$(CONFIGS)): elab-%: rtl/ilm_%.f syn/elab_check.py
 	@mkdir -p $(ELAB_DIR)

@@ -10,29 +10,25 @@ ACCURACY_SWEEPS := dv/tests/cases/accuracy.txt
 ACCURACY_DL_SWEEPS := dv/tests/cases/accuracy_dl.txt
 PREC_DUMP_CASES := dv/tests/cases/prec_dump.txt
 
+# the model library and the support code are compiled once and linked into every program
+MODEL_LIB_OBJS := $(patsubst dv/model/%.cpp,$(MODEL_BUILD)/obj/%.o,$(MODEL_LIB_SRCS))
+MODEL_PROGRAMS := test_model test_downlink model_dump detect_dump accuracy accuracy_dl prec_dump
+
+# built once by the calling make before test-model, accuracy and accuracy-dl run side by side
+TEST_SHARED += $(MODEL_LIB_OBJS) $(MODEL_BUILD)/obj/test_support.o
+
 UNIT_TESTS += test-model accuracy accuracy-dl
 
 .PHONY: test-model accuracy accuracy-dl
 
-$(MODEL_BUILD)/test_model: $(MODEL_LIB_SRCS) dv/model/test_model.cpp dv/model/test_support.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+$(MODEL_BUILD)/obj/%.o: dv/model/%.cpp $(MODEL_HDRS)
+	@mkdir -p $(MODEL_BUILD)/obj
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
 
-$(MODEL_BUILD)/test_downlink: $(MODEL_LIB_SRCS) dv/model/test_downlink.cpp dv/model/test_support.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+$(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink: $(MODEL_BUILD)/obj/test_support.o
 
-$(MODEL_BUILD)/model_dump: $(MODEL_LIB_SRCS) dv/model/model_dump.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
-
-$(MODEL_BUILD)/detect_dump: $(MODEL_LIB_SRCS) dv/model/detect_dump.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
-
-$(MODEL_BUILD)/accuracy: $(MODEL_LIB_SRCS) dv/model/accuracy.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
+$(addprefix $(MODEL_BUILD)/,$(MODEL_PROGRAMS)): $(MODEL_BUILD)/%: $(MODEL_BUILD)/obj/%.o $(MODEL_LIB_OBJS)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $^ -o $@
 
 # model self-tests, then the NumPy, SciPy and py3gpp checks on dumped cases
 test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD)/model_dump $(MODEL_BUILD)/detect_dump \
@@ -48,14 +44,6 @@ test-model: $(MODEL_BUILD)/test_model $(MODEL_BUILD)/test_downlink $(MODEL_BUILD
 
 accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy $(ACCURACY_SWEEPS) dv/tests/known_issues.txt
-
-$(MODEL_BUILD)/prec_dump: $(MODEL_LIB_SRCS) dv/model/prec_dump.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
-
-$(MODEL_BUILD)/accuracy_dl: $(MODEL_LIB_SRCS) dv/model/accuracy_dl.cpp $(MODEL_HDRS)
-	@mkdir -p $(MODEL_BUILD)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) $(filter %.cpp,$^) -o $@
 
 # downlink port EVM at full load against the float64 RZF
 accuracy-dl: $(MODEL_BUILD)/accuracy_dl

@@ -14,11 +14,13 @@ TB_LIB_CXXFLAGS := -O2 -std=c++17 -faligned-new -Idv/tb -Idv/model -Iinclude
 # built once by the calling make before test-top and test-top-ref run side by side
 TEST_SHARED += $(TB_LIB_OBJS)
 
-# -O2 for the generated and the harness C++, never -march=native
+# -O1 for the generated C++ and -O0 for its run-once code, never -march=native. That compiles in
+# a third of the CPU time of -O2 and runs test-top about 15 % slower, which pays because every test-top
+# mutant rebuilds the model. -CFLAGS carries no -O level, which would override OPT_FAST.
 TB_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
 	--top-module ilm_top --prefix Vilm_top -Wno-fatal \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 TOP_TESTS += test-top test-top-ref
 

@@ -29,7 +29,7 @@ def main():
         failures.append(f"{latches} latch cells")
 
     # read_slang ties bits of a variable that nothing assigns to x, which the check pass
-    # cannot see, so look for public wires that resolve to x
+    # cannot see, so look for public wires and submodule connections that resolve to x
     design = json.load(open(netlist))
     for module, body in design["modules"].items():
         for name, net in body["netnames"].items():
@@ -38,6 +38,13 @@ def main():
             undriven = [i for i, bit in enumerate(net["bits"]) if bit == "x"]
             if undriven:
                 failures.append(f"undriven bits {undriven} of {module}.{name}")
+        for name, cell in body.get("cells", {}).items():
+            ports = design["modules"].get(cell["type"], {}).get("ports", {})
+            for port, info in ports.items():
+                bits = cell["connections"].get(port, ["x"] * len(info["bits"]))
+                undriven = [i for i, bit in enumerate(bits) if bit == "x"]
+                if undriven and info["direction"] != "output":
+                    failures.append(f"undriven bits {undriven} of {module}.{name}.{port}")
 
     for line in failures:
         print(line)
