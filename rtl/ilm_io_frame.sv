@@ -481,13 +481,20 @@ module ilm_io_frame
 
   // registers
 
-  logic ready_n;
-  logic hold_n;
+  state_e start_state;
+  state_e state_next;
+  logic   ready_n;
+  logic   hold_n;
+
+  // take tready from the state a slot starts in, not the one it leaves, because a slot with no
+  // symbol of this direction starts in FRAME_WAIT and a beat taken there would be lost
+  assign start_state = start_mask != '0 ? FRAME_SEEK : FRAME_WAIT;
+  assign state_next = slot_start ? start_state : state_n;
 
   assign hold_n = hold_store || (hold_valid && !hold_clear);
   assign ready_n = !swap && !wait_turn && !hold_n
-      && (state_n == FRAME_SEEK || state_n == FRAME_HEAD || state_n == FRAME_DATA
-          || state_n == FRAME_DISCARD)
+      && (state_next == FRAME_SEEK || state_next == FRAME_HEAD || state_next == FRAME_DATA
+          || state_next == FRAME_DISCARD)
       && 32'(data_count) + 32'(data_push) - 32'(data_pop) < DataDepth
       && 32'(tag_count) + 32'(tag_push) - 32'(tag_pop) < TagDepth;
 
@@ -530,7 +537,7 @@ module ilm_io_frame
       end
 
       if (slot_start) begin
-        state <= start_mask != '0 ? FRAME_SEEK : FRAME_WAIT;
+        state <= start_state;
         remaining <= start_mask;
         symbol <= '0;
         prb <= '0;
@@ -612,6 +619,10 @@ module ilm_io_frame
 `ifndef SYNTHESIS
   ilm_io_frame_hold_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(axis_take && hold_valid));
+  ilm_io_frame_take_framed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axis_take |-> !slot_start && (state == FRAME_SEEK || state == FRAME_HEAD
+      || state == FRAME_DATA || state == FRAME_DISCARD));
   ilm_io_frame_slot_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start |-> state == FRAME_WAIT || state == FRAME_SEEK);
