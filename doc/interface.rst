@@ -297,7 +297,7 @@ The active slot expects its uplink symbols in symbol-map order. After reset, and
 
 A symbol whose ``tlast`` comes early is padded with erased vectors to its full length (FRAMING, SHORT). A vector cut by ``tlast`` is erased. A symbol with no ``tlast`` at its last beat is truncated: the extra beats up to ``tlast`` are discarded (FRAMING, LONG). If ``IDLE_TIMEOUT`` is nonzero and the active slot still expects an uplink symbol, ``s_axis_rx_tready`` is high and no beat arrives for ``IDLE_TIMEOUT`` consecutive cycles, the slot is closed as for an early start of slot (FRAMING, TIMEOUT).
 
-Zero-filled symbols and erased vectors yield LLRs of value 0 for every allocated resource element, so every UE's LLR count and ``tlast`` position stay as committed. Vectors of PRBs that are not allocated in uplink produce no LLRs. When the slot's last uplink symbol has been taken, ``s_axis_rx_tready`` stays low until the next swap.
+Zero-filled symbols and erased vectors yield LLRs of value 0 for every allocated resource element, so every UE's LLR count and ``tlast`` position stay as committed. Vectors of PRBs that are not allocated in uplink produce no LLRs.
 
 Downlink symbols
 ~~~~~~~~~~~~~~~~
@@ -311,7 +311,29 @@ The active slot expects its downlink symbols on ``s_axis_dl`` in symbol-map orde
 
 A symbol whose ``tlast`` comes early is padded with zero vectors to its full length (FRAMING, DL_LENGTH). A symbol with no ``tlast`` at its last beat is truncated: the extra beats up to ``tlast`` are discarded (FRAMING, DL_LENGTH). If ``IDLE_TIMEOUT`` is nonzero and the active slot still expects a downlink symbol, ``s_axis_dl_tready`` is high and no beat arrives for ``IDLE_TIMEOUT`` consecutive cycles, the downlink part is closed as for an early start of slot (FRAMING, DL_TIMEOUT).
 
-Zero-filled symbols and padding vectors leave as zero samples on every port and count nothing in ``TX_CLIP``. When the slot's last downlink symbol has been taken, ``s_axis_dl_tready`` stays low until the next swap. A slot whose map has no downlink symbol holds ``s_axis_dl_tready`` low from its swap to the next, and a beat with ``sos`` set that arrives while no slot is active is held in the same way until a slot with downlink symbols takes it.
+Zero-filled symbols and padding vectors leave as zero samples on every port and count nothing in ``TX_CLIP``.
+
+Data ports between slots
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+No slot is active from reset to the first swap. Outside the symbols of the active slot, each data port behaves as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 46
+
+   * - Condition
+     - ``tready``
+     - Beats
+   * - No slot is active, and no beat is held
+     - High
+     - A beat without ``sos`` is discarded with FRAMING (NO_SOS or DL_NO_SOS). A beat with ``sos`` is taken and held.
+   * - A beat with ``sos`` is held
+     - Low
+     - The held beat is taken as the first beat of the next slot that has symbols of the port's direction (on ``s_axis_rx`` of a mixed slot, once the downlink part is finished).
+   * - Every symbol of the port's direction in the active slot has been taken or zero-filled, or the map holds none
+     - Low
+     - None until the next swap.
 
 Mixed slots
 ~~~~~~~~~~~
