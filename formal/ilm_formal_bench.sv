@@ -168,8 +168,10 @@ module ilm_formal_bench
   logic        [             SeqW-1:0]            stage_seq;
   logic                                           stream_busy;
   logic        [$clog2(WsReaders)-1:0]            stream_reader;
+  logic        [        WsReaders-1:0]            stream_readers;
   logic                                           out_last;
   logic        [$clog2(WsReaders)-1:0]            out_reader;
+  logic        [        WsReaders-1:0]            out_readers;
 
   assign active_valid = u_sched.active_valid;
   assign pending_valid = u_sched.pending_valid;
@@ -193,8 +195,10 @@ module ilm_formal_bench
   assign stage_seq = u_wstore.wr_seq;
   assign stream_busy = u_wstore.stream_busy;
   assign stream_reader = u_wstore.st_reader;
+  assign stream_readers = u_wstore.st_readers;
   assign out_last = u_wstore.out_last;
   assign out_reader = u_wstore.out_reader;
+  assign out_readers = u_wstore.out_readers;
 
   // reset at the first step
 
@@ -272,6 +276,8 @@ module ilm_formal_bench
   assign reads_ok = streams_open == 2'(stream_busy) + 2'(response_valid && out_last) &&
       (!response_valid || out_last || stream_busy) &&
       32'(stream_reader) < WsReaders && 32'(out_reader) < WsReaders &&
+      (!stream_busy || stream_readers[stream_reader]) &&
+      (!response_valid || out_readers[out_reader]) &&
       (!active_done || (streams_open == '0 && read_held == '0)) &&
       (active_valid || active_done);
 
