@@ -6,6 +6,8 @@ FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_for
 FORMAL_SEEDS := 1 2 3 4
 FORMAL_CYCLES := 200000
 
+UNIT_TESTS += formal
+
 # -O2 for the generated and the driver C++, never -march=native.
 # UNUSEDPARAM is off because these builds take only two units of the package's design.
 FORMAL_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
