@@ -15,7 +15,7 @@ TB_LIB_CXXFLAGS := -O2 -std=c++17 -faligned-new -Idv/tb -Idv/model -Iinclude
 TEST_SHARED += $(TB_LIB_OBJS)
 
 # -O1 for the generated C++ and -O0 for its run-once code, never -march=native. That compiles in
-# a third of the CPU time of -O2 and runs test-top about 15 % slower, which pays because every test-top
+# half the CPU time of -O2 and runs test-top about 15 % slower, which pays because every test-top
 # mutant rebuilds the model. -CFLAGS carries no -O level, which would override OPT_FAST.
 TB_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
 	--top-module ilm_top --prefix Vilm_top -Wno-fatal \
