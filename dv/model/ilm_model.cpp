@@ -65,6 +65,7 @@ struct Model::State {
   int beat_index = 0;
   std::vector<cint> vector_data;
   bool holding = false;
+  bool holding_for_downlink = false;
   RxBeat held{};
 
   // outputs
@@ -107,6 +108,7 @@ struct Model::State {
     next_ul = 0;
     mode = RxMode::SymbolStart;
     holding = false;
+    holding_for_downlink = false;
     for (int ue = 0; ue < 16; ++ue) {
       llr_out[ue].clear();
       soft_out[ue].clear();
@@ -570,6 +572,16 @@ void Model::State::rx_beat(const RxBeat& beat) {
   bool sos = beat.tuser & 0x10;
   settle();
 
+  // The model swaps once the pending slot's estimates are in, which can be before its jobs retire,
+  // so a mixed slot's start of slot taken while its downlink part runs was held by a block that had
+  // no slot active. It becomes the slot's first beat once the downlink part has finished.
+  if (holding_for_downlink) {
+    if (!dl.finished()) error("s_axis_rx beat accepted behind a held start of slot while the downlink part runs");
+    holding = false;
+    holding_for_downlink = false;
+    take_beat(held);
+  }
+
   if (holding) {
     if (!force_swap()) {
       error("data beat accepted behind a held start of slot with no slot to take it");
@@ -594,7 +606,15 @@ void Model::State::rx_beat(const RxBeat& beat) {
       return;
     }
   }
-  if (!dl.finished()) error("s_axis_rx beat accepted before the downlink part of its slot finished");
+  if (!dl.finished()) {
+    if (sos && !started) {
+      holding = true;
+      holding_for_downlink = true;
+      held = beat;
+      return;
+    }
+    error("s_axis_rx beat accepted before the downlink part of its slot finished");
+  }
   take_beat(beat);
   settle();
 }
