@@ -306,9 +306,13 @@ module ilm_order
       .sat_inc         (cor_sat_inc)
   );
 
-  // multiplier pool of the detection sections
+  // multiplier pool
 
-  localparam int unsigned PoolLanes = (Cfg.order_macs / Layers) * Layers;
+  localparam int unsigned BaseGroups = Cfg.order_macs / Layers;
+  localparam int unsigned ExtraGroups = 0;
+  localparam int unsigned PoolGroups = BaseGroups + ExtraGroups;
+  localparam int unsigned BaseLanes = BaseGroups * Layers;
+  localparam int unsigned PoolLanes = PoolGroups * Layers;
   localparam int unsigned PoolAW = 32;
   localparam int unsigned PoolBW = 26;
   localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
@@ -316,44 +320,68 @@ module ilm_order
   localparam int unsigned PoolStage = 0;
   localparam int unsigned PoolSelect = 1;
   localparam int unsigned PoolSort = 4;
-  localparam int unsigned PoolUsers = 6;
+  localparam int unsigned DetectUsers = 6;
+  localparam int unsigned PoolUsers = DetectUsers;
   localparam int unsigned XiW = 32;
   localparam int unsigned MseW = 33;
 
-  logic [PoolUsers-1:0]                            pool_req_valid;
-  logic [PoolUsers-1:0]                            pool_req_ready;
-  logic [PoolUsers-1:0][PoolLanes-1:0][PoolAW-1:0] pool_a_re;
-  logic [PoolUsers-1:0][PoolLanes-1:0][PoolAW-1:0] pool_a_im;
-  logic [PoolUsers-1:0][PoolLanes-1:0][PoolBW-1:0] pool_b_re;
-  logic [PoolUsers-1:0][PoolLanes-1:0][PoolBW-1:0] pool_b_im;
-  logic [PoolUsers-1:0]                            pool_conj;
-  logic [PoolUsers-1:0][ PoolTagW-1:0]             pool_tag;
-  logic [PoolUsers-1:0]                            pool_rsp_valid;
-  logic [ PoolTagW-1:0]                            pool_rsp_tag;
-  logic [PoolLanes-1:0][   PoolPW-1:0]             pool_rsp_re;
-  logic [PoolLanes-1:0][   PoolPW-1:0]             pool_rsp_im;
+  logic [  PoolUsers-1:0]                             pool_req_valid;
+  logic [  PoolUsers-1:0]                             pool_req_ready;
+  logic [  PoolUsers-1:0][PoolGroups-1:0]             pool_groups;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolAW-1:0] pool_a_re;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolAW-1:0] pool_a_im;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolBW-1:0] pool_b_re;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolBW-1:0] pool_b_im;
+  logic [  PoolUsers-1:0]                             pool_conj;
+  logic [  PoolUsers-1:0][  PoolTagW-1:0]             pool_tag;
+  logic [  PoolUsers-1:0]                             pool_rsp_valid;
+  logic [  PoolUsers-1:0][  PoolTagW-1:0]             pool_rsp_tag;
+  logic [  PoolLanes-1:0][    PoolPW-1:0]             pool_rsp_re;
+  logic [  PoolLanes-1:0][    PoolPW-1:0]             pool_rsp_im;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolAW-1:0] det_a_re;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolAW-1:0] det_a_im;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolBW-1:0] det_b_re;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolBW-1:0] det_b_im;
+  logic [  BaseLanes-1:0][    PoolPW-1:0]             det_rsp_re;
+  logic [  BaseLanes-1:0][    PoolPW-1:0]             det_rsp_im;
+
+  // the detection sections place their rows from lane 0 and take every base group
+  always_comb begin
+    for (int user = 0; user < DetectUsers; user++) begin
+      pool_groups[user] = PoolGroups'((1 << BaseGroups) - 1);
+      pool_a_re[user]   = (PoolLanes * PoolAW)'(det_a_re[user]);
+      pool_a_im[user]   = (PoolLanes * PoolAW)'(det_a_im[user]);
+      pool_b_re[user]   = (PoolLanes * PoolBW)'(det_b_re[user]);
+      pool_b_im[user]   = (PoolLanes * PoolBW)'(det_b_im[user]);
+    end
+  end
+
+  assign det_rsp_re = pool_rsp_re[BaseLanes-1:0];
+  assign det_rsp_im = pool_rsp_im[BaseLanes-1:0];
 
   ilm_order_pool #(
       .Requesters(PoolUsers),
-      .Lanes     (PoolLanes),
+      .Groups    (PoolGroups),
+      .GroupLanes(Layers),
       .AW        (PoolAW),
       .BW        (PoolBW),
       .TagBits   (PoolTagW)
   ) u_pool (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(pool_req_valid),
-      .req_ready(pool_req_ready),
-      .req_a_re (pool_a_re),
-      .req_a_im (pool_a_im),
-      .req_b_re (pool_b_re),
-      .req_b_im (pool_b_im),
-      .req_conj (pool_conj),
-      .req_tag  (pool_tag),
-      .rsp_valid(pool_rsp_valid),
-      .rsp_tag  (pool_rsp_tag),
-      .rsp_re   (pool_rsp_re),
-      .rsp_im   (pool_rsp_im)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (pool_req_valid),
+      .req_ready (pool_req_ready),
+      .req_groups(pool_groups),
+      .req_a_re  (pool_a_re),
+      .req_a_im  (pool_a_im),
+      .req_b_re  (pool_b_re),
+      .req_b_im  (pool_b_im),
+      .req_conj  (pool_conj),
+      .req_tag   (pool_tag),
+      .rsp_valid (pool_rsp_valid),
+      .rsp_tag   (pool_rsp_tag),
+      .rsp_re    (pool_rsp_re),
+      .rsp_im    (pool_rsp_im)
   );
 
   // list-layer selection and post-sort, two engines each taking every other job
@@ -412,16 +440,16 @@ module ilm_order
         .in_weight_shift (cor_weight_shift),
         .pool_req_valid  (pool_req_valid[PoolSelect+engine]),
         .pool_req_ready  (pool_req_ready[PoolSelect+engine]),
-        .pool_a_re       (pool_a_re[PoolSelect+engine]),
-        .pool_a_im       (pool_a_im[PoolSelect+engine]),
-        .pool_b_re       (pool_b_re[PoolSelect+engine]),
-        .pool_b_im       (pool_b_im[PoolSelect+engine]),
+        .pool_a_re       (det_a_re[PoolSelect+engine]),
+        .pool_a_im       (det_a_im[PoolSelect+engine]),
+        .pool_b_re       (det_b_re[PoolSelect+engine]),
+        .pool_b_im       (det_b_im[PoolSelect+engine]),
         .pool_conj       (pool_conj[PoolSelect+engine]),
         .pool_tag        (pool_tag[PoolSelect+engine]),
         .pool_rsp_valid  (pool_rsp_valid[PoolSelect+engine]),
-        .pool_rsp_tag    (pool_rsp_tag),
-        .pool_rsp_re     (pool_rsp_re),
-        .pool_rsp_im     (pool_rsp_im),
+        .pool_rsp_tag    (pool_rsp_tag[PoolSelect+engine]),
+        .pool_rsp_re     (det_rsp_re),
+        .pool_rsp_im     (det_rsp_im),
         .rsqrt_req_valid (rs_req_valid[RsqrtSelect+engine]),
         .rsqrt_req_ready (rs_req_ready[RsqrtSelect+engine]),
         .rsqrt_req       (rs_req[RsqrtSelect+engine]),
@@ -505,16 +533,16 @@ module ilm_order
         .in_weight_shift (sel_weight_shift),
         .pool_req_valid  (pool_req_valid[PoolSort+engine]),
         .pool_req_ready  (pool_req_ready[PoolSort+engine]),
-        .pool_a_re       (pool_a_re[PoolSort+engine]),
-        .pool_a_im       (pool_a_im[PoolSort+engine]),
-        .pool_b_re       (pool_b_re[PoolSort+engine]),
-        .pool_b_im       (pool_b_im[PoolSort+engine]),
+        .pool_a_re       (det_a_re[PoolSort+engine]),
+        .pool_a_im       (det_a_im[PoolSort+engine]),
+        .pool_b_re       (det_b_re[PoolSort+engine]),
+        .pool_b_im       (det_b_im[PoolSort+engine]),
         .pool_conj       (pool_conj[PoolSort+engine]),
         .pool_tag        (pool_tag[PoolSort+engine]),
         .pool_rsp_valid  (pool_rsp_valid[PoolSort+engine]),
-        .pool_rsp_tag    (pool_rsp_tag),
-        .pool_rsp_re     (pool_rsp_re),
-        .pool_rsp_im     (pool_rsp_im),
+        .pool_rsp_tag    (pool_rsp_tag[PoolSort+engine]),
+        .pool_rsp_re     (det_rsp_re),
+        .pool_rsp_im     (det_rsp_im),
         .rsqrt_req_valid (rs_req_valid[RsqrtSort+engine]),
         .rsqrt_req_ready (rs_req_ready[RsqrtSort+engine]),
         .rsqrt_req       (rs_req[RsqrtSort+engine]),
@@ -628,16 +656,16 @@ module ilm_order
       .in_weight_shift   (srt_weight_shift),
       .pool_req_valid    (pool_req_valid[PoolStage]),
       .pool_req_ready    (pool_req_ready[PoolStage]),
-      .pool_a_re         (pool_a_re[PoolStage]),
-      .pool_a_im         (pool_a_im[PoolStage]),
-      .pool_b_re         (pool_b_re[PoolStage]),
-      .pool_b_im         (pool_b_im[PoolStage]),
+      .pool_a_re         (det_a_re[PoolStage]),
+      .pool_a_im         (det_a_im[PoolStage]),
+      .pool_b_re         (det_b_re[PoolStage]),
+      .pool_b_im         (det_b_im[PoolStage]),
       .pool_conj         (pool_conj[PoolStage]),
       .pool_tag          (pool_tag[PoolStage]),
       .pool_rsp_valid    (pool_rsp_valid[PoolStage]),
-      .pool_rsp_tag      (pool_rsp_tag),
-      .pool_rsp_re       (pool_rsp_re),
-      .pool_rsp_im       (pool_rsp_im),
+      .pool_rsp_tag      (pool_rsp_tag[PoolStage]),
+      .pool_rsp_re       (det_rsp_re),
+      .pool_rsp_im       (det_rsp_im),
       .rsqrt_req_valid   (rs_req_valid[RsqrtStage+:2]),
       .rsqrt_req_ready   (rs_req_ready[RsqrtStage+:2]),
       .rsqrt_req         (rs_req[RsqrtStage+:2]),
