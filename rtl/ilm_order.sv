@@ -162,6 +162,147 @@ module ilm_order
       .rdata(q_read_data)
   );
 
+  // multiplier pool
+
+  // At eight layers the selection and post-sort engines keep the base groups busy for about 150
+  // of every 200 cycles in Chase mode, so the pool is doubled there and the LMMSE sections take
+  // the added groups.
+  localparam int unsigned BaseGroups = Cfg.order_macs / Layers;
+  localparam int unsigned ExtraGroups = (Layers > 4) ? BaseGroups : 0;
+  localparam int unsigned PoolGroups = BaseGroups + ExtraGroups;
+  localparam int unsigned BaseLanes = BaseGroups * Layers;
+  localparam int unsigned PoolLanes = PoolGroups * Layers;
+  localparam int unsigned PoolAW = 32;
+  localparam int unsigned PoolBW = 26;
+  localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
+  localparam int unsigned PoolTagW = 24;
+  localparam int unsigned PoolStage = 0;
+  localparam int unsigned PoolSelect = 1;
+  localparam int unsigned PoolSort = 4;
+  localparam int unsigned DetectUsers = 6;
+  localparam int unsigned PoolInverse = 6;
+  localparam int unsigned PoolCorrect = 7;
+  localparam int unsigned PoolFilter = 8;
+  localparam int unsigned PoolGram = 9;
+  localparam int unsigned PoolUsers = 10;
+
+  // first group of each LMMSE section, from the top of the pool
+  localparam int unsigned InverseGroup = PoolGroups - 1;
+  localparam int unsigned CorrectGroup = PoolGroups - 2;
+  localparam int unsigned GramGroup = PoolGroups - 2;
+  localparam int unsigned FilterGroup = PoolGroups - 4;
+  localparam int unsigned GramLanes = 2 * Layers;
+  localparam int unsigned XiW = 32;
+  localparam int unsigned MseW = 33;
+
+  if (PoolGroups < 4) begin : g_pool_size
+    $error("ilm_order needs at least four lane groups in its multiplier pool");
+  end
+
+  logic [  PoolUsers-1:0]                             pool_req_valid;
+  logic [  PoolUsers-1:0]                             pool_req_ready;
+  logic [  PoolUsers-1:0][PoolGroups-1:0]             pool_groups;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolAW-1:0] pool_a_re;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolAW-1:0] pool_a_im;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolBW-1:0] pool_b_re;
+  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolBW-1:0] pool_b_im;
+  logic [  PoolUsers-1:0]                             pool_conj;
+  logic [  PoolUsers-1:0][  PoolTagW-1:0]             pool_tag;
+  logic [  PoolUsers-1:0]                             pool_rsp_valid;
+  logic [  PoolUsers-1:0][  PoolTagW-1:0]             pool_rsp_tag;
+  logic [  PoolLanes-1:0][    PoolPW-1:0]             pool_rsp_re;
+  logic [  PoolLanes-1:0][    PoolPW-1:0]             pool_rsp_im;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolAW-1:0] det_a_re;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolAW-1:0] det_a_im;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolBW-1:0] det_b_re;
+  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolBW-1:0] det_b_im;
+  logic [  BaseLanes-1:0][    PoolPW-1:0]             det_rsp_re;
+  logic [  BaseLanes-1:0][    PoolPW-1:0]             det_rsp_im;
+
+  assign det_rsp_re = pool_rsp_re[BaseLanes-1:0];
+  assign det_rsp_im = pool_rsp_im[BaseLanes-1:0];
+
+  logic [Layers-1:0][PoolAW-1:0] inv_a_re;
+  logic [Layers-1:0][PoolAW-1:0] inv_a_im;
+  logic [Layers-1:0][PoolBW-1:0] inv_b_re;
+  logic [Layers-1:0][PoolBW-1:0] inv_b_im;
+  logic [Layers-1:0][PoolAW-1:0] cor_a_re;
+  logic [Layers-1:0][PoolAW-1:0] cor_a_im;
+  logic [Layers-1:0][PoolBW-1:0] cor_b_re;
+  logic [Layers-1:0][PoolBW-1:0] cor_b_im;
+  logic [2*Layers-1:0][PoolAW-1:0] flt_a_re;
+  logic [2*Layers-1:0][PoolAW-1:0] flt_a_im;
+  logic [2*Layers-1:0][PoolBW-1:0] flt_b_re;
+  logic [2*Layers-1:0][PoolBW-1:0] flt_b_im;
+  logic [GramLanes-1:0][PoolAW-1:0] gram_a_re;
+  logic [GramLanes-1:0][PoolAW-1:0] gram_a_im;
+  logic [GramLanes-1:0][PoolBW-1:0] gram_b_re;
+  logic [GramLanes-1:0][PoolBW-1:0] gram_b_im;
+
+  // the detection sections place their rows from lane 0, and only the stage section fits in one group
+  always_comb begin
+    for (int user = 0; user < DetectUsers; user++) begin
+      pool_groups[user] = (user == PoolStage) ? PoolGroups'(1) : PoolGroups'((1 << BaseGroups) - 1);
+      pool_a_re[user] = (PoolLanes * PoolAW)'(det_a_re[user]);
+      pool_a_im[user] = (PoolLanes * PoolAW)'(det_a_im[user]);
+      pool_b_re[user] = (PoolLanes * PoolBW)'(det_b_re[user]);
+      pool_b_im[user] = (PoolLanes * PoolBW)'(det_b_im[user]);
+    end
+    pool_groups[PoolInverse] = PoolGroups'(1) << InverseGroup;
+    pool_a_re[PoolInverse] = (PoolLanes * PoolAW)'(inv_a_re) << (InverseGroup * Layers * PoolAW);
+    pool_a_im[PoolInverse] = (PoolLanes * PoolAW)'(inv_a_im) << (InverseGroup * Layers * PoolAW);
+    pool_b_re[PoolInverse] = (PoolLanes * PoolBW)'(inv_b_re) << (InverseGroup * Layers * PoolBW);
+    pool_b_im[PoolInverse] = (PoolLanes * PoolBW)'(inv_b_im) << (InverseGroup * Layers * PoolBW);
+    pool_conj[PoolInverse] = 1'b0;
+    pool_tag[PoolInverse] = '0;
+    pool_groups[PoolCorrect] = PoolGroups'(1) << CorrectGroup;
+    pool_a_re[PoolCorrect] = (PoolLanes * PoolAW)'(cor_a_re) << (CorrectGroup * Layers * PoolAW);
+    pool_a_im[PoolCorrect] = (PoolLanes * PoolAW)'(cor_a_im) << (CorrectGroup * Layers * PoolAW);
+    pool_b_re[PoolCorrect] = (PoolLanes * PoolBW)'(cor_b_re) << (CorrectGroup * Layers * PoolBW);
+    pool_b_im[PoolCorrect] = (PoolLanes * PoolBW)'(cor_b_im) << (CorrectGroup * Layers * PoolBW);
+    pool_conj[PoolCorrect] = 1'b0;
+    pool_tag[PoolCorrect] = '0;
+    pool_groups[PoolFilter] = PoolGroups'(3) << FilterGroup;
+    pool_a_re[PoolFilter] = (PoolLanes * PoolAW)'(flt_a_re) << (FilterGroup * Layers * PoolAW);
+    pool_a_im[PoolFilter] = (PoolLanes * PoolAW)'(flt_a_im) << (FilterGroup * Layers * PoolAW);
+    pool_b_re[PoolFilter] = (PoolLanes * PoolBW)'(flt_b_re) << (FilterGroup * Layers * PoolBW);
+    pool_b_im[PoolFilter] = (PoolLanes * PoolBW)'(flt_b_im) << (FilterGroup * Layers * PoolBW);
+    pool_conj[PoolFilter] = 1'b1;
+    pool_tag[PoolFilter] = '0;
+    pool_groups[PoolGram] = PoolGroups'(3) << GramGroup;
+    pool_a_re[PoolGram] = (PoolLanes * PoolAW)'(gram_a_re) << (GramGroup * Layers * PoolAW);
+    pool_a_im[PoolGram] = (PoolLanes * PoolAW)'(gram_a_im) << (GramGroup * Layers * PoolAW);
+    pool_b_re[PoolGram] = (PoolLanes * PoolBW)'(gram_b_re) << (GramGroup * Layers * PoolBW);
+    pool_b_im[PoolGram] = (PoolLanes * PoolBW)'(gram_b_im) << (GramGroup * Layers * PoolBW);
+    pool_conj[PoolGram] = 1'b1;
+    pool_tag[PoolGram] = '0;
+  end
+
+  ilm_order_pool #(
+      .Requesters(PoolUsers),
+      .Groups    (PoolGroups),
+      .GroupLanes(Layers),
+      .AW        (PoolAW),
+      .BW        (PoolBW),
+      .TagBits   (PoolTagW)
+  ) u_pool (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (pool_req_valid),
+      .req_ready (pool_req_ready),
+      .req_groups(pool_groups),
+      .req_a_re  (pool_a_re),
+      .req_a_im  (pool_a_im),
+      .req_b_re  (pool_b_re),
+      .req_b_im  (pool_b_im),
+      .req_conj  (pool_conj),
+      .req_tag   (pool_tag),
+      .rsp_valid (pool_rsp_valid),
+      .rsp_tag   (pool_rsp_tag),
+      .rsp_re    (pool_rsp_re),
+      .rsp_im    (pool_rsp_im)
+  );
+
   // Gram matrix of the captured rows
 
   logic                            gram_in_valid;
@@ -173,19 +314,28 @@ module ilm_order
       && !q_full[q_write_slot];
 
   ilm_order_gram #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Lanes(GramLanes)
   ) u_gram (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (gram_in_valid),
-      .in_ready (gram_in_ready),
-      .in_first (first_q),
-      .in_last  (qr_word.last),
-      .in_layers(cap_header.job.layers),
-      .in_row   (qr_word.data),
-      .out_valid(gram_valid),
-      .out_ready(gram_ready),
-      .out_gram (gram)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (gram_in_valid),
+      .in_ready      (gram_in_ready),
+      .in_first      (first_q),
+      .in_last       (qr_word.last),
+      .in_layers     (cap_header.job.layers),
+      .in_row        (qr_word.data),
+      .pool_req_valid(pool_req_valid[PoolGram]),
+      .pool_req_ready(pool_req_ready[PoolGram]),
+      .pool_a_re     (gram_a_re),
+      .pool_a_im     (gram_a_im),
+      .pool_b_re     (gram_b_re),
+      .pool_b_im     (gram_b_im),
+      .pool_rsp_re   (pool_rsp_re[GramGroup*Layers+:GramLanes]),
+      .pool_rsp_im   (pool_rsp_im[GramGroup*Layers+:GramLanes]),
+      .out_valid     (gram_valid),
+      .out_ready     (gram_ready),
+      .out_gram      (gram)
   );
 
   // inverse and weights
@@ -222,6 +372,14 @@ module ilm_order
       .rsqrt_req       (rsqrt_req),
       .rsqrt_rsp_valid (rsqrt_rsp_valid),
       .rsqrt_rsp       (rsqrt_rsp),
+      .pool_req_valid  (pool_req_valid[PoolInverse]),
+      .pool_req_ready  (pool_req_ready[PoolInverse]),
+      .pool_a_re       (inv_a_re),
+      .pool_a_im       (inv_a_im),
+      .pool_b_re       (inv_b_re),
+      .pool_b_im       (inv_b_im),
+      .pool_rsp_re     (pool_rsp_re[InverseGroup*Layers+:Layers]),
+      .pool_rsp_im     (pool_rsp_im[InverseGroup*Layers+:Layers]),
       .out_valid       (inv_valid),
       .out_ready       (inv_ready),
       .out_header      (inv_header),
@@ -291,6 +449,14 @@ module ilm_order
       .in_live         (inv_live),
       .in_weight_mant  (inv_weight_mant),
       .in_weight_shift (inv_weight_shift),
+      .pool_req_valid  (pool_req_valid[PoolCorrect]),
+      .pool_req_ready  (pool_req_ready[PoolCorrect]),
+      .pool_a_re       (cor_a_re),
+      .pool_a_im       (cor_a_im),
+      .pool_b_re       (cor_b_re),
+      .pool_b_im       (cor_b_im),
+      .pool_rsp_re     (pool_rsp_re[CorrectGroup*Layers+:Layers]),
+      .pool_rsp_im     (pool_rsp_im[CorrectGroup*Layers+:Layers]),
       .gram_valid      (gram_valid),
       .gram_ready      (gram_ready),
       .gram            (gram),
@@ -304,84 +470,6 @@ module ilm_order
       .out_weight_mant (cor_weight_mant),
       .out_weight_shift(cor_weight_shift),
       .sat_inc         (cor_sat_inc)
-  );
-
-  // multiplier pool
-
-  localparam int unsigned BaseGroups = Cfg.order_macs / Layers;
-  localparam int unsigned ExtraGroups = 0;
-  localparam int unsigned PoolGroups = BaseGroups + ExtraGroups;
-  localparam int unsigned BaseLanes = BaseGroups * Layers;
-  localparam int unsigned PoolLanes = PoolGroups * Layers;
-  localparam int unsigned PoolAW = 32;
-  localparam int unsigned PoolBW = 26;
-  localparam int unsigned PoolPW = PoolAW + PoolBW + 1;
-  localparam int unsigned PoolTagW = 24;
-  localparam int unsigned PoolStage = 0;
-  localparam int unsigned PoolSelect = 1;
-  localparam int unsigned PoolSort = 4;
-  localparam int unsigned DetectUsers = 6;
-  localparam int unsigned PoolUsers = DetectUsers;
-  localparam int unsigned XiW = 32;
-  localparam int unsigned MseW = 33;
-
-  logic [  PoolUsers-1:0]                             pool_req_valid;
-  logic [  PoolUsers-1:0]                             pool_req_ready;
-  logic [  PoolUsers-1:0][PoolGroups-1:0]             pool_groups;
-  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolAW-1:0] pool_a_re;
-  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolAW-1:0] pool_a_im;
-  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolBW-1:0] pool_b_re;
-  logic [  PoolUsers-1:0][ PoolLanes-1:0][PoolBW-1:0] pool_b_im;
-  logic [  PoolUsers-1:0]                             pool_conj;
-  logic [  PoolUsers-1:0][  PoolTagW-1:0]             pool_tag;
-  logic [  PoolUsers-1:0]                             pool_rsp_valid;
-  logic [  PoolUsers-1:0][  PoolTagW-1:0]             pool_rsp_tag;
-  logic [  PoolLanes-1:0][    PoolPW-1:0]             pool_rsp_re;
-  logic [  PoolLanes-1:0][    PoolPW-1:0]             pool_rsp_im;
-  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolAW-1:0] det_a_re;
-  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolAW-1:0] det_a_im;
-  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolBW-1:0] det_b_re;
-  logic [DetectUsers-1:0][ BaseLanes-1:0][PoolBW-1:0] det_b_im;
-  logic [  BaseLanes-1:0][    PoolPW-1:0]             det_rsp_re;
-  logic [  BaseLanes-1:0][    PoolPW-1:0]             det_rsp_im;
-
-  // the detection sections place their rows from lane 0 and take every base group
-  always_comb begin
-    for (int user = 0; user < DetectUsers; user++) begin
-      pool_groups[user] = PoolGroups'((1 << BaseGroups) - 1);
-      pool_a_re[user]   = (PoolLanes * PoolAW)'(det_a_re[user]);
-      pool_a_im[user]   = (PoolLanes * PoolAW)'(det_a_im[user]);
-      pool_b_re[user]   = (PoolLanes * PoolBW)'(det_b_re[user]);
-      pool_b_im[user]   = (PoolLanes * PoolBW)'(det_b_im[user]);
-    end
-  end
-
-  assign det_rsp_re = pool_rsp_re[BaseLanes-1:0];
-  assign det_rsp_im = pool_rsp_im[BaseLanes-1:0];
-
-  ilm_order_pool #(
-      .Requesters(PoolUsers),
-      .Groups    (PoolGroups),
-      .GroupLanes(Layers),
-      .AW        (PoolAW),
-      .BW        (PoolBW),
-      .TagBits   (PoolTagW)
-  ) u_pool (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req_valid (pool_req_valid),
-      .req_ready (pool_req_ready),
-      .req_groups(pool_groups),
-      .req_a_re  (pool_a_re),
-      .req_a_im  (pool_a_im),
-      .req_b_re  (pool_b_re),
-      .req_b_im  (pool_b_im),
-      .req_conj  (pool_conj),
-      .req_tag   (pool_tag),
-      .rsp_valid (pool_rsp_valid),
-      .rsp_tag   (pool_rsp_tag),
-      .rsp_re    (pool_rsp_re),
-      .rsp_im    (pool_rsp_im)
   );
 
   // list-layer selection and post-sort, two engines each taking every other job
@@ -728,6 +816,14 @@ module ilm_order
       .q_read_port       (q_read_port),
       .q_read_data       (q_read_data),
       .q_release         (q_release),
+      .pool_req_valid    (pool_req_valid[PoolFilter]),
+      .pool_req_ready    (pool_req_ready[PoolFilter]),
+      .pool_a_re         (flt_a_re),
+      .pool_a_im         (flt_a_im),
+      .pool_b_re         (flt_b_re),
+      .pool_b_im         (flt_b_im),
+      .pool_rsp_re       (pool_rsp_re[FilterGroup*Layers+:2*Layers]),
+      .pool_rsp_im       (pool_rsp_im[FilterGroup*Layers+:2*Layers]),
       .f_write           (f_write),
       .f_write_addr      (f_write_addr),
       .f_write_data      (f_write_data),

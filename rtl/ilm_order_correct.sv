@@ -2,7 +2,10 @@ module ilm_order_correct
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned PoolAW = 32,
+    parameter int unsigned PoolBW = 26,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Entries = Layers * (Layers + 1) / 2,
     localparam int unsigned GramW = 2 * QrW + 1 + $clog2(Ports),
@@ -25,6 +28,15 @@ module ilm_order_correct
     input  logic           [Layers-1:0]                         in_live,
     input  logic           [Layers-1:0][       15:0]            in_weight_mant,
     input  logic           [Layers-1:0][        5:0]            in_weight_shift,
+
+    output logic                          pool_req_valid,
+    input  logic                          pool_req_ready,
+    output logic [Layers-1:0][PoolAW-1:0] pool_a_re,
+    output logic [Layers-1:0][PoolAW-1:0] pool_a_im,
+    output logic [Layers-1:0][PoolBW-1:0] pool_b_re,
+    output logic [Layers-1:0][PoolBW-1:0] pool_b_im,
+    input  logic [Layers-1:0][PoolPW-1:0] pool_rsp_re,
+    input  logic [Layers-1:0][PoolPW-1:0] pool_rsp_im,
 
     input  logic                            gram_valid,
     output logic                            gram_ready,
@@ -192,7 +204,8 @@ module ilm_order_correct
   logic      [IndexW-1:0] row;
   logic      [IndexW-1:0] term;
 
-  assign issue = state == COR_ZETA || state == COR_HERM || state == COR_TAU;
+  assign pool_req_valid = state == COR_ZETA || state == COR_HERM || state == COR_TAU;
+  assign issue = pool_req_valid && pool_req_ready;
 
   always_comb begin
     issue_pass  = PASS_ZETA;
@@ -216,64 +229,31 @@ module ilm_order_correct
     endcase
   end
 
-  // operands
+  // operands, one scalar times one row
 
-  scalar_t s0_scalar_re;
-  scalar_t s0_scalar_im;
-  qword_t  s0_vector_re [Layers];
-  qword_t  s0_vector_im [Layers];
-
-  always_ff @(posedge clk) begin
-    case (state)
-      COR_HERM: begin
-        s0_scalar_re <= ScalarW'(work_re[term][row]);
-        s0_scalar_im <= -ScalarW'(work_im[term][row]);
-        for (int col = 0; col < Layers; col++) begin
-          s0_vector_re[col] <= work_re[term][col];
-          s0_vector_im[col] <= work_im[term][col];
+  always_comb begin
+    for (int col = 0; col < Layers; col++) begin
+      case (state)
+        COR_HERM: begin
+          pool_a_re[col] = PoolAW'(work_re[term][row]);
+          pool_a_im[col] = PoolAW'(-ScalarW'(work_im[term][row]));
+          pool_b_re[col] = PoolBW'(work_re[term][col]);
+          pool_b_im[col] = PoolBW'(work_im[term][col]);
         end
-      end
-      COR_TAU: begin
-        s0_scalar_re <= ScalarW'(detect ? work_re[row][term] : tau_re[row][term]);
-        s0_scalar_im <= ScalarW'(detect ? work_im[row][term] : tau_im[row][term]);
-        for (int col = 0; col < Layers; col++) begin
-          s0_vector_re[col] <= dmat_re[term][col];
-          s0_vector_im[col] <= dmat_im[term][col];
+        COR_TAU: begin
+          pool_a_re[col] = PoolAW'(detect ? work_re[row][term] : tau_re[row][term]);
+          pool_a_im[col] = PoolAW'(detect ? work_im[row][term] : tau_im[row][term]);
+          pool_b_re[col] = PoolBW'(dmat_re[term][col]);
+          pool_b_im[col] = PoolBW'(dmat_im[term][col]);
         end
-      end
-      default: begin
-        s0_scalar_re <= $signed({1'b0, hdr.sigma});
-        s0_scalar_im <= '0;
-        for (int col = 0; col < Layers; col++) begin
-          s0_vector_re[col] <= tau_re[row][col];
-          s0_vector_im[col] <= tau_im[row][col];
+        default: begin
+          pool_a_re[col] = PoolAW'($signed({1'b0, hdr.sigma}));
+          pool_a_im[col] = '0;
+          pool_b_re[col] = PoolBW'(tau_re[row][col]);
+          pool_b_im[col] = PoolBW'(tau_im[row][col]);
         end
-      end
-    endcase
-  end
-
-  // scalar times row
-
-  logic [ProdW-1:0] prod_rr[Layers];
-  logic [ProdW-1:0] prod_ii[Layers];
-  logic [ProdW-1:0] prod_ri[Layers];
-  logic [ProdW-1:0] prod_ir[Layers];
-
-  for (genvar col = 0; col < Layers; col++) begin : g_lane
-    ilm_order_cmult #(
-        .AW(ScalarW),
-        .BW(QrW)
-    ) u_product (
-        .clk (clk),
-        .a_re(s0_scalar_re),
-        .a_im(s0_scalar_im),
-        .b_re(s0_vector_re[col]),
-        .b_im(s0_vector_im[col]),
-        .p_rr(prod_rr[col]),
-        .p_ii(prod_ii[col]),
-        .p_ri(prod_ri[col]),
-        .p_ir(prod_ir[col])
-    );
+      endcase
+    end
   end
 
   // tags follow the data through the fixed-latency pipe
@@ -309,10 +289,15 @@ module ilm_order_correct
   logic        [      5:0] row_left_shift;
   logic        [      5:0] row_right_shift;
 
+  always_comb begin
+    for (int col = 0; col < Layers; col++) begin
+      comb_re[col] = AccW'($signed(pool_rsp_re[col]));
+      comb_im[col] = AccW'($signed(pool_rsp_im[col]));
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int col = 0; col < Layers; col++) begin
-      comb_re[col] <= AccW'($signed(prod_rr[col])) - AccW'($signed(prod_ii[col]));
-      comb_im[col] <= AccW'($signed(prod_ri[col])) + AccW'($signed(prod_ir[col]));
       if (tag_valid[3]) begin
         acc_re[col] <= (tag_first[3] ? '0 : acc_re[col]) + comb_re[col];
         acc_im[col] <= (tag_first[3] ? '0 : acc_im[col]) + comb_im[col];
@@ -502,9 +487,9 @@ module ilm_order_correct
           end
         end
         COR_ZETA: begin
-          if (pass_end) begin
+          if (issue && pass_end) begin
             state <= COR_ZETA_WAIT;
-          end else begin
+          end else if (issue) begin
             row <= row + 1'b1;
           end
         end
@@ -516,13 +501,15 @@ module ilm_order_correct
           end
         end
         COR_HERM: begin
-          if (pass_end) begin
-            state <= COR_HERM_WAIT;
-          end else if (term == row) begin
-            row  <= row + 1'b1;
-            term <= '0;
-          end else begin
-            term <= term + 1'b1;
+          if (issue) begin
+            if (pass_end) begin
+              state <= COR_HERM_WAIT;
+            end else if (term == row) begin
+              row  <= row + 1'b1;
+              term <= '0;
+            end else begin
+              term <= term + 1'b1;
+            end
           end
         end
         COR_HERM_WAIT: begin
@@ -534,13 +521,15 @@ module ilm_order_correct
           end
         end
         COR_TAU: begin
-          if (pass_end && issue_last) begin
-            state <= COR_TAU_WAIT;
-          end else if (issue_last) begin
-            row  <= row + 1'b1;
-            term <= row + 1'b1;
-          end else begin
-            term <= term + 1'b1;
+          if (issue) begin
+            if (pass_end && issue_last) begin
+              state <= COR_TAU_WAIT;
+            end else if (issue_last) begin
+              row  <= row + 1'b1;
+              term <= row + 1'b1;
+            end else begin
+              term <= term + 1'b1;
+            end
           end
         end
         COR_TAU_WAIT: begin

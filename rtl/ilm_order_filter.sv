@@ -2,7 +2,10 @@ module ilm_order_filter
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned PoolAW = 32,
+    parameter int unsigned PoolBW = 26,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Pairs = Layers / 2,
     localparam int unsigned Blocks = Ports / PortsPerBeat,
@@ -37,6 +40,15 @@ module ilm_order_filter
     input  logic [Layers*2*QrW-1:0] q_read_data,
     output logic                    q_release,
 
+    output logic                            pool_req_valid,
+    input  logic                            pool_req_ready,
+    output logic [2*Layers-1:0][PoolAW-1:0] pool_a_re,
+    output logic [2*Layers-1:0][PoolAW-1:0] pool_a_im,
+    output logic [2*Layers-1:0][PoolBW-1:0] pool_b_re,
+    output logic [2*Layers-1:0][PoolBW-1:0] pool_b_im,
+    input  logic [2*Layers-1:0][PoolPW-1:0] pool_rsp_re,
+    input  logic [2*Layers-1:0][PoolPW-1:0] pool_rsp_im,
+
     output logic                    f_write,
     output logic [PairW+BlockW-1:0] f_write_addr,
     output logic [      FWordW-1:0] f_write_data,
@@ -58,8 +70,8 @@ module ilm_order_filter
   localparam int unsigned AccW = ProdW + 1 + TreeLevels;
   localparam int unsigned VW = AccW - 23;
   localparam int unsigned ScaledW = VW + GainW;
-  // read, operand, two multiply, combine, tree, v, two multiply, phi
-  localparam int unsigned PhiStage = 1 + 1 + 2 + 1 + TreeLevels + 1 + 2;
+  // three pool stages after the grant, tree, v, two multiply, phi
+  localparam int unsigned PhiStage = 3 + TreeLevels + 1 + 2 + 1;
   localparam int unsigned Lat = PhiStage + 1;
 
   typedef enum logic [1:0] {
@@ -108,18 +120,55 @@ module ilm_order_filter
     end
   end
 
-  // issue, one port of one row pair per cycle
+  // reads, one port of one row pair per cycle
 
-  logic [PairW-1:0] pair;
-  logic [PortW-1:0] port;
-  logic             issue;
-  logic             issue_last;
-  logic [      4:0] drain;
+  // A read whose request is not granted at once is held, and no further read is made until the
+  // held request goes, so the RAM output is never needed for more than one cycle.
+  logic [       PairW-1:0] pair;
+  logic [       PortW-1:0] port;
+  logic                    read_last;
+  logic                    fresh;
+  logic [       PairW-1:0] fresh_pair;
+  logic [       PortW-1:0] fresh_port;
+  logic                    held;
+  logic [       PairW-1:0] held_pair;
+  logic [       PortW-1:0] held_port;
+  logic [Layers*2*QrW-1:0] held_data;
+  logic                    grant;
+  logic [       PairW-1:0] req_pair;
+  logic [       PortW-1:0] req_port;
+  logic [Layers*2*QrW-1:0] req_data;
 
-  assign issue = state == FLT_RUN;
-  assign issue_last = pair == PairW'(Pairs - 1) && port == PortW'(Ports - 1);
-  assign q_read = issue;
+  assign read_last = pair == PairW'(Pairs - 1) && port == PortW'(Ports - 1);
+  assign pool_req_valid = fresh || held;
+  assign grant = pool_req_valid && pool_req_ready;
+  assign q_read = state == FLT_RUN && (!pool_req_valid || pool_req_ready);
   assign q_read_port = port;
+  assign req_pair = held ? held_pair : fresh_pair;
+  assign req_port = held ? held_port : fresh_port;
+  assign req_data = held ? held_data : q_read_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh <= 1'b0;
+      held  <= 1'b0;
+    end else begin
+      fresh <= q_read;
+      held  <= pool_req_valid && !pool_req_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (q_read) begin
+      fresh_pair <= pair;
+      fresh_port <= port;
+    end
+    if (fresh && !pool_req_ready) begin
+      held_pair <= fresh_pair;
+      held_port <= fresh_port;
+      held_data <= q_read_data;
+    end
+  end
 
   logic [  Lat-1:0] pipe_valid;
   logic [PairW-1:0] pipe_pair  [Lat];
@@ -129,60 +178,29 @@ module ilm_order_filter
     if (!rst_n) begin
       pipe_valid <= '0;
     end else begin
-      pipe_valid <= {pipe_valid[Lat-2:0], issue};
+      pipe_valid <= {pipe_valid[Lat-2:0], grant};
     end
   end
 
   always_ff @(posedge clk) begin
-    pipe_pair[0] <= pair;
-    pipe_port[0] <= port;
+    pipe_pair[0] <= req_pair;
+    pipe_port[0] <= req_port;
     for (int stage = 1; stage < Lat; stage++) begin
       pipe_pair[stage] <= pipe_pair[stage-1];
       pipe_port[stage] <= pipe_port[stage-1];
     end
   end
 
-  // operands
+  // tau * conj(q), two rows of tau against one port of Q1
 
-  qword_t op_q_re[Layers];
-  qword_t op_q_im[Layers];
-  qword_t op_t_re[2][Layers];
-  qword_t op_t_im[2][Layers];
-
-  always_ff @(posedge clk) begin
-    for (int col = 0; col < Layers; col++) begin
-      op_q_re[col] <= q_read_data[2*QrW*col+:QrW];
-      op_q_im[col] <= q_read_data[2*QrW*col+QrW+:QrW];
-      for (int half = 0; half < 2; half++) begin
-        op_t_re[half][col] <= tau_re[2*pipe_pair[0]+half][col];
-        op_t_im[half][col] <= tau_im[2*pipe_pair[0]+half][col];
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      for (int col = 0; col < Layers; col++) begin
+        pool_a_re[half*Layers+col] = PoolAW'(tau_re[2*req_pair+half][col]);
+        pool_a_im[half*Layers+col] = PoolAW'(tau_im[2*req_pair+half][col]);
+        pool_b_re[half*Layers+col] = PoolBW'($signed(req_data[2*QrW*col+:QrW]));
+        pool_b_im[half*Layers+col] = PoolBW'($signed(req_data[2*QrW*col+QrW+:QrW]));
       end
-    end
-  end
-
-  // tau * conj(q)
-
-  logic [ProdW-1:0] prod_rr[2][Layers];
-  logic [ProdW-1:0] prod_ii[2][Layers];
-  logic [ProdW-1:0] prod_ri[2][Layers];
-  logic [ProdW-1:0] prod_ir[2][Layers];
-
-  for (genvar half = 0; half < 2; half++) begin : g_row
-    for (genvar col = 0; col < Layers; col++) begin : g_col
-      ilm_order_cmult #(
-          .AW(QrW),
-          .BW(QrW)
-      ) u_product (
-          .clk (clk),
-          .a_re(op_t_re[half][col]),
-          .a_im(op_t_im[half][col]),
-          .b_re(op_q_re[col]),
-          .b_im(op_q_im[col]),
-          .p_rr(prod_rr[half][col]),
-          .p_ii(prod_ii[half][col]),
-          .p_ri(prod_ri[half][col]),
-          .p_ir(prod_ir[half][col])
-      );
     end
   end
 
@@ -191,20 +209,17 @@ module ilm_order_filter
   logic signed [AccW-1:0] tree_re[2][TreeLevels+1][Layers];
   logic signed [AccW-1:0] tree_im[2][TreeLevels+1][Layers];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int half = 0; half < 2; half++) begin
       for (int col = 0; col < Layers; col++) begin
-        tree_re[half][0][col] <= AccW'($signed(
-            prod_rr[half][col]
-        )) + AccW'($signed(
-            prod_ii[half][col]
-        ));
-        tree_im[half][0][col] <= AccW'($signed(
-            prod_ir[half][col]
-        )) - AccW'($signed(
-            prod_ri[half][col]
-        ));
+        tree_re[half][0][col] = AccW'($signed(pool_rsp_re[half*Layers+col]));
+        tree_im[half][0][col] = AccW'($signed(pool_rsp_im[half*Layers+col]));
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
       for (int level = 1; level <= TreeLevels; level++) begin
         for (int node = 0; node < Layers; node++) begin
           if (2 * node + 1 < (Layers >> (level - 1))) begin
@@ -324,7 +339,6 @@ module ilm_order_filter
       state <= FLT_IDLE;
       pair <= '0;
       port <= '0;
-      drain <= '0;
       q_release <= 1'b0;
     end else begin
       q_release <= 1'b0;
@@ -337,20 +351,18 @@ module ilm_order_filter
           end
         end
         FLT_RUN: begin
-          if (issue_last) begin
+          if (q_read && read_last) begin
             state <= FLT_DRAIN;
-            drain <= 5'(Lat + 1);
             q_release <= 1'b1;
-          end else if (port == PortW'(Ports - 1)) begin
+          end else if (q_read && port == PortW'(Ports - 1)) begin
             port <= '0;
             pair <= pair + 1'b1;
-          end else begin
+          end else if (q_read) begin
             port <= port + 1'b1;
           end
         end
         FLT_DRAIN: begin
-          drain <= drain - 1'b1;
-          if (drain == 0) begin
+          if (!pool_req_valid && pipe_valid == '0 && !stage_full) begin
             state <= FLT_HAND;
           end
         end

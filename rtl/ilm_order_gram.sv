@@ -2,7 +2,11 @@ module ilm_order_gram
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned Lanes = 16,
+    parameter int unsigned PoolAW = 32,
+    parameter int unsigned PoolBW = 26,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Entries = Layers * (Layers + 1) / 2,
     localparam int unsigned GramW = 2 * QrW + 1 + $clog2(Ports)
@@ -20,13 +24,21 @@ module ilm_order_gram
     input  logic [LayerCntW-1:0]            in_layers,
     input  logic [MaxLayers-1:0][2*QrW-1:0] in_row,
 
+    output logic                         pool_req_valid,
+    input  logic                         pool_req_ready,
+    output logic [Lanes-1:0][PoolAW-1:0] pool_a_re,
+    output logic [Lanes-1:0][PoolAW-1:0] pool_a_im,
+    output logic [Lanes-1:0][PoolBW-1:0] pool_b_re,
+    output logic [Lanes-1:0][PoolBW-1:0] pool_b_im,
+    input  logic [Lanes-1:0][PoolPW-1:0] pool_rsp_re,
+    input  logic [Lanes-1:0][PoolPW-1:0] pool_rsp_im,
+
     output logic                            out_valid,
     input  logic                            out_ready,
     output logic [Entries-1:0][2*GramW-1:0] out_gram
 );
 
-  localparam int unsigned Phases = (Layers + 1) / 2;
-  localparam int unsigned Lanes = (Entries + Phases - 1) / Phases;
+  localparam int unsigned Phases = (Entries + Lanes - 1) / Lanes;
   localparam int unsigned PhaseW = (Phases > 1) ? $clog2(Phases) : 1;
   localparam int unsigned ProdW = 2 * QrW;
   localparam int unsigned SumW = ProdW + 1;
@@ -71,11 +83,15 @@ module ilm_order_gram
   logic                closing;
   logic                take;
   logic                last_phase;
+  logic                grant;
 
   assign last_phase = phase == PhaseW'(Phases - 1);
+  assign pool_req_valid = busy;
+  assign grant = busy && pool_req_ready;
 
   // a job's first row waits until the previous job's sums have been handed on
-  assign in_ready = (!busy || last_phase) && !(in_first && (done || closing || (busy && row_last)));
+  assign in_ready = (!busy || (last_phase && grant))
+      && !(in_first && (done || closing || (busy && row_last)));
   assign take = in_valid && in_ready;
 
   always_ff @(posedge clk) begin
@@ -94,65 +110,37 @@ module ilm_order_gram
     end
   end
 
-  // operands, one phase of the entries per cycle
+  // conj(kappa_row) * kappa_col, one phase of the entries per grant
 
-  qword_t              op_a_re   [Lanes];
-  qword_t              op_a_im   [Lanes];
-  qword_t              op_b_re   [Lanes];
-  qword_t              op_b_im   [Lanes];
-  logic   [       3:0] tag_valid;
-  logic   [       3:0] tag_first;
-  logic   [       3:0] tag_last;
-  logic   [PhaseW-1:0] tag_phase [    4];
+  logic [       3:0] tag_valid;
+  logic [       3:0] tag_first;
+  logic [       3:0] tag_last;
+  logic [PhaseW-1:0] tag_phase [4];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      op_a_re[lane] <= '0;
-      op_a_im[lane] <= '0;
-      op_b_re[lane] <= '0;
-      op_b_im[lane] <= '0;
+      pool_a_re[lane] = '0;
+      pool_a_im[lane] = '0;
+      pool_b_re[lane] = '0;
+      pool_b_im[lane] = '0;
       for (int step = 0; step < Phases; step++) begin
         if (phase == PhaseW'(step) && step * Lanes + lane < Entries) begin
-          op_a_re[lane] <= kappa_re[entry_row(step*Lanes+lane)];
-          op_a_im[lane] <= kappa_im[entry_row(step*Lanes+lane)];
-          op_b_re[lane] <= kappa_re[entry_col(step*Lanes+lane)];
-          op_b_im[lane] <= kappa_im[entry_col(step*Lanes+lane)];
+          pool_a_re[lane] = PoolAW'(kappa_re[entry_col(step*Lanes+lane)]);
+          pool_a_im[lane] = PoolAW'(kappa_im[entry_col(step*Lanes+lane)]);
+          pool_b_re[lane] = PoolBW'(kappa_re[entry_row(step*Lanes+lane)]);
+          pool_b_im[lane] = PoolBW'(kappa_im[entry_row(step*Lanes+lane)]);
         end
       end
     end
   end
 
-  // conj(a) * b
-
-  logic [ProdW-1:0] prod_rr[Lanes];
-  logic [ProdW-1:0] prod_ii[Lanes];
-  logic [ProdW-1:0] prod_ri[Lanes];
-  logic [ProdW-1:0] prod_ir[Lanes];
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    ilm_order_cmult #(
-        .AW(QrW),
-        .BW(QrW)
-    ) u_product (
-        .clk (clk),
-        .a_re(op_a_re[lane]),
-        .a_im(op_a_im[lane]),
-        .b_re(op_b_re[lane]),
-        .b_im(op_b_im[lane]),
-        .p_rr(prod_rr[lane]),
-        .p_ii(prod_ii[lane]),
-        .p_ri(prod_ri[lane]),
-        .p_ir(prod_ir[lane])
-    );
-  end
-
   logic signed [SumW-1:0] sum_re[Lanes];
   logic signed [SumW-1:0] sum_im[Lanes];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      sum_re[lane] <= SumW'($signed(prod_rr[lane])) + SumW'($signed(prod_ii[lane]));
-      sum_im[lane] <= SumW'($signed(prod_ri[lane])) - SumW'($signed(prod_ir[lane]));
+      sum_re[lane] = SumW'($signed(pool_rsp_re[lane]));
+      sum_im[lane] = SumW'($signed(pool_rsp_im[lane]));
     end
   end
 
@@ -186,18 +174,18 @@ module ilm_order_gram
       closing <= 1'b0;
       tag_valid <= '0;
     end else begin
-      tag_valid <= {tag_valid[2:0], busy};
+      tag_valid <= {tag_valid[2:0], grant};
       if (take) begin
         busy  <= 1'b1;
         phase <= '0;
-      end else if (busy) begin
+      end else if (grant) begin
         if (last_phase) begin
           busy <= 1'b0;
         end else begin
           phase <= phase + 1'b1;
         end
       end
-      if (busy && last_phase && row_last) begin
+      if (grant && last_phase && row_last) begin
         closing <= 1'b1;
       end
       if (tag_valid[3] && tag_last[3]) begin

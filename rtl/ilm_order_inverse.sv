@@ -2,7 +2,10 @@ module ilm_order_inverse
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned PoolAW = 32,
+    parameter int unsigned PoolBW = 26,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
     localparam int unsigned RowW = $clog2(Layers),
     localparam int unsigned GainW = 25,
     localparam int unsigned RowExpW = 12
@@ -24,6 +27,15 @@ module ilm_order_inverse
     output ilm_rsqrt_req_t rsqrt_req,
     input  logic           rsqrt_rsp_valid,
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
+
+    output logic                          pool_req_valid,
+    input  logic                          pool_req_ready,
+    output logic [Layers-1:0][PoolAW-1:0] pool_a_re,
+    output logic [Layers-1:0][PoolAW-1:0] pool_a_im,
+    output logic [Layers-1:0][PoolBW-1:0] pool_b_re,
+    output logic [Layers-1:0][PoolBW-1:0] pool_b_im,
+    input  logic [Layers-1:0][PoolPW-1:0] pool_rsp_re,
+    input  logic [Layers-1:0][PoolPW-1:0] pool_rsp_im,
 
     output logic                                                out_valid,
     input  logic                                                out_ready,
@@ -56,6 +68,7 @@ module ilm_order_inverse
     INV_BACKSUB,
     INV_DRAIN,
     INV_NORM,
+    INV_SQUARE,
     INV_WEIGHTS,
     INV_DONE
   } inv_state_e;
@@ -106,7 +119,7 @@ module ilm_order_inverse
 
   assign issue_ok = issue_row == issue_col - 1'b1 || col_done[issue_row] >= issue_col - 1'b1;
   assign issue_last = issue_col == RowW'(Layers - 1) && issue_row == RowW'(Layers - 2);
-  assign backsub_issue = state == INV_BACKSUB && issue_ok;
+  assign backsub_issue = state == INV_BACKSUB && issue_ok && pool_req_ready;
 
   // normalization issue
 
@@ -115,16 +128,17 @@ module ilm_order_inverse
   logic              n1_valid;
   logic   [RowW-1:0] n1_row;
   logic   [     3:0] n1_shift;
-  logic              n2_valid;
-  logic   [RowW-1:0] n2_row;
-  logic   [     3:0] norm_shift [Layers];
+  logic   [RowW-1:0] square_row;
+  logic              square_issue;
+  logic   [     3:0] norm_shift   [Layers];
 
-  qword_t            tau_re     [Layers] [Layers];
-  qword_t            tau_im     [Layers] [Layers];
-  qword_t            tau_next_re[Layers];
-  qword_t            tau_next_im[Layers];
+  qword_t            tau_re       [Layers] [Layers];
+  qword_t            tau_im       [Layers] [Layers];
+  qword_t            tau_next_re  [Layers];
+  qword_t            tau_next_im  [Layers];
 
-  assign norm_issue = state == INV_NORM;
+  assign norm_issue   = state == INV_NORM;
+  assign square_issue = state == INV_SQUARE && pool_req_ready;
 
   function automatic logic [3:0] row_headroom(logic [RowW-1:0] row, tword_t re[Layers][Layers],
                                               tword_t im[Layers][Layers]);
@@ -155,61 +169,40 @@ module ilm_order_inverse
     return QrW'(rounded);
   endfunction
 
-  // MAC lanes
+  // pool requests: a back-substitution step, or the squared norm of one row of tau
 
-  logic              s0_valid;
-  logic              s0_norm;
-  logic   [RowW-1:0] s0_row;
-  logic   [RowW-1:0] s0_col;
-  tword_t            s0_a_re  [Layers];
-  tword_t            s0_a_im  [Layers];
-  qword_t            s0_b_re  [Layers];
-  qword_t            s0_b_im  [Layers];
+  logic            s0_valid;
+  logic            s0_norm;
+  logic [RowW-1:0] s0_row;
+  logic [RowW-1:0] s0_col;
 
-  always_ff @(posedge clk) begin
+  assign pool_req_valid = (state == INV_BACKSUB && issue_ok) || state == INV_SQUARE;
+
+  always_comb begin
     for (int lane = 0; lane < Layers; lane++) begin
-      if (n2_valid) begin
-        s0_a_re[lane] <= TW'(tau_re[n2_row][lane]);
-        s0_a_im[lane] <= -TW'(tau_im[n2_row][lane]);
-        s0_b_re[lane] <= tau_re[n2_row][lane];
-        s0_b_im[lane] <= tau_im[n2_row][lane];
+      if (state == INV_SQUARE) begin
+        pool_a_re[lane] = PoolAW'(tau_re[square_row][lane]);
+        pool_a_im[lane] = -PoolAW'(tau_im[square_row][lane]);
+        pool_b_re[lane] = PoolBW'(tau_re[square_row][lane]);
+        pool_b_im[lane] = PoolBW'(tau_im[square_row][lane]);
       end else begin
-        s0_a_re[lane] <= t_re[issue_row][lane];
-        s0_a_im[lane] <= t_im[issue_row][lane];
+        pool_a_re[lane] = PoolAW'(t_re[issue_row][lane]);
+        pool_a_im[lane] = PoolAW'(t_im[issue_row][lane]);
         if (RowW'(lane) < issue_col) begin
-          s0_b_re[lane] <= QrW'(r_matrix[lane][issue_col][QrW-1:0]);
-          s0_b_im[lane] <= QrW'(r_matrix[lane][issue_col][2*QrW-1:QrW]);
+          pool_b_re[lane] = PoolBW'($signed(r_matrix[lane][issue_col][QrW-1:0]));
+          pool_b_im[lane] = PoolBW'($signed(r_matrix[lane][issue_col][2*QrW-1:QrW]));
         end else begin
-          s0_b_re[lane] <= '0;
-          s0_b_im[lane] <= '0;
+          pool_b_re[lane] = '0;
+          pool_b_im[lane] = '0;
         end
       end
     end
-    s0_row  <= n2_valid ? n2_row : issue_row;
-    s0_col  <= issue_col;
-    s0_norm <= n2_valid;
   end
 
-  logic [ProdW-1:0] prod_rr[Layers];
-  logic [ProdW-1:0] prod_ii[Layers];
-  logic [ProdW-1:0] prod_ri[Layers];
-  logic [ProdW-1:0] prod_ir[Layers];
-
-  for (genvar lane = 0; lane < Layers; lane++) begin : g_lane
-    ilm_order_cmult #(
-        .AW(TW),
-        .BW(QrW)
-    ) u_product (
-        .clk (clk),
-        .a_re(s0_a_re[lane]),
-        .a_im(s0_a_im[lane]),
-        .b_re(s0_b_re[lane]),
-        .b_im(s0_b_im[lane]),
-        .p_rr(prod_rr[lane]),
-        .p_ii(prod_ii[lane]),
-        .p_ri(prod_ri[lane]),
-        .p_ir(prod_ir[lane])
-    );
+  always_ff @(posedge clk) begin
+    s0_row  <= square_issue ? square_row : issue_row;
+    s0_col  <= issue_col;
+    s0_norm <= square_issue;
   end
 
   // step tags follow the data through the fixed-latency pipe
@@ -223,7 +216,7 @@ module ilm_order_inverse
       pipe_valid <= '0;
       s0_valid   <= 1'b0;
     end else begin
-      s0_valid   <= backsub_issue || n2_valid;
+      s0_valid   <= backsub_issue || square_issue;
       pipe_valid <= {pipe_valid[Lat-2:0], s0_valid};
     end
   end
@@ -238,16 +231,19 @@ module ilm_order_inverse
     end
   end
 
-  // complex combine and lane sum, stages 3 to 3 + TreeLevels
+  // lane sum of the pool products, stages 3 to 3 + TreeLevels
 
   logic signed [AccW-1:0] tree_re[TreeLevels+1][Layers];
   logic signed [AccW-1:0] tree_im[TreeLevels+1][Layers];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < Layers; lane++) begin
-      tree_re[0][lane] <= AccW'($signed(prod_rr[lane])) - AccW'($signed(prod_ii[lane]));
-      tree_im[0][lane] <= AccW'($signed(prod_ri[lane])) + AccW'($signed(prod_ir[lane]));
+      tree_re[0][lane] = AccW'($signed(pool_rsp_re[lane]));
+      tree_im[0][lane] = AccW'($signed(pool_rsp_im[lane]));
     end
+  end
+
+  always_ff @(posedge clk) begin
     for (int level = 1; level <= TreeLevels; level++) begin
       for (int node = 0; node < Layers; node++) begin
         if (2 * node + 1 < (Layers >> (level - 1))) begin
@@ -414,13 +410,12 @@ module ilm_order_inverse
       inflight <= '0;
       norm_row <= '0;
       n1_valid <= 1'b0;
-      n2_valid <= 1'b0;
+      square_row <= '0;
       r_release <= 1'b0;
       singular <= 1'b0;
     end else begin
       r_release <= 1'b0;
       n1_valid  <= norm_issue;
-      n2_valid  <= n1_valid;
       inflight  <= inflight + 5'(backsub_issue) - 5'(retire_step);
 
 
@@ -455,7 +450,16 @@ module ilm_order_inverse
         INV_NORM: begin
           norm_row <= norm_row + 1'b1;
           if (norm_row == RowW'(Layers - 1)) begin
-            state <= INV_WEIGHTS;
+            state <= INV_SQUARE;
+            square_row <= '0;
+          end
+        end
+        INV_SQUARE: begin
+          if (square_issue) begin
+            square_row <= square_row + 1'b1;
+            if (square_row == RowW'(Layers - 1)) begin
+              state <= INV_WEIGHTS;
+            end
           end
         end
         INV_WEIGHTS: begin
@@ -499,7 +503,6 @@ module ilm_order_inverse
       n1_shift <= row_headroom(norm_row, t_re, t_im);
     end
     if (n1_valid) begin
-      n2_row <= n1_row;
       norm_shift[n1_row] <= n1_shift;
       for (int col = 0; col < Layers; col++) begin
         tau_re[n1_row][col] <= tau_next_re[col];

@@ -44,6 +44,11 @@ const char* const kModeNames[] = {"lmmse", "df", "chase"};
 constexpr int kJobCycleLimit = 200;
 constexpr int kThroughputJobs = 32;
 constexpr int kThroughputSkip = 4;
+// pool requesters in the order of ilm_order's request vector
+constexpr int kPoolUsers = 10;
+const char* const kPoolUserNames[kPoolUsers] = {"stage", "select 0", "select 1", "select 2",
+                                                "sort 0", "sort 1",  "inverse",  "correction",
+                                                "filter", "gram"};
 constexpr int kDrainCycles = 300;
 constexpr int kMessagesPerCase = 12;
 
@@ -402,6 +407,7 @@ class Bench {
 
   void start_case() { result_ = CaseResult{}; }
   const CaseResult& result() const { return result_; }
+  uint32_t pool_grants(int user) const { return top_->pool_grants[user]; }
 
   // runs one case's jobs, checks every write and the saturation total
   void run(std::vector<Job>& jobs, double gap, double stall, long abort_after = -1) {
@@ -1172,9 +1178,20 @@ int main(int argc, char** argv) {
     std::vector<Job> jobs = with_mode(throughput_jobs(rng), mode, 8);
     number(jobs, seq, rng);
     bench.start_case();
+    std::vector<uint32_t> grants_before;
+    for (int user = 0; user < kPoolUsers; ++user) grants_before.push_back(bench.pool_grants(user));
     bench.run(jobs, 0.0, 0.0);
     const CaseResult& result = bench.result();
     const std::vector<long>& lasts = result.last_cycles;
+    std::string load;
+    for (int user = 0; user < kPoolUsers; ++user) {
+      char entry[64];
+      std::snprintf(entry, sizeof entry, "%s%s %.1f", user ? ", " : "", kPoolUserNames[user],
+                    double(bench.pool_grants(user) - grants_before[size_t(user)]) / double(jobs.size()));
+      load += entry;
+    }
+    std::printf("figure pool grants per job at L=%d in %s mode: %s\n", kLayers, kModeNames[mode],
+                load.c_str());
     if (lasts.size() == size_t(kThroughputJobs)) {
       long worst = 0;
       for (size_t n = kThroughputSkip + 1; n < lasts.size(); ++n)
