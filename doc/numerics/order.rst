@@ -226,7 +226,7 @@ Structure and timing
 
 The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The sections of the detection modes, described in the next section, sit between the correction and the filter. The Q1 rows are kept in a RAM with ten job slots, so a job's rows stay readable from capture until its filter pass while later jobs are captured.
 
-The Gram array has ``Lmax + 1`` complex MACs and covers the ``Lmax (Lmax + 1) / 2`` entries of ``G`` for one Q word in ``Lmax / 2`` cycles. Q words are therefore taken at most once every ``Lmax / 2`` cycles. The correction section has ``Lmax`` complex MACs, each pass multiplying one scalar by one row per cycle. It forms ``ζ`` in ``Lmax`` cycles, ``H`` in ``Lmax (Lmax + 1) / 2`` cycles and ``τ'`` in another ``Lmax (Lmax + 1) / 2`` cycles, and drains its pipeline after each pass. The filter array already spans every column, so the full rows of ``τ'`` cost it no cycles.
+Every section takes its complex products from the shared multiplier pool described under the order unit multiplier pool below. The Gram accumulation covers ``2 Lmax`` entries of ``G`` per grant, so one Q word takes ``ceil((Lmax + 1) / 4)`` grants and Q words are taken at most that often. The correction section multiplies one scalar by one row per grant. It forms ``ζ`` in ``Lmax`` grants, ``H`` in ``Lmax (Lmax + 1) / 2`` grants and ``τ'`` in another ``Lmax (Lmax + 1) / 2``, and drains its pipeline after each pass. The filter takes two rows of ``τ'`` against one port per grant and spans every column, so the full rows of ``τ'`` cost it no grants.
 
 .. list-table::
    :header-rows: 1
@@ -235,14 +235,16 @@ The Gram array has ``Lmax + 1`` complex MACs and covers the ``Lmax (Lmax + 1) / 
    * - Figure
      - Value
      - Measured by
-   * - Job interval at ``L = 8``, reference configuration, back to back
-     - 144 cycles
+   * - Job interval at ``L = 8``, reference configuration, back to back, average and worst
+     - 180.5 and 184 cycles
      - ``make test-order``
-   * - Job interval at ``L = 4``, implementation configuration, back to back
-     - 79 cycles
+   * - Job interval at ``L = 4``, implementation configuration, back to back, average and worst
+     - 81.0 and 81 cycles
      - ``make test-order``
    * - Worst per-layer SINR deviation of the stored filter up to 30 dB
      - -0.042 dB
      - ``make accuracy``
 
 The specification's limits are 200 cycles per job at ``L = 8`` and 0.1 dB.
+
+.. include:: order_pool.rst
