@@ -71,8 +71,16 @@ module ilm_order_gram
     return 0;
   endfunction
 
-  // row register
+  // row registers
 
+  // A row waits in the next register while the one before it takes its grants, so the input
+  // ready does not depend on the pool grant of the same cycle.
+  qword_t              next_re    [Layers];
+  qword_t              next_im    [Layers];
+  logic                next_first;
+  logic                next_last;
+  logic                next_full;
+  logic                move;
   qword_t              kappa_re   [Layers];
   qword_t              kappa_im   [Layers];
   logic                busy;
@@ -90,23 +98,29 @@ module ilm_order_gram
   assign grant = busy && pool_req_ready;
 
   // a job's first row waits until the previous job's sums have been handed on
-  assign in_ready = (!busy || (last_phase && grant))
-      && !(in_first && (done || closing || (busy && row_last)));
+  assign in_ready = !next_full && !(in_first && (done || closing || (busy && row_last)));
   assign take = in_valid && in_ready;
+  assign move = next_full && (!busy || (last_phase && grant));
 
   always_ff @(posedge clk) begin
     if (take) begin
       for (int col = 0; col < Layers; col++) begin
         if (LayerCntW'(col) < in_layers) begin
-          kappa_re[col] <= in_row[col][QrW-1:0];
-          kappa_im[col] <= in_row[col][2*QrW-1:QrW];
+          next_re[col] <= in_row[col][QrW-1:0];
+          next_im[col] <= in_row[col][2*QrW-1:QrW];
         end else begin
-          kappa_re[col] <= '0;
-          kappa_im[col] <= '0;
+          next_re[col] <= '0;
+          next_im[col] <= '0;
         end
       end
-      row_first <= in_first;
-      row_last  <= in_last;
+      next_first <= in_first;
+      next_last  <= in_last;
+    end
+    if (move) begin
+      kappa_re  <= next_re;
+      kappa_im  <= next_im;
+      row_first <= next_first;
+      row_last  <= next_last;
     end
   end
 
@@ -168,6 +182,7 @@ module ilm_order_gram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      next_full <= 1'b0;
       busy <= 1'b0;
       phase <= '0;
       done <= 1'b0;
@@ -176,6 +191,11 @@ module ilm_order_gram
     end else begin
       tag_valid <= {tag_valid[2:0], grant};
       if (take) begin
+        next_full <= 1'b1;
+      end else if (move) begin
+        next_full <= 1'b0;
+      end
+      if (move) begin
         busy  <= 1'b1;
         phase <= '0;
       end else if (grant) begin
@@ -218,6 +238,8 @@ module ilm_order_gram
   ));
   ilm_order_gram_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) tag_valid[3] |-> !done);
+  ilm_order_gram_next_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && move));
   ilm_order_gram_first_alone :
   assert property (@(posedge clk) disable iff (!rst_n) take && in_first |-> !done && !closing);
 `endif

@@ -178,7 +178,28 @@ module ilm_order_pool
 `ifndef SYNTHESIS
   ilm_order_pool_grant_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0);
+  // the turn passes every requester within one round, so no request waits longer
+  logic [RequesterW:0] wait_cycles[Requesters];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int requester = 0; requester < Requesters; requester++) begin
+        wait_cycles[requester] <= '0;
+      end
+    end else begin
+      for (int requester = 0; requester < Requesters; requester++) begin
+        wait_cycles[requester] <= (req_valid[requester] && !req_ready[requester])
+            ? wait_cycles[requester] + 1'b1 : '0;
+      end
+    end
+  end
+
   for (genvar requester = 0; requester < Requesters; requester++) begin : g_check
+    ilm_order_pool_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_cycles[requester]) < Requesters);
+    ilm_order_pool_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_ready[requester] |-> ##Latency rsp_valid[requester]);
     ilm_order_pool_request_groups :
     assert property (@(posedge clk) disable iff (!rst_n)
         req_valid[requester] |-> req_groups[requester] != '0);

@@ -236,7 +236,7 @@ Every section takes its complex products from the shared multiplier pool describ
      - Value
      - Measured by
    * - Job interval at ``L = 8``, reference configuration, back to back, average and worst
-     - 180.5 and 184 cycles
+     - 180.1 and 187 cycles
      - ``make test-order``
    * - Job interval at ``L = 4``, implementation configuration, back to back, average and worst
      - 81.0 and 81 cycles

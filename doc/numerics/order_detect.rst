@@ -202,16 +202,16 @@ Each step of the post-sort and of the selection waits on the reciprocal square r
      - Value
      - Measured by
    * - Job interval at ``L = 8``, reference configuration, back to back, decision feedback, average and worst
-     - 182.6 and 192 cycles
+     - 182.6 and 194 cycles
      - ``make test-order``
    * - Job interval at ``L = 8``, reference configuration, back to back, Chase with ``q = 8``, average and worst
-     - 189.1 and 299 cycles
+     - 191.1 and 279 cycles
      - ``make test-order``
    * - Job interval at ``L = 4``, implementation configuration, back to back, decision feedback, average and worst
      - 82.8 and 93 cycles
      - ``make test-order``
    * - Job interval at ``L = 4``, implementation configuration, back to back, Chase with ``q = 8``, average and worst
-     - 83.2 and 91 cycles
+     - 83.3 and 95 cycles
      - ``make test-order``
 
 The specification's limit is 200 cycles per job in every mode. In the Chase throughput case at ``L = 8`` the average stays below it, but the worst single interval exceeds it.
