@@ -8,7 +8,7 @@ The lanes are arranged in groups of ``Lmax`` lanes. The base pool has ``order_ma
 Grants
 ~~~~~~
 
-Each requester uses a fixed set of groups. Every cycle the pool walks the requesters in turn, starting after the first one granted in the previous cycle, and grants every request whose groups are all still free. Requesters on disjoint groups therefore share a cycle. A section holds its request until it is granted. The LMMSE sections count their pipeline stages from the grant and read their products from their own groups, and the detection sections get a tag back with the products.
+Each requester uses a fixed set of groups. Every cycle the pool walks the requesters in turn, starting after the first one granted in the previous cycle, and grants every request whose groups are all still free. Requesters on disjoint groups therefore share a cycle. An LMMSE section holds its request until it is granted, counts its pipeline stages from the grant and reads its products from its own groups. The detection sections get a tag back with their products. No request waits longer than one round of the ten requesters.
 
 .. list-table::
    :header-rows: 1
