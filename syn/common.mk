@@ -2,7 +2,7 @@ ILM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 ILM_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64
 
 export PLATFORM = asap7
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES = $(addprefix $(ILM_ROOT)/,$(filter-out +%,$(file < $(ILM_ROOT)/rtl/ilm_impl.f)))
 export VERILOG_DEFINES = -D ILM_CFG_IMPL
 export SDC_FILE = $(ILM_ROOT)/syn/constraint.sdc

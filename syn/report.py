@@ -1,7 +1,10 @@
 #!/usr/bin/env python3
+import json
 import re
 import sys
 from pathlib import Path
+
+UNIT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(ilm_\w+)\s*$", re.M)
 
 
 def value(path, pattern):
@@ -11,19 +14,76 @@ def value(path, pattern):
     return match.group(1) if match else None
 
 
+def synthesis(work, unit, timing="1_Post_synthesis.rpt"):
+    reports = work / "reports" / "asap7" / unit / "base"
+    stat = reports / "synth_stat.txt"
+    cells = value(stat, r"^\s*(\d+)\s+[\d.eE+-]+\s+cells\s*$") or value(stat, r"Number of cells:\s*(\d+)")
+    area = value(stat, r"Chip area for (?:top )?module.*?:\s*([\d.]+)")
+    slack = value(reports / timing, r"^worst slack max\s+(-?[\d.]+)")
+    boxes = sum(int(count) for count, _ in UNIT_CELL.findall(stat.read_text())) if stat.exists() else 0
+    return (int(cells) - boxes if cells else None), area, slack
+
+
+def multipliers(work, unit):
+    netlist = work / "results" / "asap7" / unit / "base" / "mem.json"
+    if not netlist.exists():
+        return None
+    products = 0
+    constant = 0
+    for module in json.loads(netlist.read_text())["modules"].values():
+        for cell in module.get("cells", {}).values():
+            if cell["type"] == "$mul":
+                count = 1
+            elif cell["type"].startswith("$macc"):
+                count = int(cell["parameters"].get("NPRODUCTS", "0"), 2)
+            else:
+                continue
+            products += count
+            operands = [cell["connections"].get(port, ["x"]) for port in ("A", "B")]
+            if any(all(bit in ("0", "1") for bit in operand) for operand in operands):
+                constant += count
+    return f"{products} ({constant} const)"
+
+
+def row(name, cells, area, slack, products=None):
+    print(
+        f"{name:<12} {cells if cells is not None else 'missing':>9} {area or 'missing':>12} "
+        f"{slack or 'missing':>18} {products or 'missing':>16}"
+    )
+
+
 def main():
-    work = Path(sys.argv[1])
+    top = sys.argv[1] == "--top"
+    arguments = sys.argv[2:] if top else sys.argv[1:]
+    work = Path(arguments[0])
+    units = arguments[1:]
     failures = 0
-    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'wc setup slack ps':>18}")
-    for unit in sys.argv[2:]:
-        reports = work / "reports" / "asap7" / unit / "base"
-        stat = reports / "synth_stat.txt"
-        cells = value(stat, r"^\s*(\d+)\s+[\d.eE+-]+\s+cells\s*$") or value(stat, r"Number of cells:\s*(\d+)")
-        area = value(stat, r"Chip area for (?:top )?module.*?:\s*([\d.]+)")
-        slack = value(reports / "1_Post_synthesis.rpt", r"^worst slack max\s+(-?[\d.]+)")
-        if cells is None or slack is None:
+    total_cells = 0
+    total_area = 0.0
+    slacks = []
+
+    print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'wc setup slack ps':>18} {'multipliers':>16}")
+    for unit in units:
+        cells, area, slack = synthesis(work, unit)
+        if cells is None or area is None or slack is None:
             failures += 1
-        print(f"{unit:<12} {cells or 'missing':>9} {area or 'missing':>12} {slack or 'missing':>18}")
+        else:
+            total_cells += cells
+            total_area += float(area)
+            slacks.append(float(slack))
+        row(unit, cells, area, slack, multipliers(work, unit))
+
+    # glue cells exclude the unit instances, and its slack covers the paths through the unit models
+    if top:
+        cells, area, slack = synthesis(work, "ilm_top_glue", "timing.rpt")
+        if cells is None or area is None or slack is None:
+            failures += 1
+        else:
+            total_cells += cells
+            total_area += float(area)
+            slacks.append(float(slack))
+        row("glue", cells, area, slack, multipliers(work, "ilm_top_glue"))
+        row("total", total_cells, f"{total_area:.0f}", f"{min(slacks):.2f}" if slacks else None, "")
     sys.exit(1 if failures else 0)
 
 
