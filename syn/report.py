@@ -48,7 +48,7 @@ def multipliers(work, unit):
 def row(name, cells, area, slack, products=None):
     print(
         f"{name:<12} {cells if cells is not None else 'missing':>9} {area or 'missing':>12} "
-        f"{slack or 'missing':>18} {products or 'missing':>16}"
+        f"{slack or 'missing':>18} {products if products is not None else 'missing':>16}"
     )
 
 

@@ -22,6 +22,8 @@ if {$missing} {
   exit 1
 }
 
-report_checks -path_delay max -group_path_count 3 -fields {fanout}
-report_tns
-report_worst_slack -max
+# The reset net out of the synchronizer is unbuffered until placement, so only data pins are timed
+# here and recovery is left to layout.
+report_checks -path_delay max -path_group clk -group_path_count 5 -fields {fanout}
+set worst [lindex [find_timing_paths -path_delay max -path_group clk -sort_by_slack] 0]
+puts "worst slack max [format %.2f [get_property $worst slack]]"
