@@ -131,5 +131,7 @@ $(addprefix pnr-,$(SYN_UNITS)): pnr-%: syn/%/config.mk
 	@mkdir -p $(BUILD)/syn
 	$(ORFS)
 
+include syn/ilm_top.mk
+
 clean:
 	rm -rf $(BUILD)
