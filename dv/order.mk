@@ -4,11 +4,12 @@ ORDER_TB := dv/unit/order/ilm_order_tb.sv
 ORDER_CPP := $(abspath dv/unit/order/tb_order.cpp $(wildcard dv/model/ilm_*.cpp))
 ORDER_DEPS := $(ORDER_TB) $(ORDER_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
 
-# -O2 for the generated and the bench C++, never -march=native
+# -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
+# which would override OPT_FAST.
 ORDER_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
 	--top-module ilm_order_tb -Wno-fatal \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model $(1)" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNIT_TESTS += test-order
 
@@ -26,5 +27,8 @@ $(ORDER_BUILD)/impl/Vilm_order_tb: $(ORDER_DEPS)
 		--Mdir $(ORDER_BUILD)/impl/obj -o ../Vilm_order_tb >$(ORDER_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(ORDER_BUILD)/impl/build.log; exit 1; }
 
+# ORDER_FIRST_FAIL=1 stops at the first seed with a failing case, as a mutant run needs no more
+ORDER_FIRST_FAIL ?=
+
 test-order: $(ORDER_BUILD)/ref/Vilm_order_tb $(ORDER_BUILD)/impl/Vilm_order_tb
-	dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)
+	ORDER_FIRST_FAIL=$(ORDER_FIRST_FAIL) dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)

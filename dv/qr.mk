@@ -7,11 +7,12 @@ QR_DEPS := $(QR_RTL) $(QR_CPP) $(wildcard dv/model/*.h)
 QR_SEEDS_REF := 1 2
 QR_SEEDS_IMPL := 3 4
 
-# -O2 for the generated and the bench C++, never -march=native
+# -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
+# which would override OPT_FAST.
 QR_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
 	--top-module ilm_qr_tb -Wno-fatal \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model $(1)" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNIT_TESTS += test-qr
 

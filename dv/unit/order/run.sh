@@ -36,6 +36,11 @@ while read -r config seed rest; do
     fi
     failed=$((failed + 1))
   fi
+  if [ -n "${ORDER_FIRST_FAIL:-}" ] && [ "$failed" -gt 0 ]; then
+    echo "stopped after the first failing seed"
+    echo "$passed passed, $failed failed"
+    exit 1
+  fi
 done <"$cases"
 
 for config in ref impl; do

@@ -61,11 +61,12 @@ Each figure is the one printed by the make target named beside it, at the config
 | Figure | Limit | Measured | Target |
 |---|---|---|---|
 | QR lane, cycles per 40 x 8 job, back to back (reference) | 400 | 366 per lane, 183 on average with two lanes | `make test-qr` |
-| Order unit, cycles per job at 8 layers (reference) | 200 | LMMSE 144, decision feedback 151.9, Chase (list of 8) 186.9 on average, single Chase intervals up to 258 | `make test-order` |
+| Order unit, cycles per job at 8 layers (reference) | 200 | LMMSE 180.1, decision feedback 182.6, Chase (list of 8) 191.1 on average; longest single interval 187, 194 and 279 (Chase missed) | `make test-order` |
+| Order unit, cycles per job at 4 layers (implementation) | 200 | LMMSE 81.0, decision feedback 82.8, Chase 83.3 on average; longest single interval 95 | `make test-order` |
 | Precoder, cycles per job at 32 ports and 8 layers (reference) | 200 | 151.2 on average, longest single interval 176 | `make test-prec` |
 | List detector, cycles per vector with a group change every 48 cycles | 4 | 4.000 | `make test-chase` |
-| Uplink weights of a full 273-PRB Chase slot, cycles from the last estimate beat (reference) | 64,000 | 2,209 | `make test-top-ref` (`ref_weight_latency`) |
-| The same, from the first accepted estimate beat, estimates at line rate (reference) | 64,000 | 53,972 | `make test-top-ref` (`ref_weight_latency`) |
+| Uplink weights of a full 273-PRB Chase slot, cycles from the last estimate beat (reference) | 64,000 | 2,253 | `make test-top-ref` (`ref_weight_latency`) |
+| The same, from the first accepted estimate beat, estimates at line rate (reference) | 64,000 | 55,910 | `make test-top-ref` (`ref_weight_latency`) |
 | Input wait cycles in a full 273-PRB, 8-layer, 256QAM, list-of-8, per-PRB Chase slot, LLR port ready (reference) | 0 | 0 | `make test-top-ref` (`ref_full_slot`, also under LLR backpressure in `ref_full_slot_backpressure`) |
 | Input wait cycles in per-PRB LMMSE, decision-feedback and Chase slots at line rate (reference) | 0 | 0 | `make test-top-ref` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
 | Input wait cycles in a per-PRB slot at line rate (implementation) | 0 | 0 | `make test-top` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
@@ -83,7 +84,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Layout |
 |---|---|---|---|---|---|
-| `ilm_qr` (one lane) | 295,253 | 35,169 | -112 (missed) | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | reduced size needed |
+| `ilm_qr` (one lane) | 293,691 | 35,043 | +233 | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | reduced size needed |
 | `ilm_order` | not run | | | about 43 complex in all, by hand (16 complex in the pool, the rest in the LMMSE sections) | reduced size needed |
 | `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | reduced size needed |
 | `ilm_chase` | 238,938 | 31,750 | +699 | not counted; each of the eight stages has two candidate lanes with their cancellation, square and metric products | reduced size needed |
@@ -104,16 +105,14 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 |---|---|
 | Weight-store read port at the reference line rate | With one-PRB groups at 32 ports and 8 layers the port is busy 42 of every 48 cycles, because the combiner and the list detector share one read of the record words. The sharing happens because both record requests wait at the same moment at line rate; no grant rule forces it, so a change of pipeline latency could bring back 44 words per group and an input stall. The grant path was not synthesized after this change. |
 | Pre-clip LLR accuracy | 98.72 % of LLRs within 2 LSB against the specification's 99 %. The misses are LLRs far outside the 8-bit range on 4-degree channels at 30 to 36 dB per port, where the 9 fraction bits of the combiner output limit their precision. Every LLR whose float64 value lies within the 8-bit range agrees. `make accuracy` reports the miss and does not count it. |
-| Order-unit multipliers | The specification's pool of about 32 complex multipliers (16 at the implementation configuration) is built for the decision-feedback and Chase sections only. The LMMSE sections keep their own multipliers, so the unit has about 43 complex multipliers at the implementation configuration, and the selection and post-sort run in three and two engines that take jobs in turn. Single Chase job intervals reach 258 cycles at 8 layers, although the average is 186.9. |
-| Reference elaboration | `make elab-ref` took about 11 minutes and peaked near 15 GB in one run, probably for the order unit's selection engines at 8 layers, so `.ci/run` runs it alone. |
-| QR lane timing | -112 ps worst setup slack at the slow corner in the committed RTL, after four synthesis runs that cleared the scaler, the MAC products and the load path. The best run reached -40 ps. The remaining path is the square of the reciprocal square root response in `ilm_qr_core`, which starts at a unit input with 30 % of the period as input delay. |
+| Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration it has 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles; the LMMSE sections get four more lane groups of their own. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. The pool's rotating grant and operand multiplexer have not been timed by synthesis at the reference configuration. |
+| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took about 14 CPU-minutes on one core with a 5.5 GB peak in one run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Cells per unit | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table). The whole `ilm_top` was not synthesized, because it is several times the size that synthesis and timing can handle on one 24 GB machine. |
-| APB access in the last quiet cycle after reset (`reset_apb_access_phase`) | An APB read whose setup phase falls in the last quiet cycle after reset, so that its access phase falls in the first allowed cycle, is completed one cycle late. The interface specification does not yet state the outcome of a setup phase inside the quiet cycles. |
 | Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
 | Mutants m11, m31, m43 and m45 | They survive their tests and are kept out of the CI run. m11: eqy proves 5,042 of 5,051 partitions of `ilm_sfa` equal and finds a counterexample in the other nine only from an idle cycle at phase 3, which the design never produces. m31 forces the valid bit of the group record, which `ilm_chase` does not read; an eqy run called it equivalent but also called a control mutant equivalent, so that proof is not trusted. m43 removes the write merge's lock, which changes only the owning input's ready during a gap in its valid. m45 forces bit 0 of one product of the order unit's pool, which no bit-exact compare has shown. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The 16-bit combiner output saturates. Counted in `SFA_SAT`. |
-| Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. |
+| Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. The environment's COMMIT model still waits one cycle after reset that `ilm_regs` no longer waits, which by reasoning only still covers the earliest real request. |
 | Coverage | No `make coverage` target yet, so line and branch coverage and the test plan's cover points are not measured. |
 | Input buffer area | The 54-beat uplink input buffer maps onto register-file macros that are mostly unused, and the downlink input buffer is 4,096 flops at the implementation configuration. |
 | CI run time | `.ci/run` on a fresh clone with an empty HOME passed in 37 minutes on this 8-core machine (196 CPU-minutes): about 10 for lint and elaboration (the reference elaboration runs alone), 11 for the test targets side by side and 19 for the 46 enabled mutants. That is above the 30-minute aim, and on 2 cores the CPU time alone comes to about 100 minutes, close to CI's 120-minute limit. The next savings are the order unit's reference builds and its mutant rows. |
