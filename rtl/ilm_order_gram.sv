@@ -2,7 +2,11 @@ module ilm_order_gram
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned Lanes = 16,
+    parameter int unsigned PoolAW = 32,
+    parameter int unsigned PoolBW = 26,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned PoolPW = PoolAW + PoolBW + 1,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Entries = Layers * (Layers + 1) / 2,
     localparam int unsigned GramW = 2 * QrW + 1 + $clog2(Ports)
@@ -20,13 +24,21 @@ module ilm_order_gram
     input  logic [LayerCntW-1:0]            in_layers,
     input  logic [MaxLayers-1:0][2*QrW-1:0] in_row,
 
+    output logic                         pool_req_valid,
+    input  logic                         pool_req_ready,
+    output logic [Lanes-1:0][PoolAW-1:0] pool_a_re,
+    output logic [Lanes-1:0][PoolAW-1:0] pool_a_im,
+    output logic [Lanes-1:0][PoolBW-1:0] pool_b_re,
+    output logic [Lanes-1:0][PoolBW-1:0] pool_b_im,
+    input  logic [Lanes-1:0][PoolPW-1:0] pool_rsp_re,
+    input  logic [Lanes-1:0][PoolPW-1:0] pool_rsp_im,
+
     output logic                            out_valid,
     input  logic                            out_ready,
     output logic [Entries-1:0][2*GramW-1:0] out_gram
 );
 
-  localparam int unsigned Phases = (Layers + 1) / 2;
-  localparam int unsigned Lanes = (Entries + Phases - 1) / Phases;
+  localparam int unsigned Phases = (Entries + Lanes - 1) / Lanes;
   localparam int unsigned PhaseW = (Phases > 1) ? $clog2(Phases) : 1;
   localparam int unsigned ProdW = 2 * QrW;
   localparam int unsigned SumW = ProdW + 1;
@@ -59,8 +71,16 @@ module ilm_order_gram
     return 0;
   endfunction
 
-  // row register
+  // row registers
 
+  // A row waits in the next register while the one before it takes its grants, so the input
+  // ready does not depend on the pool grant of the same cycle.
+  qword_t              next_re    [Layers];
+  qword_t              next_im    [Layers];
+  logic                next_first;
+  logic                next_last;
+  logic                next_full;
+  logic                move;
   qword_t              kappa_re   [Layers];
   qword_t              kappa_im   [Layers];
   logic                busy;
@@ -71,88 +91,70 @@ module ilm_order_gram
   logic                closing;
   logic                take;
   logic                last_phase;
+  logic                grant;
 
   assign last_phase = phase == PhaseW'(Phases - 1);
+  assign pool_req_valid = busy;
+  assign grant = busy && pool_req_ready;
 
   // a job's first row waits until the previous job's sums have been handed on
-  assign in_ready = (!busy || last_phase) && !(in_first && (done || closing || (busy && row_last)));
+  assign in_ready = !next_full && !(in_first && (done || closing || (busy && row_last)));
   assign take = in_valid && in_ready;
+  assign move = next_full && (!busy || (last_phase && grant));
 
   always_ff @(posedge clk) begin
     if (take) begin
       for (int col = 0; col < Layers; col++) begin
         if (LayerCntW'(col) < in_layers) begin
-          kappa_re[col] <= in_row[col][QrW-1:0];
-          kappa_im[col] <= in_row[col][2*QrW-1:QrW];
+          next_re[col] <= in_row[col][QrW-1:0];
+          next_im[col] <= in_row[col][2*QrW-1:QrW];
         end else begin
-          kappa_re[col] <= '0;
-          kappa_im[col] <= '0;
+          next_re[col] <= '0;
+          next_im[col] <= '0;
         end
       end
-      row_first <= in_first;
-      row_last  <= in_last;
+      next_first <= in_first;
+      next_last  <= in_last;
+    end
+    if (move) begin
+      kappa_re  <= next_re;
+      kappa_im  <= next_im;
+      row_first <= next_first;
+      row_last  <= next_last;
     end
   end
 
-  // operands, one phase of the entries per cycle
+  // conj(kappa_row) * kappa_col, one phase of the entries per grant
 
-  qword_t              op_a_re   [Lanes];
-  qword_t              op_a_im   [Lanes];
-  qword_t              op_b_re   [Lanes];
-  qword_t              op_b_im   [Lanes];
-  logic   [       3:0] tag_valid;
-  logic   [       3:0] tag_first;
-  logic   [       3:0] tag_last;
-  logic   [PhaseW-1:0] tag_phase [    4];
+  logic [       3:0] tag_valid;
+  logic [       3:0] tag_first;
+  logic [       3:0] tag_last;
+  logic [PhaseW-1:0] tag_phase [4];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      op_a_re[lane] <= '0;
-      op_a_im[lane] <= '0;
-      op_b_re[lane] <= '0;
-      op_b_im[lane] <= '0;
+      pool_a_re[lane] = '0;
+      pool_a_im[lane] = '0;
+      pool_b_re[lane] = '0;
+      pool_b_im[lane] = '0;
       for (int step = 0; step < Phases; step++) begin
         if (phase == PhaseW'(step) && step * Lanes + lane < Entries) begin
-          op_a_re[lane] <= kappa_re[entry_row(step*Lanes+lane)];
-          op_a_im[lane] <= kappa_im[entry_row(step*Lanes+lane)];
-          op_b_re[lane] <= kappa_re[entry_col(step*Lanes+lane)];
-          op_b_im[lane] <= kappa_im[entry_col(step*Lanes+lane)];
+          pool_a_re[lane] = PoolAW'(kappa_re[entry_col(step*Lanes+lane)]);
+          pool_a_im[lane] = PoolAW'(kappa_im[entry_col(step*Lanes+lane)]);
+          pool_b_re[lane] = PoolBW'(kappa_re[entry_row(step*Lanes+lane)]);
+          pool_b_im[lane] = PoolBW'(kappa_im[entry_row(step*Lanes+lane)]);
         end
       end
     end
-  end
-
-  // conj(a) * b
-
-  logic [ProdW-1:0] prod_rr[Lanes];
-  logic [ProdW-1:0] prod_ii[Lanes];
-  logic [ProdW-1:0] prod_ri[Lanes];
-  logic [ProdW-1:0] prod_ir[Lanes];
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    ilm_order_cmult #(
-        .AW(QrW),
-        .BW(QrW)
-    ) u_product (
-        .clk (clk),
-        .a_re(op_a_re[lane]),
-        .a_im(op_a_im[lane]),
-        .b_re(op_b_re[lane]),
-        .b_im(op_b_im[lane]),
-        .p_rr(prod_rr[lane]),
-        .p_ii(prod_ii[lane]),
-        .p_ri(prod_ri[lane]),
-        .p_ir(prod_ir[lane])
-    );
   end
 
   logic signed [SumW-1:0] sum_re[Lanes];
   logic signed [SumW-1:0] sum_im[Lanes];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      sum_re[lane] <= SumW'($signed(prod_rr[lane])) + SumW'($signed(prod_ii[lane]));
-      sum_im[lane] <= SumW'($signed(prod_ri[lane])) - SumW'($signed(prod_ir[lane]));
+      sum_re[lane] = SumW'($signed(pool_rsp_re[lane]));
+      sum_im[lane] = SumW'($signed(pool_rsp_im[lane]));
     end
   end
 
@@ -180,24 +182,30 @@ module ilm_order_gram
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      next_full <= 1'b0;
       busy <= 1'b0;
       phase <= '0;
       done <= 1'b0;
       closing <= 1'b0;
       tag_valid <= '0;
     end else begin
-      tag_valid <= {tag_valid[2:0], busy};
+      tag_valid <= {tag_valid[2:0], grant};
       if (take) begin
+        next_full <= 1'b1;
+      end else if (move) begin
+        next_full <= 1'b0;
+      end
+      if (move) begin
         busy  <= 1'b1;
         phase <= '0;
-      end else if (busy) begin
+      end else if (grant) begin
         if (last_phase) begin
           busy <= 1'b0;
         end else begin
           phase <= phase + 1'b1;
         end
       end
-      if (busy && last_phase && row_last) begin
+      if (grant && last_phase && row_last) begin
         closing <= 1'b1;
       end
       if (tag_valid[3] && tag_last[3]) begin
@@ -230,6 +238,8 @@ module ilm_order_gram
   ));
   ilm_order_gram_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) tag_valid[3] |-> !done);
+  ilm_order_gram_next_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(take && move));
   ilm_order_gram_first_alone :
   assert property (@(posedge clk) disable iff (!rst_n) take && in_first |-> !done && !closing);
 `endif
