@@ -4,11 +4,12 @@ CHASE_TB := dv/unit/chase/ilm_chase_tb.sv
 CHASE_CPP := $(abspath dv/unit/chase/tb_chase.cpp $(wildcard dv/model/ilm_*.cpp))
 CHASE_DEPS := $(CHASE_TB) $(CHASE_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
 
-# -O2 for the generated and the bench C++, never -march=native
+# -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
+# which would override OPT_FAST.
 CHASE_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
 	--top-module ilm_chase_tb -Wno-fatal \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model $(1)" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNIT_TESTS += test-chase
 

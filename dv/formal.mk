@@ -8,11 +8,12 @@ FORMAL_CYCLES := 200000
 
 UNIT_TESTS += formal
 
-# -O2 for the generated and the driver C++, never -march=native.
+# -O1 for the generated and the driver C++, never -march=native. -CFLAGS carries no -O level,
+# which would override OPT_FAST.
 # UNUSEDPARAM is off because these builds take only two units of the package's design.
 FORMAL_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
-	--prefix Vformal -Wall -Wno-UNUSEDPARAM -CFLAGS "-O2 -std=c++17" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	--prefix Vformal -Wall -Wno-UNUSEDPARAM -CFLAGS "-std=c++17" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: formal formal-prove formal-sim
 .PHONY: $(addprefix formal-prove-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))

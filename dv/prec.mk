@@ -5,11 +5,12 @@ PREC_CPP := $(abspath dv/unit/prec/tb_prec.cpp $(wildcard dv/model/ilm_*.cpp))
 PREC_DEPS := $(PREC_TB) $(PREC_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
 MERGE_TB := dv/unit/prec/ilm_ws_merge_tb.sv
 
-# -O2 for the generated and the bench C++, never -march=native
+# -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
+# which would override OPT_FAST.
 PREC_VERILATOR_FLAGS = --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
 	--top-module ilm_prec_tb -Wno-fatal \
-	-CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model $(1)" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
+	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 UNIT_TESTS += test-prec
 
