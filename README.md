@@ -52,7 +52,7 @@ The test command, which `.ci/run` calls after installing what it needs, is:
 make lint elab test mutants
 ```
 
-`make test` runs every unit and top-level test target side by side and closes with `N passed, N failed`. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), `make formal`, `make eqy-ilm_sfa`, `make synth` and `make pnr` (OpenROAD flow, outside CI). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), `make eqy-ilm_sfa`, and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
 ## Measured results
 
@@ -85,17 +85,26 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Layout |
 |---|---|---|---|---|---|
 | `ilm_qr` (one lane) | 293,691 | 35,043 | +233 | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | reduced size needed |
-| `ilm_order` | not run | | | about 43 complex in all, by hand (16 complex in the pool, the rest in the LMMSE sections) | reduced size needed |
+| `ilm_order` | not obtained (two runs stopped near 8 GB after techmap, once by the kernel) | | | 16 complex in the shared pool (64 at the reference configuration) and 19 real, counted in the coarse netlist | reduced size needed |
 | `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | reduced size needed |
 | `ilm_chase` | 238,938 | 31,750 | +699 | not counted; each of the eight stages has two candidate lanes with their cancellation, square and metric products | reduced size needed |
 | `ilm_sfa` | 129,055 | 16,484 | +673 | 8 complex MACs (32 real 16 x 18) and 8 real 19 x 16 for the downlink scale | reduced size needed |
 | `ilm_io` | 84,163 | 12,877 | +862 | none | reduced size needed |
-| `ilm_sched` | 40,392 | 5,542 | +119 | none | implementation configuration |
-| `ilm_llr` (before the list detector's rewrite) | 41,580 | 5,250 | +572 | | implementation configuration |
+| `ilm_sched` | 40,392 | 5,542 | +119 | 3 real, one by a constant | implementation configuration |
+| `ilm_llr` | 83,349 | 10,735 | +541 | 27 real | reduced size needed |
 | `ilm_regs` | 26,618 | 3,488 | +542 | none | implementation configuration |
-| `ilm_wstore` | 3,992 and 8 `fakeram7_256x256` | 22,463 | +822 | none | implementation configuration |
+| `ilm_wstore` | 4,026 and 8 `fakeram7_256x256` | 22,465 | +575 | 2 by constants | completed at the implementation configuration |
+| top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 27,099 | 3,731 | +334 | 5 real | not run |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet. `make pnr` has not completed for any unit: three runs of `ilm_regs` at the implementation configuration were stopped in detailed routing, once by the kernel for lack of memory and twice to free memory for other builds, and `ilm_wstore` failed in clock-tree synthesis, where hold repair ran out of buffers on paths from input ports whose 20 ps minimum input delay is shorter than the clock-tree delay.
+Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, and times the top level with them. In the one run so far only `ilm_regs`, `ilm_sched`, `ilm_wstore` and `ilm_llr` had models, the worst top-level path (`u_sched/active_cfg` to `u_llr/llr_scale`) met with +334 ps, and the measured parts add up to 181,484 cells. Adding the earlier figures of the other units (two QR lanes) gives about 1,554,000 cells without `ilm_order`. A flat synthesis of the whole top was not attempted, because `ilm_order` alone exceeded 8 GB.
+
+Layout (`make pnr-UNIT`, implementation configuration):
+
+| Unit | Cells after layout | Setup slack (ps) | Hold slack (ps) | Routing DRC | Peak memory |
+|---|---|---|---|---|---|
+| `ilm_wstore` | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
+
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet, because the flow can only select a configuration that `ilm_pkg` already names and slang does not take a struct literal as a parameter override. Four earlier runs of `ilm_regs` were stopped in detailed routing, three for memory. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree.
 
 ## Known issues
 
