@@ -262,12 +262,22 @@ Cover points
 
 These cover points are reached by each test's stimulus, which the test checks, and not counted by a coverage tool. There is no ``make coverage`` target, so the line and branch coverage that the requirements set (90%) is not measured.
 
+Randomized traffic
+------------------
+
+``random_traffic_N_label`` runs N slots from its seed, committed in batches of one to three. Each slot is uplink, downlink, mixed, a special slot committed as two slots, a slot with jobs but no symbols, or an empty slot. Every field the descriptors and slot registers allow is drawn at random within its legal range, and about one slot in twelve also carries a descriptor that COMMIT drops with a MALFORMED reason. Estimates arrive before the commit, on time, late or with a pause in mid-slot. Every stream port sees random gaps and backpressure. During traffic the test reads registers whose values are known, bounds the counters from the model and checks STATUS for consistency, and it resets the block now and then in mid-slot and tries a COMMIT with no free page.
+
+Every output beat is compared with the model, and the model's own errors end the test in the cycle they occur. After each batch has drained, STATUS, PAGE_TAGS, LAST_TAG, IRQ_STATUS, FRAMING_INFO, LATE_TAG, MAL_INFO and the five counters are compared with the model and cleared. The slot count is part of the case name, and ``+slots=N`` overrides it in local runs.
+
+The cases in ``dv/tests/cases/top_impl.txt`` are seeds from a local sweep of 400 seeds (300 of 8 slots, 100 of 16). The sweep found two faults of ``s_axis_rx`` between slots, both fixed: a start-of-slot beat lost when a slot with no uplink symbols became active, and an early start-of-slot beat of a mixed slot that the model took as data. ``random_traffic_2_held_sos``, ``random_traffic_3_shifted_llr`` and ``random_traffic_1_mixed_early_rx`` keep their shortest seeds.
+
 Gaps
 ----
 
 * Line and branch coverage is not measured, and the cover points above are not counted by a tool.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
-* The interface specification does not say whether an APB access whose setup phase falls in the last quiet cycle after reset is served in its access phase. ``reset_apb_access_phase`` expects it to be.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
 * The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.
 * The reset tests and the corner tests added for the downlink and the post-sort run at the implementation configuration only.
+* The randomized test cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size. It sets DEADLINE only to its maximum or to 1 to 8 cycles, and it resets the block only while the estimate port is idle and no start-of-slot beat is offered.
+* No directed test starts a slot without downlink symbols while an ``s_axis_dl`` beat is offered. Only the assertion ``ilm_io_frame_take_framed`` would catch a beat taken there, and no test is known to reach that point.
