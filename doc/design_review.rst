@@ -21,7 +21,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - Chase selection evaluated as eight full 8x8 sorted QRs costs about 6,000 complex MACs per job, so a full slot's weights take 82,000 to 109,000 cycles against 64,000.
      - critical
      - Candidate pivot norms come from a Schur-complement recursion, the full sorted QR of the triangular inverse runs once, and ``ilm_order`` is a pipeline of sections of at most 200 cycles each.
-     - ``make test-order`` measures the job interval per mode at 8 layers: 144 cycles LMMSE, 152 decision feedback and 187 Chase on average, with single Chase intervals up to 258 cycles. ``ref_weight_latency`` measures a full Chase slot's weights from the last estimate beat. The order unit still has far more than 32 complex multipliers, which is listed as a known issue.
+     - ``make test-order`` measures the job interval per mode at 8 layers: 180 cycles LMMSE, 183 decision feedback and 191 Chase on average, with single Chase intervals up to 279 cycles, a listed miss. ``ref_weight_latency`` measures a full Chase slot's weights from the last estimate beat (2,253 cycles). Every section shares one pool of complex multipliers, 16 at the implementation configuration and 64 at the reference configuration against 32, which is listed as a known issue.
    * - DR-03
      - With two layers and a full QPSK list, slicing the biased MMSE-DF value picks the inner 16QAM point where ML picks the outer one, so the decision differs from exhaustive ML.
      - major
