@@ -16,12 +16,25 @@ using namespace tb;
 namespace {
 
 constexpr const char* kTestName = "random_traffic";
+constexpr const char* kFaultsName = "random_faults";
 constexpr int kDefaultSlots = 8;
 
 // Every job is taken to need more than this many cycles from its first estimate beat to retirement,
 // so a tight DEADLINE makes every slot with estimates late. The interface gives no minimum.
 constexpr int kTightDeadline = 8;
 constexpr uint64_t kWatchdog = 100000;
+
+// Tags are moved this far ahead after every reset of the faults mode, so the rest of an estimate
+// block cut by reset carries a tag that is STALE against tag 0 of the first commit after it.
+constexpr int kTagLead = 130;
+
+// s_axis_dl causes of FRAMING_INFO, which the register header does not list
+constexpr int kDlEarlySos = 12;
+constexpr int kDlIndex = 13;
+constexpr int kDlLength = 14;
+constexpr int kDlTimeout = 15;
+
+enum class ResetKind { DataMid, EstimateMid, RxSos, DlSos };
 
 std::vector<std::string> command_line() {
   std::ifstream file("/proc/self/cmdline", std::ios::binary);
@@ -72,6 +85,8 @@ struct Style {
   double read_chance = 0.02;
 };
 
+enum class Fault { Short, Long, Swap, RepeatedSos, Gap };
+
 struct Planned {
   Slot ul;
   DlSlot dl;
@@ -84,7 +99,7 @@ struct Planned {
 
 class Traffic {
  public:
-  explicit Traffic(Harness& h) : h_(h) {}
+  Traffic(Harness& h, bool faults) : h_(h), faults_(faults) {}
   void run(int slots);
 
  private:
@@ -92,11 +107,14 @@ class Traffic {
   void program_globals();
   void draw_backpressure();
   int batch(int count, int first);
-  void setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, int index);
+  void setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, int index, bool recovery = false);
   Planned plan(Kind kind, uint32_t symbol_map, bool downlink, bool uplink);
   void allocate(std::vector<int>& ues, int direction, int group, SlotSpec& ul, DlSpec& dl, bool& plain);
   uint32_t add_malformed(std::vector<int>& ues, int group, SlotSpec& spec);
   uint32_t draw_symbols(int first, int last, int kind);
+  void lead_tags();
+  void add_fault(std::vector<Packet>& packets, bool downlink, size_t accepted_before);
+  void recover_held();
 
   // the cycle loop
   void step();
@@ -108,15 +126,29 @@ class Traffic {
   void finish_read();
   bool reset_allowed();
   void reset_now();
+  void pause_data();
 
   // checks at quiet points
-  void drain_batch();
+  size_t drain_batch();
   void check_registers(const std::string& what);
   void check_framing_info(const std::string& what);
   uint32_t model_status_word(uint32_t& mask);
 
   Harness& h_;
+  bool faults_;
   Style style_;
+
+  // faults mode
+  ResetKind reset_kind_ = ResetKind::DataMid;
+  uint64_t sos_hold_ = 0;
+  uint64_t offered_since_[2] = {};
+  bool offered_[2] = {};
+  bool gap_injected_ = false;
+  std::vector<int> expected_causes_;
+  std::vector<size_t> block_sizes_;
+  size_t gap_at_[2] = {SIZE_MAX, SIZE_MAX};
+  uint64_t gap_cycles_[2] = {};
+  uint64_t gap_end_[2] = {};
 
   // batch
   size_t batch_ce_beats_ = 0;
@@ -332,8 +364,68 @@ Planned Traffic::plan(Kind kind, uint32_t symbol_map, bool downlink, bool uplink
   return planned;
 }
 
+// one framing fault in a slot's symbols of one direction, with the cause the interface gives it
+void Traffic::add_fault(std::vector<Packet>& packets, bool downlink, size_t accepted_before) {
+  const int port = downlink ? 1 : 0;
+  std::vector<Fault> choices = {Fault::Short};
+  if (packets.size() >= 2) {
+    choices.push_back(Fault::Long);
+    choices.push_back(Fault::RepeatedSos);
+    if (packets.size() >= 3) choices.push_back(Fault::Swap);
+    if (style_.idle_timeout != 0 && gap_at_[port] == SIZE_MAX) choices.push_back(Fault::Gap);
+  }
+  const Fault fault = choices[size_t(h_.uniform(0, int(choices.size()) - 1))];
+  switch (fault) {
+    case Fault::Short: {
+      std::vector<Beat>& beats = packets[size_t(h_.uniform(0, int(packets.size()) - 1))].beats;
+      beats.resize(size_t(h_.uniform(1, int(beats.size()) - 1)));
+      beats.back().last = true;
+      expected_causes_.push_back(downlink ? kDlLength : int(ILM_FRM_RX_SHORT));
+      break;
+    }
+    case Fault::Long: {
+      // never the last symbol, whose extra beats could meet tready low after the symbol is complete
+      std::vector<Beat>& beats = packets[size_t(h_.uniform(0, int(packets.size()) - 2))].beats;
+      beats.back().last = false;
+      const int extra = h_.uniform(1, 3 * h_.beats_per_vector());
+      for (int n = 0; n < extra; ++n) {
+        Beat beat = beats[size_t(n) % beats.size()];
+        beat.user &= ~0x10u;
+        beat.last = n == extra - 1;
+        beats.push_back(beat);
+      }
+      expected_causes_.push_back(downlink ? kDlLength : int(ILM_FRM_RX_LONG));
+      break;
+    }
+    case Fault::Swap: {
+      // the last symbol stays last, or the earlier one would wait behind a finished slot
+      const int first = h_.uniform(0, int(packets.size()) - 3);
+      const int second = h_.uniform(first + 1, int(packets.size()) - 2);
+      std::swap(packets[size_t(first)], packets[size_t(second)]);
+      for (Packet& packet : packets) packet.beats.front().user &= ~0x10u;
+      packets.front().beats.front().user |= 0x10u;
+      expected_causes_.push_back(downlink ? kDlIndex : int(ILM_FRM_RX_INDEX));
+      break;
+    }
+    case Fault::RepeatedSos:
+      packets[size_t(h_.uniform(1, int(packets.size()) - 1))].beats.front().user |= 0x10u;
+      expected_causes_.push_back(downlink ? kDlEarlySos : int(ILM_FRM_RX_EARLY_SOS));
+      break;
+    case Fault::Gap: {
+      const int before = h_.uniform(1, int(packets.size()) - 1);
+      size_t beats = accepted_before + (downlink ? h_.dl_accepts().size() : h_.rx_accepts().size());
+      for (int n = 0; n < before; ++n) beats += packets[size_t(n)].beats.size();
+      gap_at_[port] = beats;
+      gap_cycles_[port] = style_.idle_timeout + uint64_t(h_.uniform(1, 3000));
+      gap_injected_ = true;
+      expected_causes_.push_back(downlink ? kDlTimeout : int(ILM_FRM_RX_TIMEOUT));
+      break;
+    }
+  }
+}
+
 // one processing slot: plan, program, commit, queue its estimates and data
-void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, int index) {
+void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, int index, bool recovery) {
   wait_write_page();
   page_read_allowed_ = false;
   Planned p = plan(kind, symbol_map, downlink, uplink);
@@ -348,12 +440,14 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
     for (const auto& block : downlink_blocks(h_, p.dl)) p.blocks.push_back(block);
     for (const auto& block : estimate_blocks(h_, p.ul)) p.blocks.push_back(block);
     const uint64_t release = h_.cycle() + delay;
-    for (auto& block : p.blocks)
+    for (auto& block : p.blocks) {
+      block_sizes_.push_back(block.size());
       for (Beat& beat : block) {
         beat.not_before = release;
         h_.ce.push(beat);
         ++p.ce_beats;
       }
+    }
   };
   if (early) {
     p.ul.tag = predicted;
@@ -396,13 +490,34 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
   // data of both directions, sometimes long after the commit
   const uint64_t data_delay = h_.unit() < 0.25 ? uint64_t(h_.uniform(100, 6000)) : 0;
   const uint64_t release = h_.cycle() + data_delay;
-  for (Packet& packet : layer_packets(h_, p.dl))
+  std::vector<Packet> dl_packets = layer_packets(h_, p.dl);
+  std::vector<Packet> ul_packets = symbol_packets(h_, p.ul);
+
+  // A recovery slot sends no symbols of its own. It starts with the held start of slot, if the port
+  // holds one, takes what is queued behind it by index, and is closed by the idle timeout.
+  std::string fault_text;
+  if (recovery) {
+    dl_packets.clear();
+    ul_packets.clear();
+    p.check_bits = false;
+    fault_text = ", recovery of a held start of slot";
+  } else if (faults_) {
+    const size_t before = expected_causes_.size();
+    if (!dl_packets.empty() && h_.unit() < 0.3) add_fault(dl_packets, true, h_.dl.queued());
+    if (!ul_packets.empty() && h_.unit() < 0.3) add_fault(ul_packets, false, h_.rx.queued());
+    for (size_t i = before; i < expected_causes_.size(); ++i)
+      fault_text += ", fault cause " + std::to_string(expected_causes_[i]);
+    // zero-filled symbols, held starts of slot and idle timeouts reach later slots, so the bits sent
+    // are not compared in this mode; every LLR is still compared with the model
+    p.check_bits = false;
+  }
+  for (Packet& packet : dl_packets)
     for (Beat& beat : packet.beats) {
       beat.not_before = release;
       h_.dl.push(beat);
       ++batch_data_beats_;
     }
-  for (Packet& packet : symbol_packets(h_, p.ul))
+  for (Packet& packet : ul_packets)
     for (Beat& beat : packet.beats) {
       beat.not_before = release;
       h_.rx.push(beat);
@@ -415,7 +530,7 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
        << ", group code " << p.ul.spec.group_code << ", " << p.ul.allocations.size() << " uplink and "
        << p.dl.allocations.size() << " downlink groups, " << p.blocks.size() << " estimate blocks"
        << (early ? " sent before the commit" : delay ? " delayed" : "") << (data_delay ? ", data delayed" : "")
-       << (p.malformed ? ", one malformed descriptor" : "") << (p.check_bits ? ", bits checked" : "");
+       << (p.malformed ? ", one malformed descriptor" : "") << (p.check_bits ? ", bits checked" : "") << fault_text;
   h_.log(text.str());
   std::ostringstream detail;
   const ilm::SlotConfig& cfg = h_.model().slot(p.ul.tag)->cfg;
@@ -438,6 +553,14 @@ int Traffic::batch(int count, int first) {
   batch_slots_.clear();
   pause_at_ = SIZE_MAX;
   cut_ = false;
+  expected_causes_.clear();
+  block_sizes_.clear();
+  gap_injected_ = false;
+  for (int port = 0; port < 2; ++port) {
+    gap_at_[port] = SIZE_MAX;
+    offered_[port] = false;
+  }
+  const size_t framing_start = h_.model().framing().size();
   draw_backpressure();
 
   int used = 0;
@@ -476,9 +599,37 @@ int Traffic::batch(int count, int first) {
 
   reset_armed_ = h_.unit() < style_.reset_chance && batch_data_beats_ > 0;
   reset_after_ = reset_armed_ ? size_t(h_.uniform(0, int(batch_data_beats_) - 1)) : 0;
-  drain_batch();
-  if (reset_armed_) h_.log("the planned reset found no data port mid-traffic");
+  reset_kind_ = ResetKind::DataMid;
+  if (faults_ && reset_armed_) {
+    const int draw = h_.uniform(0, 3);
+    const size_t block = block_sizes_.empty() ? 0 : size_t(h_.uniform(0, int(block_sizes_.size()) - 1));
+    if (draw == 1 && !block_sizes_.empty() && block_sizes_[block] >= 2) {
+      reset_kind_ = ResetKind::EstimateMid;
+      reset_after_ = size_t(h_.uniform(1, int(block_sizes_[block]) - 1));
+      for (size_t b = 0; b < block; ++b) reset_after_ += block_sizes_[b];
+    } else if (draw >= 2) {
+      reset_kind_ = draw == 2 ? ResetKind::RxSos : ResetKind::DlSos;
+      sos_hold_ = h_.unit() < 0.5 ? 0 : uint64_t(h_.uniform(1, 3000));
+    }
+  }
+  const size_t framing_end = drain_batch();
+  if (reset_armed_) h_.log("the planned reset found no moment of its kind");
   reset_armed_ = false;
+
+  // Every injected fault shows its cause, unless a reset or an idle timeout cut in. An injected gap
+  // closes its slot, so only its timeout is looked for then.
+  const auto& framing = h_.model().framing();
+  bool timeout = false;
+  for (size_t i = framing_start; i < framing_end; ++i)
+    timeout |= framing[i].cause == int(ILM_FRM_RX_TIMEOUT) || framing[i].cause == kDlTimeout;
+  if (!cut_ && (!timeout || gap_injected_) && framing_end >= framing_start)
+    for (int cause : expected_causes_) {
+      if (gap_injected_ && cause != int(ILM_FRM_RX_TIMEOUT) && cause != kDlTimeout) continue;
+      bool found = false;
+      // a held start of slot carries the later symbols of its port into the recovery slot
+      for (size_t i = framing_start; i < framing.size(); ++i) found |= framing[i].cause == cause;
+      if (!found) h_.fail("model: no FRAMING cause " + std::to_string(cause) + " for the injected fault");
+    }
   check_registers("after slot " + std::to_string(first + used - 1) + (cut_ ? ", cut by reset" : ""));
   return used;
 }
@@ -493,6 +644,7 @@ void Traffic::step() {
     h_.log("s_axis_ce paused for " + std::to_string(pause_cycles_) + " cycles");
   }
   if (h_.ce.paused && h_.cycle() >= resume_at_) h_.ce.paused = false;
+  if (faults_) pause_data();
   if (!h_.model().errors().empty()) h_.fail("model reported: " + h_.model().errors().front());
   if (reading_ && !h_.apb_busy()) finish_read();
   if (reset_allowed()) reset_now();
@@ -546,9 +698,12 @@ void Traffic::wait_write_page() {
 }
 
 // With the estimate port paused in the pending slot's walk, neither the block nor the model can
-// swap, so a commit here must meet no write page in both.
+// swap, so a commit here must meet no write page in both. The faults mode also commits while the
+// next estimate beat is held back by its release cycle, which stops the walk in the same way.
 void Traffic::try_overflow() {
-  if (overflow_ || !h_.ce.paused || !h_.model().ce_expected() || h_.model().status().write_page_valid) return;
+  const bool held_back = h_.ce.paused || (faults_ && !h_.ce.idle() && !h_.ce.valid() &&
+                                          h_.ce.beat().not_before > h_.cycle() + 200);
+  if (overflow_ || !held_back || !h_.model().ce_expected() || h_.model().status().write_page_valid) return;
   if (h_.unit() < 0.5) return;
   h_.write(ILM_REG_LLR_SCALE, uint32_t(h_.uniform(0, 4095)), 0xf, true);
   h_.expect_register(ILM_REG_DESC_LO(h_.uniform(0, 15)), 0, "DESC_LO read with no write page");
@@ -556,7 +711,8 @@ void Traffic::try_overflow() {
   if (result.status != ilm::kCommitOverflow) h_.fail("model: commit with no write page is not OVERFLOW");
   overflow_ = true;
   page_read_allowed_ = false;
-  h_.log("COMMIT with every page committed");
+  h_.log(std::string("COMMIT with every page committed, estimates ") +
+         (h_.ce.paused ? "paused" : "not yet released"));
 }
 
 // registers whose value the test knows while traffic runs
@@ -696,11 +852,44 @@ void Traffic::finish_read() {
   }
 }
 
+// idle gaps of the data ports, and how long each has offered a start of slot
+void Traffic::pause_data() {
+  Source* sources[2] = {&h_.rx, &h_.dl};
+  const size_t accepted[2] = {h_.rx_accepts().size(), h_.dl_accepts().size()};
+  for (int port = 0; port < 2; ++port) {
+    Source& source = *sources[port];
+    if (gap_at_[port] != SIZE_MAX && accepted[port] >= gap_at_[port]) {
+      source.paused = true;
+      gap_end_[port] = h_.cycle() + gap_cycles_[port];
+      gap_at_[port] = SIZE_MAX;
+      h_.log(source.name() + " idle for " + std::to_string(gap_cycles_[port]) + " cycles");
+    }
+    if (source.paused && h_.cycle() >= gap_end_[port]) source.paused = false;
+    const bool sos = source.valid() && (source.beat().user & 0x10);
+    if (sos && !offered_[port]) offered_since_[port] = h_.cycle();
+    offered_[port] = sos;
+  }
+}
+
 // reset
 
-// mid-traffic, with the estimate port idle, and no start of slot on offer at a data port
+// The plain stream resets mid-traffic with the estimate port idle and no start of slot on offer at
+// a data port. The faults mode also resets in an estimate block and with a start of slot offered.
 bool Traffic::reset_allowed() {
-  if (!reset_armed_ || reading_ || h_.apb_busy() || !h_.ce.idle()) return false;
+  if (!reset_armed_ || reading_ || h_.apb_busy()) return false;
+  switch (reset_kind_) {
+    case ResetKind::EstimateMid:
+      return h_.ce_accepts().size() == reset_after_ && !h_.ce.idle();
+    case ResetKind::RxSos:
+    case ResetKind::DlSos: {
+      const int port = reset_kind_ == ResetKind::RxSos ? 0 : 1;
+      return offered_[port] && h_.cycle() - offered_since_[port] >= sos_hold_ &&
+             (port ? h_.dl_accepts().size() : h_.rx_accepts().size()) >= reset_after_ / 2;
+    }
+    default:
+      break;
+  }
+  if (!h_.ce.idle()) return false;
   if (h_.rx_accepts().size() + h_.dl_accepts().size() < reset_after_) return false;
   if (h_.rx.idle() && h_.dl.idle()) return false;
   for (Source* source : {&h_.rx, &h_.dl})
@@ -729,17 +918,24 @@ void keep_current_packet(Source& source) {
 void Traffic::reset_now() {
   reset_armed_ = false;
   cut_ = true;
-  h_.log("reset with " + std::to_string(h_.rx.queued()) + " s_axis_rx and " + std::to_string(h_.dl.queued()) +
-         " s_axis_dl beats queued");
+  const char* kinds[4] = {"mid-traffic", "in an estimate block", "with a start of slot at s_axis_rx",
+                          "with a start of slot at s_axis_dl"};
+  h_.log(std::string("reset ") + kinds[int(reset_kind_)] + ", " + std::to_string(h_.rx.queued()) +
+         " s_axis_rx and " + std::to_string(h_.dl.queued()) + " s_axis_dl beats queued");
   h_.assert_reset();
   keep_current_packet(h_.rx);
   keep_current_packet(h_.dl);
+  keep_current_packet(h_.ce);
   h_.ce.paused = false;
   pause_at_ = SIZE_MAX;
+  for (int port = 0; port < 2; ++port) gap_at_[port] = SIZE_MAX;
+  h_.rx.paused = false;
+  h_.dl.paused = false;
   h_.run(uint64_t(h_.uniform(1, 6)));
   h_.release_reset();
   h_.run(2);
   program_globals();
+  if (faults_) lead_tags();
   framing_mark_ = 0;
   framing_info_ = 0;
   overflow_ = false;
@@ -753,14 +949,64 @@ void Traffic::reset_now() {
 
 // checks
 
-void Traffic::drain_batch() {
+size_t Traffic::drain_batch() {
+  size_t framing_end = SIZE_MAX;
+  // a start of slot still held at the end of a batch of the faults mode is taken by a recovery slot
+  auto rx_held = [&] {
+    return faults_ && !h_.rx.idle() && !h_.model().rx_expected() && !h_.model().status().pending;
+  };
+  for (int round = 0;; ++round) {
+    wait_for(
+        [&] {
+          if (!h_.ce.idle() || !(h_.rx.idle() || rx_held()) || !(h_.dl.idle() || !h_.model().dl_open()) ||
+              h_.outstanding_beats() != 0 || h_.apb_busy() || reading_)
+            return false;
+
+          // symbols lost to a fault leave a slot open until its idle timeout
+          const ilm::Status status = h_.model().status();
+          return !faults_ || (!status.pending && !h_.model().rx_expected() && !(status.active && h_.model().dl_open()));
+        },
+        4000000, "every queued beat taken and every expected output beat");
+    if (!faults_ || (h_.rx.idle() && h_.dl.idle())) break;
+    if (round == 0) framing_end = h_.model().framing().size();
+    if (round == 4) h_.fail("a held start of slot was still queued after four recovery slots");
+    recover_held();
+  }
+  h_.drain(100000);
+  return std::min(framing_end, h_.model().framing().size());
+}
+
+// every symbol of one direction, so that the held symbol and what follows it find their place
+void Traffic::recover_held() {
+  const bool uplink = !h_.rx.idle();
+  uint8_t kinds[ILM_NUM_SYMBOLS] = {};
+  for (uint8_t& kind : kinds) kind = uint8_t(uplink ? ILM_SYM_UL : ILM_SYM_DL);
+  h_.log(std::string("recovery slot for the start of slot held at ") + (uplink ? "s_axis_rx" : "s_axis_dl"));
+  setup(uplink ? Kind::Uplink : Kind::Downlink, ilm_symbol_map(kinds), !uplink, uplink, -1, true);
+}
+
+// empty commits move the tag on, the first one alone so that a cut estimate block is discarded
+void Traffic::lead_tags() {
+  // The rest of a symbol cut by reset is discarded before an empty slot can hold it back. A port
+  // may also have taken a start of slot into its hold, so the wait ends when both ports go quiet.
+  size_t taken = SIZE_MAX;
+  uint64_t quiet_since = h_.cycle();
   wait_for(
       [&] {
-        return h_.ce.idle() && h_.rx.idle() && (h_.dl.idle() || !h_.model().dl_open()) &&
-               h_.outstanding_beats() == 0 && !h_.apb_busy() && !reading_;
+        const size_t now = h_.rx_accepts().size() + h_.dl_accepts().size();
+        if (now != taken) {
+          taken = now;
+          quiet_since = h_.cycle();
+        }
+        return h_.cycle() - quiet_since >= 2000;
       },
-      4000000, "every queued beat taken and every expected output beat");
-  h_.drain(100000);
+      400000, "the rest of the cut symbols");
+  for (int n = 0; n < kTagLead; ++n) {
+    wait_write_page();
+    if (h_.commit().status != ilm::kCommitOk) h_.fail("model: empty commit to move the tag on was not taken");
+    if (n == 0) wait_for([&] { return h_.ce.idle(); }, 200000, "the rest of the cut estimate block");
+  }
+  page_read_allowed_ = false;
 }
 
 uint32_t Traffic::model_status_word(uint32_t& mask) {
@@ -878,11 +1124,16 @@ void Traffic::run(int slots) {
   style_.deadline = style_.tight ? uint32_t(h_.uniform(1, kTightDeadline)) : ILM_DEADLINE_MASK;
   const int timeout = h_.uniform(0, 2);
   style_.idle_timeout = timeout == 0 ? 0 : timeout == 1 ? ILM_IDLE_TIMEOUT_RESET : uint32_t(h_.uniform(30000, 200000));
+
+  // The idle timeout lies above the longest data delay, so that mainly the injected gaps reach it.
+  // It is never off in this mode, because it closes the recovery slots.
+  if (faults_) style_.idle_timeout = uint32_t(h_.uniform(7000, 20000));
   style_.irq_enable = uint32_t(h_.uniform(0, 15));
   style_.read_chance = 0.005 + 0.03 * h_.unit();
   h_.log("DEADLINE " + std::to_string(style_.deadline) + ", IDLE_TIMEOUT " + std::to_string(style_.idle_timeout) +
          ", IRQ_ENABLE " + hex(style_.irq_enable) + ", " + std::to_string(slots) + " slots");
   program_globals();
+  if (faults_) lead_tags();
 
   int done = 0;
   while (done < slots) done += batch(std::min(h_.uniform(1, 3), slots - done), done);
@@ -898,17 +1149,18 @@ void Traffic::run(int slots) {
 void random_traffic(Harness& h) {
   const std::string name = plusarg("test");
   std::string slots_text = plusarg("slots");
-  if (slots_text.empty() && name.size() > std::string(kTestName).size() + 1)
-    slots_text = name.substr(std::string(kTestName).size() + 1);
+  const size_t prefix = std::string(name.rfind(kFaultsName, 0) == 0 ? kFaultsName : kTestName).size();
+  if (slots_text.empty() && name.size() > prefix + 1) slots_text = name.substr(prefix + 1);
   const int slots = slots_text.empty() ? kDefaultSlots : std::atoi(slots_text.c_str());
   if (slots < 1) h.fail("test error: slot count '" + slots_text + "' in the name or in +slots");
   try {
-    Traffic(h).run(slots);
+    Traffic(h, name.rfind(kFaultsName, 0) == 0).run(slots);
   } catch (const Failure&) {
     // the model's framing events and the block's registers help sort a failure, though reading the
     // registers runs the clock on and can meet the next mismatch first
-    std::string causes = "model framing causes:";
-    for (const ilm::FramingEvent& event : h.model().framing()) causes += " " + std::to_string(event.cause);
+    std::string causes = "model framing causes and tags:";
+    for (const ilm::FramingEvent& event : h.model().framing())
+      causes += " " + std::to_string(event.cause) + "/" + std::to_string(event.tag);
     h.log(causes);
     try {
       while (h.apb_busy()) h.tick();
@@ -926,7 +1178,9 @@ struct RandomRegistration {
   RandomRegistration() {
     test_registry()[kTestName] = random_traffic;
     const std::string name = plusarg("test");
-    if (name.rfind(std::string(kTestName) + "_", 0) == 0) test_registry()[name] = random_traffic;
+    test_registry()[kFaultsName] = random_traffic;
+    for (const char* prefix : {kTestName, kFaultsName})
+      if (name.rfind(std::string(prefix) + "_", 0) == 0) test_registry()[name] = random_traffic;
   }
 };
 
