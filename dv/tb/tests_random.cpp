@@ -609,7 +609,7 @@ int Traffic::batch(int count, int first) {
       for (size_t b = 0; b < block; ++b) reset_after_ += block_sizes_[b];
     } else if (draw >= 2) {
       reset_kind_ = draw == 2 ? ResetKind::RxSos : ResetKind::DlSos;
-      sos_hold_ = h_.unit() < 0.5 ? 0 : uint64_t(h_.uniform(1, 3000));
+      sos_hold_ = h_.unit() < 0.5 ? 0 : uint64_t(h_.uniform(1, 500));
     }
   }
   const size_t framing_end = drain_batch();
@@ -883,8 +883,7 @@ bool Traffic::reset_allowed() {
     case ResetKind::RxSos:
     case ResetKind::DlSos: {
       const int port = reset_kind_ == ResetKind::RxSos ? 0 : 1;
-      return offered_[port] && h_.cycle() - offered_since_[port] >= sos_hold_ &&
-             (port ? h_.dl_accepts().size() : h_.rx_accepts().size()) >= reset_after_ / 2;
+      return offered_[port] && h_.cycle() - offered_since_[port] >= sos_hold_;
     }
     default:
       break;
@@ -985,7 +984,8 @@ void Traffic::recover_held() {
   setup(uplink ? Kind::Uplink : Kind::Downlink, ilm_symbol_map(kinds), !uplink, uplink, -1, true);
 }
 
-// empty commits move the tag on, the first one alone so that a cut estimate block is discarded
+// Empty commits move the tag on. The first slot has one uplink job and no symbols, so it stays
+// PENDING until its estimates arrive behind the rest of a cut block, which is then STALE.
 void Traffic::lead_tags() {
   // The rest of a symbol cut by reset is discarded before an empty slot can hold it back. A port
   // may also have taken a start of slot into its hold, so the wait ends when both ports go quiet.
@@ -1001,10 +1001,18 @@ void Traffic::lead_tags() {
         return h_.cycle() - quiet_since >= 2000;
       },
       400000, "the rest of the cut symbols");
-  for (int n = 0; n < kTagLead; ++n) {
+  SlotSpec spec = spec_with(0, 0);
+  add_ue(spec, 0, uplink_ue(0, 1, 1, 1));
+  Slot first = plan_slot(h_, spec);
+  wait_write_page();
+  program_slot(h_, first);
+  commit_slot(h_, first);
+  for (auto& block : estimate_blocks(h_, first))
+    for (const Beat& beat : block) h_.ce.push(beat);
+  wait_for([&] { return h_.ce.idle(); }, 200000, "the rest of the cut estimate block");
+  for (int n = 1; n < kTagLead; ++n) {
     wait_write_page();
     if (h_.commit().status != ilm::kCommitOk) h_.fail("model: empty commit to move the tag on was not taken");
-    if (n == 0) wait_for([&] { return h_.ce.idle(); }, 200000, "the rest of the cut estimate block");
   }
   page_read_allowed_ = false;
 }
@@ -1127,7 +1135,10 @@ void Traffic::run(int slots) {
 
   // The idle timeout lies above the longest data delay, so that mainly the injected gaps reach it.
   // It is never off in this mode, because it closes the recovery slots.
-  if (faults_) style_.idle_timeout = uint32_t(h_.uniform(7000, 20000));
+  if (faults_) {
+    style_.idle_timeout = uint32_t(h_.uniform(7000, 20000));
+    style_.reset_chance = 0.35;
+  }
   style_.irq_enable = uint32_t(h_.uniform(0, 15));
   style_.read_chance = 0.005 + 0.03 * h_.unit();
   h_.log("DEADLINE " + std::to_string(style_.deadline) + ", IDLE_TIMEOUT " + std::to_string(style_.idle_timeout) +
