@@ -617,14 +617,22 @@ int Traffic::batch(int count, int first) {
   reset_armed_ = false;
 
   // Every injected fault shows its cause, unless a reset or an idle timeout cut in. An injected gap
-  // closes its slot, so only its timeout is looked for then.
+  // closes its slot, so only its timeout is looked for then. After an early start of slot the later
+  // symbols of its port can be discarded by index, which hides their own faults.
   const auto& framing = h_.model().framing();
   bool timeout = false;
+  bool early_sos[2] = {};
   for (size_t i = framing_start; i < framing_end; ++i)
     timeout |= framing[i].cause == int(ILM_FRM_RX_TIMEOUT) || framing[i].cause == kDlTimeout;
+  for (size_t i = framing_start; i < framing.size(); ++i) {
+    early_sos[0] |= framing[i].cause == int(ILM_FRM_RX_EARLY_SOS);
+    early_sos[1] |= framing[i].cause == kDlEarlySos;
+  }
   if (!cut_ && (!timeout || gap_injected_) && framing_end >= framing_start)
     for (int cause : expected_causes_) {
       if (gap_injected_ && cause != int(ILM_FRM_RX_TIMEOUT) && cause != kDlTimeout) continue;
+      const int port = cause >= 11 ? 1 : 0;
+      if (early_sos[port] && cause != int(ILM_FRM_RX_EARLY_SOS) && cause != kDlEarlySos) continue;
       bool found = false;
       // a held start of slot carries the later symbols of its port into the recovery slot
       for (size_t i = framing_start; i < framing.size(); ++i) found |= framing[i].cause == cause;
@@ -934,7 +942,6 @@ void Traffic::reset_now() {
   h_.release_reset();
   h_.run(2);
   program_globals();
-  if (faults_) lead_tags();
   framing_mark_ = 0;
   framing_info_ = 0;
   overflow_ = false;
@@ -944,6 +951,7 @@ void Traffic::reset_now() {
   for (auto& base : counter_base_) base = 0;
   batch_slots_.clear();
   page_read_allowed_ = false;
+  if (faults_) lead_tags();
 }
 
 // checks
@@ -1010,6 +1018,10 @@ void Traffic::lead_tags() {
   for (auto& block : estimate_blocks(h_, first))
     for (const Beat& beat : block) h_.ce.push(beat);
   wait_for([&] { return h_.ce.idle(); }, 200000, "the rest of the cut estimate block");
+  if (style_.tight) {
+    late_ = true;
+    late_tag_ = uint32_t(first.tag);
+  }
   for (int n = 1; n < kTagLead; ++n) {
     wait_write_page();
     if (h_.commit().status != ilm::kCommitOk) h_.fail("model: empty commit to move the tag on was not taken");
