@@ -77,6 +77,7 @@ const char* kind_name(Kind kind) {
 
 struct Style {
   bool tight = false;
+  bool middle = false;
   uint32_t deadline = ILM_DEADLINE_MASK;
   uint32_t idle_timeout = ILM_IDLE_TIMEOUT_RESET;
   uint32_t irq_enable = ILM_IRQ_ALL;
@@ -99,7 +100,7 @@ struct Planned {
 
 class Traffic {
  public:
-  Traffic(Harness& h, bool faults) : h_(h), faults_(faults) {}
+  Traffic(Harness& h, bool faults) : h_(h), faults_(faults), deadline_rng_(h.seed() ^ 0x5dead11eull) {}
   void run(int slots);
 
  private:
@@ -127,6 +128,9 @@ class Traffic {
   bool reset_allowed();
   void reset_now();
   void pause_data();
+  void move_deadline();
+  void check_late(const std::string& what, uint32_t& irq_mask);
+  int deadline_draw(int low, int high) { return std::uniform_int_distribution<int>(low, high)(deadline_rng_); }
 
   // checks at quiet points
   size_t drain_batch();
@@ -145,6 +149,12 @@ class Traffic {
   bool offered_[2] = {};
   bool gap_injected_ = false;
   std::vector<int> expected_causes_;
+
+  // The intermediate deadlines draw from their own stream, so that the faults mode draws the
+  // rest of a seed as it did before they were added.
+  std::mt19937_64 deadline_rng_;
+  uint32_t deadline_max_ = 0;
+  int lead_tag_ = -1;
   std::vector<size_t> block_sizes_;
   size_t gap_at_[2] = {SIZE_MAX, SIZE_MAX};
   uint64_t gap_cycles_[2] = {};
@@ -556,6 +566,7 @@ int Traffic::batch(int count, int first) {
   expected_causes_.clear();
   block_sizes_.clear();
   gap_injected_ = false;
+  deadline_max_ = style_.deadline;
   for (int port = 0; port < 2; ++port) {
     gap_at_[port] = SIZE_MAX;
     offered_[port] = false;
@@ -653,6 +664,7 @@ void Traffic::step() {
   }
   if (h_.ce.paused && h_.cycle() >= resume_at_) h_.ce.paused = false;
   if (faults_) pause_data();
+  if (style_.middle && !reading_ && !h_.apb_busy() && deadline_draw(0, 19999) == 0) move_deadline();
   if (!h_.model().errors().empty()) h_.fail("model reported: " + h_.model().errors().front());
   if (reading_ && !h_.apb_busy()) finish_read();
   if (reset_allowed()) reset_now();
@@ -954,6 +966,50 @@ void Traffic::reset_now() {
   if (faults_) lead_tags();
 }
 
+// DEADLINE moved while slots are timed, always above the longest count running, so that every
+// count still meets the value in force
+void Traffic::move_deadline() {
+  const uint64_t running = h_.ce_accepts().empty() ? 0 : h_.cycle() - h_.ce_accepts().front();
+  const uint64_t value = std::min<uint64_t>(running + uint64_t(deadline_draw(200, 1500)), ILM_DEADLINE_MASK);
+  style_.deadline = uint32_t(value);
+  deadline_max_ = std::max(deadline_max_, style_.deadline);
+  h_.apb_start(ILM_REG_DEADLINE, style_.deadline, true, 0xf, false);
+  h_.log("DEADLINE written to " + std::to_string(style_.deadline) + " with counts of up to " +
+         std::to_string(running) + " running");
+}
+
+// A slot is known to be late when its last estimate beat came DEADLINE cycles or more after its
+// first, for the largest DEADLINE of the batch, because its jobs retire after that beat. Whether the
+// other slots are late depends on job timing the model does not give, so their LATE_JOB is open.
+void Traffic::check_late(const std::string& what, uint32_t& irq_mask) {
+  irq_mask &= ~ILM_IRQ_LATE_JOB;
+  std::vector<int> candidates = {int(late_tag_)};
+  if (lead_tag_ >= 0) candidates.push_back(lead_tag_);
+  bool known = false;
+  size_t offset = 0;
+  const std::vector<uint64_t>& accepts = h_.ce_accepts();
+  for (const auto& [tag, beats] : batch_slots_) {
+    if (beats == 0) continue;
+    candidates.push_back(tag);
+    if (!cut_ && offset + beats <= accepts.size()) {
+      const uint64_t span = accepts[offset + beats - 1] - accepts[offset];
+      if (span >= deadline_max_) {
+        known = true;
+        h_.log("slot with tag " + std::to_string(tag) + " is late: estimates over " + std::to_string(span) +
+               " cycles, DEADLINE at most " + std::to_string(deadline_max_));
+      }
+    }
+    offset += beats;
+  }
+  const uint32_t seen = h_.read(ILM_REG_IRQ_STATUS);
+  if (known && !(seen & ILM_IRQ_LATE_JOB)) h_.fail(what + ": IRQ_STATUS " + hex(seen) + ", LATE_JOB not raised");
+  const uint32_t tag = h_.read(ILM_REG_LATE_TAG);
+  if (!cut_ && std::find(candidates.begin(), candidates.end(), int(tag)) == candidates.end())
+    h_.fail(what + ": LATE_TAG " + std::to_string(tag) + " names no slot that can be late");
+  late_tag_ = tag;
+  late_ = seen & ILM_IRQ_LATE_JOB;
+}
+
 // checks
 
 size_t Traffic::drain_batch() {
@@ -1022,6 +1078,7 @@ void Traffic::lead_tags() {
     late_ = true;
     late_tag_ = uint32_t(first.tag);
   }
+  lead_tag_ = first.tag;
   for (int n = 1; n < kTagLead; ++n) {
     wait_write_page();
     if (h_.commit().status != ilm::kCommitOk) h_.fail("model: empty commit to move the tag on was not taken");
@@ -1107,13 +1164,17 @@ void Traffic::check_registers(const std::string& what) {
         late_ = true;
         late_tag_ = uint32_t(tag);
       }
+  uint32_t irq_mask = ILM_IRQ_ALL;
+  if (style_.middle) check_late(what, irq_mask);
   batch_slots_.clear();
   const auto& framing = h_.model().framing();
   uint32_t irq = 0;
   if (late_) irq |= ILM_IRQ_LATE_JOB;
   if (overflow_) irq |= ILM_IRQ_OVERFLOW;
   if (framing.size() > framing_mark_) irq |= ILM_IRQ_FRAMING;
-  h_.expect_irq(irq, what);
+  const uint32_t irq_seen = h_.read(ILM_REG_IRQ_STATUS);
+  if ((irq_seen & irq_mask) != (irq & irq_mask))
+    h_.fail(what + ": IRQ_STATUS " + hex(irq_seen) + ", expected " + hex(irq) + " in the bits " + hex(irq_mask));
   check_framing_info(what);
   h_.expect_register(ILM_REG_LATE_TAG, late_tag_, what + ", LATE_TAG");
   h_.expect_register(ILM_REG_MAL_INFO, mal_info_, what + ", MAL_INFO");
@@ -1148,6 +1209,10 @@ void Traffic::run(int slots) {
   // The idle timeout lies above the longest data delay, so that mainly the injected gaps reach it.
   // It is never off in this mode, because it closes the recovery slots.
   if (faults_) {
+    if (!style_.tight && deadline_draw(0, 1) == 1) {
+      style_.middle = true;
+      style_.deadline = uint32_t(deadline_draw(50, 4000));
+    }
     style_.idle_timeout = uint32_t(h_.uniform(7000, 20000));
     style_.reset_chance = 0.35;
   }
