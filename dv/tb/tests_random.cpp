@@ -24,8 +24,8 @@ constexpr int kDefaultSlots = 8;
 constexpr int kTightDeadline = 8;
 constexpr uint64_t kWatchdog = 100000;
 
-// Tags are moved this far ahead after every reset of the faults mode, so the rest of an estimate
-// block cut by reset carries a tag that is STALE against tag 0 of the first commit after it.
+// The faults mode moves tags this far ahead at the start and after every reset, so the rest of an
+// estimate block cut by reset carries a tag that is STALE against tag 0 of the first commit after it.
 constexpr int kTagLead = 130;
 
 // s_axis_dl causes of FRAMING_INFO, which the register header does not list
