@@ -269,6 +269,8 @@ Randomized traffic
 
 Every output beat is compared with the model, and the model's own errors end the test in the cycle they occur. After each batch has drained, STATUS, PAGE_TAGS, LAST_TAG, IRQ_STATUS, FRAMING_INFO, LATE_TAG, MAL_INFO and the five counters are compared with the model and cleared. The slot count is part of the case name, and ``+slots=N`` overrides it in local runs.
 
+``random_faults_N_label`` adds faults to the same traffic from a seed stream of its own. Resets land in the middle of an estimate block and while a start-of-slot beat is held at ``s_axis_rx`` or ``s_axis_dl``. The data ports see early and missing ``tlast``, symbols out of order, a repeated ``sos`` and idle gaps longer than a nonzero IDLE_TIMEOUT, and the test requires the FRAMING cause of each injected fault among the model's events besides the beat-for-beat comparison. DEADLINE takes values from 50 to 4,000 cycles and is written while slots are timed, and a slot whose estimates span more than the largest DEADLINE of its batch must raise LATE_JOB. COMMIT with no free page is also tried while the pending slot's estimates are held back.
+
 The cases in ``dv/tests/cases/top_impl.txt`` are seeds from a local sweep of 400 seeds (300 of 8 slots, 100 of 16). The sweep found two faults of ``s_axis_rx`` between slots, both fixed: a start-of-slot beat lost when a slot with no uplink symbols became active, and an early start-of-slot beat of a mixed slot that the model took as data. ``random_traffic_2_held_sos``, ``random_traffic_3_shifted_llr`` and ``random_traffic_1_mixed_early_rx`` keep their shortest seeds.
 
 Gaps
@@ -279,5 +281,7 @@ Gaps
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
 * The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.
 * The reset tests and the corner tests added for the downlink and the post-sort run at the implementation configuration only.
-* The randomized test cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size. It sets DEADLINE only to its maximum or to 1 to 8 cycles, and it resets the block only while the estimate port is idle and no start-of-slot beat is offered.
+* The randomized tests cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size.
+* ``random_faults_*`` checks LATE_JOB only on slots that are certainly late, because the model has no job timing, so a LATE_JOB raised on a slot in time would go unseen. DEADLINE is never written below a count in progress, which the specification does not cover.
+* ``random_faults_*`` closes a start of slot still held at the end of a batch with a recovery slot ended by the idle timeout, moves the tags by 130 empty commits after every reset, skips the cause check in batches cut by a reset or closed by a timeout it did not inject, and checks only the presence of each FRAMING cause. It never drops the ``tlast`` of a slot's last symbol, whose outcome the specification does not state.
 * No directed test starts a slot without downlink symbols while an ``s_axis_dl`` beat is offered. Only the assertion ``ilm_io_frame_take_framed`` would catch a beat taken there, and no test is known to reach that point.
