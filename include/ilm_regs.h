@@ -165,6 +165,11 @@ extern "C" {
 #define ILM_FRM_RX_SHORT      8u
 #define ILM_FRM_RX_LONG       9u
 #define ILM_FRM_RX_TIMEOUT    10u
+#define ILM_FRM_DL_NO_SOS     11u
+#define ILM_FRM_DL_EARLY_SOS  12u
+#define ILM_FRM_DL_INDEX      13u
+#define ILM_FRM_DL_LENGTH     14u
+#define ILM_FRM_DL_TIMEOUT    15u
 
 /* SYMBOL_MAP */
 

@@ -28,11 +28,11 @@ constexpr uint64_t kWatchdog = 100000;
 // estimate block cut by reset carries a tag that is STALE against tag 0 of the first commit after it.
 constexpr int kTagLead = 130;
 
-// s_axis_dl causes of FRAMING_INFO, which the register header does not list
-constexpr int kDlEarlySos = 12;
-constexpr int kDlIndex = 13;
-constexpr int kDlLength = 14;
-constexpr int kDlTimeout = 15;
+// s_axis_dl causes of FRAMING_INFO
+constexpr int kDlEarlySos = ILM_FRM_DL_EARLY_SOS;
+constexpr int kDlIndex = ILM_FRM_DL_INDEX;
+constexpr int kDlLength = ILM_FRM_DL_LENGTH;
+constexpr int kDlTimeout = ILM_FRM_DL_TIMEOUT;
 
 enum class ResetKind { DataMid, EstimateMid, RxSos, DlSos };
 
