@@ -116,9 +116,12 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Pre-clip LLR accuracy | 98.72 % of LLRs within 2 LSB against the specification's 99 %. The misses are LLRs far outside the 8-bit range on 4-degree channels at 30 to 36 dB per port, where the 9 fraction bits of the combiner output limit their precision. Every LLR whose float64 value lies within the 8-bit range agrees. `make accuracy` reports the miss and does not count it. |
 | Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration it has 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles; the LMMSE sections get four more lane groups of their own. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. The pool's rotating grant and operand multiplexer have not been timed by synthesis at the reference configuration. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took about 14 CPU-minutes on one core with a 5.5 GB peak in one run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
-| Cells per unit | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table). The whole `ilm_top` was not synthesized, because it is several times the size that synthesis and timing can handle on one 24 GB machine. |
+| Cells per unit and whole-top synthesis | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table), and no reduced configuration for their layout is defined yet. The whole `ilm_top` is synthesized only hierarchically (`make synth-top`), and its one run had timing models for four units only. `ilm_order` did not finish synthesis in two runs, each stopped near 8 GB. `make pnr-ilm_regs` has not completed in five runs, each stopped in detailed routing. |
 | Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
-| Mutants m11, m31, m43 and m45 | They survive their tests and are kept out of the CI run. m11: eqy proves 5,042 of 5,051 partitions of `ilm_sfa` equal and finds a counterexample in the other nine only from an idle cycle at phase 3, which the design never produces. m31 forces the valid bit of the group record, which `ilm_chase` does not read; an eqy run called it equivalent but also called a control mutant equivalent, so that proof is not trusted. m43 removes the write merge's lock, which changes only the owning input's ready during a gap in its valid. m45 forces bit 0 of one product of the order unit's pool, which no bit-exact compare has shown. |
+| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `ilm_sched` delivers `active_cfg` at 1,029 ps (0.38 of the period); the path meets at the top level only because `ilm_llr` uses less than its share (`make synth-top`). |
+| Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB only on slots that are certainly late, close a start of slot held at the end of a batch with a recovery slot ended by the idle timeout, and cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
+| Downlink port between slots | The fault fixed on `s_axis_rx` (a beat taken in the cycle a slot without symbols of the port's direction becomes active) was in the framing shared with `s_axis_dl`. No directed test starts a slot without downlink symbols while an `s_axis_dl` beat is offered; the assertion `ilm_io_frame_take_framed` would catch it. |
+| Mutant m11 and the equivalence proofs | m11 survives and is kept out of the CI run: it forces the issue valid bit of `ilm_sfa`, which in idle cycles only writes phase-0 accumulators that the next vector clears. eqy proves 5,042 of 5,051 partitions equal, and a bounded miter check found no difference through 12 cycles; an unbounded proof needs an invariant on the issue phase that has not been written. m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The 16-bit combiner output saturates. Counted in `SFA_SAT`. |
 | Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. The environment's COMMIT model still waits one cycle after reset that `ilm_regs` no longer waits, which by reasoning only still covers the earliest real request. |
