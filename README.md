@@ -114,7 +114,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 |---|---|
 | Weight-store read port at the reference line rate | With one-PRB groups at 32 ports and 8 layers the port is busy 42 of every 48 cycles, because the combiner and the list detector share one read of the record words. The sharing happens because both record requests wait at the same moment at line rate; no grant rule forces it, so a change of pipeline latency could bring back 44 words per group and an input stall. The grant path was not synthesized after this change. |
 | Pre-clip LLR accuracy | 98.72 % of LLRs within 2 LSB against the specification's 99 %. The misses are LLRs far outside the 8-bit range on 4-degree channels at 30 to 36 dB per port, where the 9 fraction bits of the combiner output limit their precision. Every LLR whose float64 value lies within the 8-bit range agrees. `make accuracy` reports the miss and does not count it. |
-| Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration it has 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles; the LMMSE sections get four more lane groups of their own. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. The pool's rotating grant and operand multiplexer have not been timed by synthesis at the reference configuration. |
+| Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration it has 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles; the LMMSE sections get four more lane groups of their own. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. The pool's grant, a walk over ten requesters with their lane-group masks in one cycle, and its operand multiplexer have not been timed, because no synthesis of `ilm_order` has finished. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took about 14 CPU-minutes on one core with a 5.5 GB peak in one run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Cells per unit and whole-top synthesis | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table), and no reduced configuration for their layout is defined yet. The whole `ilm_top` is synthesized only hierarchically (`make synth-top`), and its one run had timing models for four units only. `ilm_order` did not finish synthesis in two runs, each stopped near 8 GB. `make pnr-ilm_regs` has not completed in five runs, each stopped in detailed routing. |
 | Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
