@@ -76,7 +76,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
 | Bank handover, in-order retirement, in-order routing of two QR lanes | proved | proved unbounded (k-induction, k = 4) at small sizes | `make formal` |
-| Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled; of the 52 rows, 2 are waived as equivalent and 4 survive (see known issues) | `make mutants` |
+| Mutants (deliberate test bugs) killed | every enabled row | 47 of 47 enabled killed, and m31 and m43 proved equivalent with their control mutants refuted; of the 52 rows, 2 are waived as equivalent and m11 survives (see known issues) | `make mutants` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
@@ -127,4 +127,4 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. The environment's COMMIT model still waits one cycle after reset that `ilm_regs` no longer waits, which by reasoning only still covers the earliest real request. |
 | Coverage | No `make coverage` target yet, so line and branch coverage and the test plan's cover points are not measured. |
 | Input buffer area | The 54-beat uplink input buffer maps onto register-file macros that are mostly unused, and the downlink input buffer is 4,096 flops at the implementation configuration. |
-| CI run time | `.ci/run` on a fresh clone with an empty HOME passed in 37 minutes on this 8-core machine (196 CPU-minutes): about 10 for lint and elaboration (the reference elaboration runs alone), 11 for the test targets side by side and 19 for the 46 enabled mutants. That is above the 30-minute aim, and on 2 cores the CPU time alone comes to about 100 minutes, close to CI's 120-minute limit. The next savings are the order unit's reference builds and its mutant rows. |
+| CI run time | `.ci/run` on a fresh clone with an empty HOME passed in 31 minutes on this 8-core machine, 144 CPU-minutes, with a two-thread layout running beside it: 16 s for lint, 16 minutes for the elaboration checks and the 12 test targets side by side (45 CPU-minutes, the reference elaboration alone taking about 14 on one core), and 15 minutes for the mutants (97 CPU-minutes). That is above the 30-minute aim on 8 cores, and on 2 cores the CPU time alone comes to about 72 minutes. The mutant rebuilds are the next saving. |
