@@ -92,7 +92,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | `ilm_io` | 84,163 | 12,877 | +862 | none | reduced size needed |
 | `ilm_sched` | 40,392 | 5,542 | +119 | 3 real, one by a constant | implementation configuration |
 | `ilm_llr` | 83,349 | 10,735 | +541 | 27 real | reduced size needed |
-| `ilm_regs` | 26,618 | 3,488 | +542 | none | implementation configuration |
+| `ilm_regs` | 26,618 | 3,488 | +542 | none | completed at the implementation configuration |
 | `ilm_wstore` | 4,026 and 8 `fakeram7_256x256` | 22,465 | +575 | 2 by constants | completed at the implementation configuration |
 | top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 27,099 | 3,731 | +334 | 5 real | not run |
 
@@ -103,8 +103,9 @@ Layout (`make pnr-UNIT`, implementation configuration):
 | Unit | Cells after layout | Setup slack (ps) | Hold slack (ps) | Routing DRC | Peak memory |
 |---|---|---|---|---|---|
 | `ilm_wstore` | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
+| `ilm_regs` (from the RTL before `pready` was gated by the synchronized reset) | 30,983 instances without fill | +46.6 | +19.5 | 0 | 11.1 GB |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet, because the flow can only select a configuration that `ilm_pkg` already names and slang does not take a struct literal as a parameter override. Four earlier runs of `ilm_regs` were stopped in detailed routing, three for memory. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet, because the flow can only select a configuration that `ilm_pkg` already names and slang does not take a struct literal as a parameter override. `ilm_regs` completed on its seventh run, after six were stopped in detailed routing, for memory or to free it for other builds. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree.
 
 ## Known issues
 
@@ -116,7 +117,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Pre-clip LLR accuracy | 98.72 % of LLRs within 2 LSB against the specification's 99 %. The misses are LLRs far outside the 8-bit range on 4-degree channels at 30 to 36 dB per port, where the 9 fraction bits of the combiner output limit their precision. Every LLR whose float64 value lies within the 8-bit range agrees. `make accuracy` reports the miss and does not count it. |
 | Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration it has 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles; the LMMSE sections get four more lane groups of their own. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. The pool's grant, a walk over ten requesters with their lane-group masks in one cycle, and its operand multiplexer have not been timed, because no synthesis of `ilm_order` has finished. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took about 14 CPU-minutes on one core with a 5.5 GB peak in one run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
-| Cells per unit and whole-top synthesis | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table), and no reduced configuration for their layout is defined yet. The whole `ilm_top` is synthesized only hierarchically (`make synth-top`), and its one run had timing models for four units only. `ilm_order` did not finish synthesis in two runs, each stopped near 8 GB. `make pnr-ilm_regs` has not completed in five runs, each stopped in detailed routing. |
+| Cells per unit and whole-top synthesis | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table), and no reduced configuration for their layout is defined yet. The whole `ilm_top` is synthesized only hierarchically (`make synth-top`), and its one run had timing models for four units only. `ilm_order` did not finish synthesis in two runs, each stopped near 8 GB. |
 | Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `ilm_sched` delivers `active_cfg` at 1,029 ps (0.38 of the period); the path meets at the top level only because `ilm_llr` uses less than its share (`make synth-top`). |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB only on slots that are certainly late, close a start of slot held at the end of a batch with a recovery slot ended by the idle timeout, and cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
