@@ -105,7 +105,7 @@ Layout (`make pnr-UNIT`, implementation configuration):
 | `ilm_wstore` | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
 | `ilm_regs` (from the RTL before `pready` was gated by the synchronized reset) | 30,983 instances without fill | +46.6 | +19.5 | 0 | 11.1 GB |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet, because the flow can only select a configuration that `ilm_pkg` already names and slang does not take a struct literal as a parameter override. `ilm_regs` completed on its seventh run, after six were stopped in detailed routing, for memory or to free it for other builds. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet, because the flow can only select a configuration that `ilm_pkg` already names and slang does not take a struct literal as a parameter override. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing, for memory or to free it for other builds. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree.
 
 ## Known issues
 
