@@ -547,6 +547,15 @@ void Model::State::settle() {
       take_beat(held);
     }
   }
+
+  // The model swaps once the pending slot's estimates are in, which can be before its jobs retire,
+  // so a mixed slot's start of slot taken while its downlink part runs was held by a block that had
+  // no slot active. It becomes the slot's first beat as soon as the downlink part has finished.
+  if (holding_for_downlink && dl.finished()) {
+    holding = false;
+    holding_for_downlink = false;
+    take_beat(held);
+  }
 }
 
 // data port
@@ -572,14 +581,9 @@ void Model::State::rx_beat(const RxBeat& beat) {
   bool sos = beat.tuser & 0x10;
   settle();
 
-  // The model swaps once the pending slot's estimates are in, which can be before its jobs retire,
-  // so a mixed slot's start of slot taken while its downlink part runs was held by a block that had
-  // no slot active. It becomes the slot's first beat once the downlink part has finished.
   if (holding_for_downlink) {
-    if (!dl.finished()) error("s_axis_rx beat accepted behind a held start of slot while the downlink part runs");
-    holding = false;
-    holding_for_downlink = false;
-    take_beat(held);
+    error("s_axis_rx beat accepted behind a held start of slot while the downlink part runs");
+    return;
   }
 
   if (holding) {
