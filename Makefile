@@ -11,6 +11,8 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
+# compile jobs of each Verilator build, 0 for one per core
+VERILATOR_JOBS ?= 0
 
 CONFIGS := ref impl
 TOP := ilm_top

@@ -11,7 +11,7 @@ UNIT_TESTS += formal
 # -O1 for the generated and the driver C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
 # UNUSEDPARAM is off because these builds take only two units of the package's design.
-FORMAL_VERILATOR_FLAGS := --cc --exe --build -j 0 --assert --x-assign unique --x-initial unique \
+FORMAL_VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
 	--prefix Vformal -Wall -Wno-UNUSEDPARAM -CFLAGS "-std=c++17" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
