@@ -81,7 +81,20 @@ void DlPort::clear() {
   tx_clip_ = 0;
 }
 
-void DlPort::raise(int cause) { framing_.push_back(FramingEvent{cause, active_ ? active_->tag : -1}); }
+void DlPort::raise(int cause) {
+  cover_framing(cause);
+  framing_.push_back(FramingEvent{cause, active_ ? active_->tag : -1});
+}
+
+const char* DlPort::state() const {
+  if (holding_) return "held";
+  if (!active_) return "idle";
+  if (finished_) return "finished";
+  if (!started_) return "wait_sos";
+  if (mode_ == Mode::InSymbol) return "in_symbol";
+  if (mode_ == Mode::Discard) return "discard";
+  return "symbol_start";
+}
 
 void DlPort::begin(const SlotInfo& info, const std::vector<GroupWeights>& weights) {
   active_ = &info;

@@ -75,6 +75,7 @@ class DlPort {
   // the downlink part of the active slot is done, or there is no active slot
   bool finished() const { return !active_ || finished_; }
   bool holding() const { return holding_; }
+  const char* state() const;
 
   // the block can have taken this beat only after a swap that the model has not made yet
   bool needs_swap(const RxBeat& beat) const;

@@ -9,6 +9,47 @@ namespace ilm {
 
 namespace {
 
+CoverHook cover_hook = nullptr;
+int cover_job_depth = 0;
+
+struct CoverJob {
+  CoverJob() { ++cover_job_depth; }
+  ~CoverJob() { --cover_job_depth; }
+};
+
+const char* const kMalformedPoints[16] = {
+    nullptr,           "malformed_layers", "malformed_mod",     "malformed_mode",
+    "malformed_list",  "malformed_range",  "malformed_align",   "malformed_overlap",
+    "malformed_cosched", "malformed_layer_sum", nullptr,        nullptr,
+    nullptr,           nullptr,            "malformed_symmap",  "malformed_group"};
+
+const char* const kFramingPoints[16] = {
+    nullptr,           "framing_unmatched", "framing_stale",        "framing_missing",
+    "framing_length",  "framing_no_sos",    "framing_early_sos",    "framing_index",
+    "framing_short",   "framing_long",      "framing_timeout",      "framing_dl_no_sos",
+    "framing_dl_early_sos", "framing_dl_index", "framing_dl_length", "framing_dl_timeout"};
+
+const char* const kModeNames[3] = {"lmmse", "df", "chase"};
+const char* const kModNames[5] = {"", "qpsk", "16qam", "64qam", "256qam"};
+
+void cover_name(const std::string& name) { cover_point(name.c_str()); }
+
+}  // namespace
+
+void set_cover_hook(CoverHook hook) { cover_hook = hook; }
+
+void cover_point(const char* name) {
+  if (cover_hook && name) cover_hook(name);
+}
+
+void cover_job_point(const char* name) {
+  if (cover_job_depth > 0) cover_point(name);
+}
+
+void cover_framing(int cause) { cover_point(kFramingPoints[cause & 15]); }
+
+namespace {
+
 struct WalkEntry {
   int dir;
   int prb;
@@ -24,6 +65,10 @@ struct SlotRun {
   std::vector<int> job_loaded;
   std::vector<GroupWeights> job_weights;
   std::vector<int> prb_alloc;  // uplink allocation of each PRB, -1 where none
+  std::vector<bool> alloc_detected;
+  bool held_by_jobs = false;
+  bool held_by_uplink = false;
+  bool held_by_downlink = false;
 
   bool walk_done() const { return walk_pos >= walk.size(); }
 };
@@ -123,7 +168,10 @@ struct Model::State {
 
   void error(const std::string& text) { errors.push_back(text); }
 
-  void raise(int cause, int tag) { framing.push_back(FramingEvent{cause, tag}); }
+  void raise(int cause, int tag) {
+    cover_framing(cause);
+    framing.push_back(FramingEvent{cause, tag});
+  }
 
   SlotRun* active_slot() { return active >= 0 ? page_slot[active].get() : nullptr; }
   SlotRun* pending_slot() { return pending >= 0 ? page_slot[pending].get() : nullptr; }
@@ -192,6 +240,7 @@ CommitResult Model::State::commit(const Page& page) {
     result.status = kCommitRefused;
     result.tag = -1;
     result.first_reason = symmap_bad ? kMalSymmap : kMalGroup;
+    cover_point(kMalformedPoints[result.first_reason]);
     return result;
   }
 
@@ -250,6 +299,7 @@ CommitResult Model::State::commit(const Page& page) {
     if (reason == kMalNone) {
       survive[n] = true;
     } else {
+      cover_point(kMalformedPoints[reason]);
       if (result.drop_mask == 0) {
         result.first_index = n;
         result.first_reason = reason;
@@ -357,6 +407,7 @@ void Model::State::build_slot(SlotRun& run, const Page& page, const bool survive
   run.job_prbs.assign(info.jobs.size(), {});
   run.job_loaded.assign(info.jobs.size(), 0);
   run.job_weights.assign(info.jobs.size(), GroupWeights{});
+  run.alloc_detected.assign(info.allocs.size(), false);
 
   long symbols = long(info.ul_symbols.size());
   for (const Alloc& alloc : info.allocs) {
@@ -386,7 +437,11 @@ void Model::State::fill_missing(SlotRun& run, size_t until) {
   if (any) raise(kFrmCeMissing, run.info.tag);
 }
 
-void Model::State::end_walk(SlotRun& run) { fill_missing(run, run.walk.size()); }
+// every caller ends the walk for a block with a newer tag, seen or proved by a later swap
+void Model::State::end_walk(SlotRun& run) {
+  if (!run.walk_done()) cover_point("ce_walk_cut_by_newer_tag");
+  fill_missing(run, run.walk.size());
+}
 
 void Model::State::ce_block(const CeBlock& block) {
   int tag = block.tag & 0xff;
@@ -465,6 +520,8 @@ void Model::State::finish_job(SlotRun& run, int job_index) {
   const Job& job = run.info.jobs[job_index];
   const Alloc& alloc = run.info.allocs[job.alloc];
   GroupWeights& weights = run.job_weights[job_index];
+  CoverJob cover_job;
+  if (job.prb_count < run.info.group_size) cover_name("short_group_" + std::to_string(job.prb_count));
   weights.valid = true;
   weights.layers = alloc.layers;
   weights.ports = cfg.ports;
@@ -510,6 +567,10 @@ void Model::State::finish_job(SlotRun& run, int job_index) {
 // bank swap
 
 void Model::State::swap() {
+  SlotRun* next = pending_slot();
+  if (next->held_by_jobs) cover_point("swap_held_by_pending_jobs");
+  if (next->held_by_uplink) cover_point("swap_held_by_uplink");
+  if (next->held_by_downlink) cover_point("swap_held_by_downlink");
   if (active >= 0) {
     page_state[active] = kPageFree;
     page_slot[active].reset();
@@ -540,6 +601,16 @@ void Model::State::swap() {
 }
 
 void Model::State::settle() {
+  // the one condition that holds the swap back, if only one does
+  if (SlotRun* next = pending_slot(); next && active >= 0) {
+    const bool jobs = !next->walk_done();
+    const bool uplink = !finished;
+    const bool downlink = !dl.finished();
+    if (jobs && !uplink && !downlink) next->held_by_jobs = true;
+    if (!jobs && uplink && !downlink) next->held_by_uplink = true;
+    if (!jobs && !uplink && downlink) next->held_by_downlink = true;
+  }
+
   while (swap_ready()) {
     swap();
     if (holding && !finished) {
@@ -757,6 +828,17 @@ void Model::State::vector_out(int symbol_index, int subcarrier, const cint* data
     return;
   }
 
+  if (data && !run.alloc_detected[alloc_index]) {
+    run.alloc_detected[alloc_index] = true;
+    const std::string mode = kModeNames[alloc.mode % 3];
+    cover_name("mode_" + mode + "_layers_" + std::to_string(alloc.layers));
+    for (int k = 0; k < alloc.layers; ++k) cover_name("mode_" + mode + "_" + kModNames[alloc.layer_code[k] % 5]);
+    if (alloc.mode == 2) {
+      const int list = alloc.list_size;
+      cover_point(list == 1 ? "chase_list_one" : list < 5 ? "chase_list_two_to_four" : list < 8 ? "chase_list_five_to_seven" : "chase_list_eight");
+    }
+  }
+
   uint16_t scale = run.info.cfg.llr_scale;
   std::array<cint, 8> z{};
   std::array<cdouble, 8> z_float{};
@@ -927,6 +1009,19 @@ bool Model::ce_expected() const {
   const State& s = *state_;
   return s.pending >= 0 && !s.page_slot[s.pending]->walk_done();
 }
+
+const char* Model::rx_state() const {
+  const State& s = *state_;
+  if (s.holding) return "held";
+  if (s.active < 0) return "idle";
+  if (s.finished) return "finished";
+  if (!s.started) return "wait_sos";
+  if (s.mode == RxMode::InSymbol) return "in_symbol";
+  if (s.mode == RxMode::Discard) return "discard";
+  return "symbol_start";
+}
+
+const char* Model::dl_state() const { return state_->dl.state(); }
 
 bool Model::rx_expected() const {
   const State& s = *state_;

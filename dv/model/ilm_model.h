@@ -212,6 +212,14 @@ struct GroupWeights {
   std::vector<cdouble> precoder_f;
 };
 
+// Cover points seen by the model, counted by a hook that a testbench installs. Points of the
+// weight kernels count only inside a job of a Model, not where a test calls a kernel itself.
+using CoverHook = void (*)(const char* name);
+void set_cover_hook(CoverHook hook);
+void cover_point(const char* name);
+void cover_job_point(const char* name);
+void cover_framing(int cause);
+
 struct FramingEvent {
   int cause;
   int tag;  // slot tag concerned, -1 where no slot applies
@@ -259,6 +267,10 @@ class Model {
   const GroupWeights* weights(int tag, int group, int dir = kDirUl) const;
   bool ce_expected() const;
   bool rx_expected() const;
+
+  // port states by name, for the reset cover points
+  const char* rx_state() const;
+  const char* dl_state() const;
 
   uint64_t sfa_sat() const;
   uint64_t llr_clip() const;

@@ -425,6 +425,7 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
 
   int best = 0;
   wide best_metric = 0;
+  wide metrics[8] = {};
   for (int k = 0; k < layers; ++k) {
     WideC w[8][8];
     for (int i = 0; i < layers; ++i)
@@ -483,11 +484,14 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
     wide metric = 0;
     if (g >= 0) metric = floor_shift(pi[0], g);
     for (int u = 1; u < layers; ++u) metric = std::max(metric, pi[u]);
+    metrics[k] = metric;
     if (k == 0 || metric < best_metric) {
       best = k;
       best_metric = metric;
     }
   }
+  for (int k = 0; k < layers; ++k)
+    if (k != best && metrics[k] == best_metric) cover_job_point("tie_selection");
   return best;
 }
 
@@ -567,6 +571,8 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
     } else {
       for (int j = 0; j < layers; ++j)
         if (left[j] && (p < 0 || norm[j] < norm[p])) p = j;
+      for (int j = 0; j < layers; ++j)
+        if (left[j] && j != p && norm[j] == norm[p]) cover_job_point("tie_post_sort");
     }
     left[p] = false;
     pivot[s] = p;

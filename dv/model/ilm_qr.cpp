@@ -136,6 +136,9 @@ QrResult qr_job(const QrJobIn& job) {
       if (!taken[j] && (p < 0 || norm[j] < norm[p])) p = j;
     taken[p] = true;
     out.perm[k] = p;
+    for (int j = 0; j < layers && have_h; ++j)
+      if (!taken[j] && norm[j] == norm[p])
+        cover_job_point(job.dir == kDirDl ? "tie_qr_sort_dl" : "tie_qr_sort_ul");
 
     Rsqrt root = rsqrt(uint64_t(norm[p]));
     out.inv_r_mant[k] = root.mant;

@@ -6,6 +6,7 @@
 #include <sstream>
 
 #include "Vilm_top.h"
+#include "cover.h"
 #include "ilm_regs.h"
 #include "verilated.h"
 
@@ -54,6 +55,7 @@ Harness::Harness(uint64_t seed, std::string target)
   context_->randReset(2);
   context_->randSeed(int(seed % 1000003) + 1);
   context_->assertOn(false);
+  ilm::set_cover_hook(cover_hit);
   top_ = std::make_unique<Vilm_top>(context_.get(), "ilm_top");
 #ifdef ILM_TB_REFERENCE
   config_ = ilm::cfg_ref();
@@ -109,6 +111,8 @@ void Harness::forget_state() {
   detect_sat_base_ = 0;
   ce_first_ = true;
   irq_check_ = false;
+  irq_seen_set_ = 0;
+  irq_cleared_ = 0;
   llr_check_.reset();
   tx_check_.reset();
   bit_checks_.clear();
@@ -116,7 +120,22 @@ void Harness::forget_state() {
   tx_seen_.clear();
 }
 
+// the state of each input port when a reset lands, past the first reset of the run
+void Harness::cover_reset() {
+  if (released_at_ == 0) return;
+  if (!ce_first_)
+    cover_hit("reset_ce_mid_block");
+  else if (model_->ce_expected())
+    cover_hit("reset_ce_between_blocks");
+  else
+    cover_hit("reset_ce_idle");
+  cover_hit((std::string("reset_rx_") + model_->rx_state()).c_str());
+  cover_hit((std::string("reset_dl_") + model_->dl_state()).c_str());
+}
+
 void Harness::assert_reset() {
+  cover_reset();
+
   // an access in flight is abandoned, as a bus master would on a reset of the block
   apb_state_ = ApbState::Idle;
   apb_request_ = false;
@@ -433,6 +452,7 @@ void Harness::apb_complete(bool error, uint32_t data) {
   apb_data_ = data;
   if (!apb_write_) {
     if (address == ILM_REG_IRQ_STATUS) {
+      cover_irq_read(data);
       irq_check_ = true;
       irq_check_expected_ = (data & irq_enable_) != 0;
       irq_check_seen_ = irq_;
@@ -455,6 +475,9 @@ void Harness::apb_complete(bool error, uint32_t data) {
     return;
   }
   switch (address) {
+    case ILM_REG_IRQ_STATUS:
+      irq_cleared_ |= apb_wdata_ & irq_seen_set_;
+      break;
     case ILM_REG_IRQ_ENABLE:
       irq_enable_ = apb_wdata_ & ILM_IRQ_ALL;
       irq_enable_written_ = cycle_;
@@ -526,6 +549,25 @@ void Harness::page_write(uint32_t address, uint32_t data) {
 ilm::CommitResult Harness::commit() {
   write(ILM_REG_CTRL, ILM_CTRL_COMMIT);
   return last_commit_;
+}
+
+// A bit counts as cleared by W1C only when it was read set, a 1 was written to it and the next
+// read shows it clear.
+void Harness::cover_irq_read(uint32_t status) {
+  static const char* const names[4] = {"late_job", "overflow", "malformed", "framing"};
+  for (int b = 0; b < 4; ++b) {
+    const uint32_t bit = 1u << b;
+    const std::string name = names[b];
+    if (status & bit) {
+      if ((irq_enable_ & bit) && irq_) cover_hit(("irq_" + name + "_raised").c_str());
+      if (!(irq_enable_ & bit)) cover_hit(("irq_" + name + "_masked").c_str());
+      irq_seen_set_ |= bit;
+    } else if (irq_cleared_ & bit) {
+      cover_hit(("irq_" + name + "_cleared").c_str());
+      irq_seen_set_ &= ~bit;
+    }
+    irq_cleared_ &= ~bit;
+  }
 }
 
 void Harness::expect_irq(uint32_t expected, const std::string& what) {
@@ -689,13 +731,16 @@ void Harness::drain(uint64_t limit) {
 void Harness::check_counters() {
   const uint64_t model_value[4] = {model_->sfa_sat(), model_->llr_clip(), model_->tx_clip(), model_->weight_sat()};
   const char* names[4] = {"SFA_SAT", "LLR_CLIP", "TX_CLIP", "WEIGHT_SAT"};
+  const char* points[4] = {"counter_sfa_sat", "counter_llr_clip", "counter_tx_clip", "counter_weight_sat"};
   for (int i = 0; i < 4; ++i) {
     uint64_t expected = model_value[i] - counter_base_[i];
     if (expected > kCounterMax) expected = kCounterMax;
     expect_register(kCounterBase + 4 * i, uint32_t(expected), names[i]);
+    if (expected > 0) cover_hit(points[i]);
   }
   const uint64_t detect = std::min<uint64_t>(model_->detect_sat() - detect_sat_base_, kCounterMax);
   expect_register(ILM_REG_DETECT_SAT, uint32_t(detect), "DETECT_SAT");
+  if (detect > 0) cover_hit("counter_detect_sat");
 }
 
 void Harness::finish(uint64_t limit) {

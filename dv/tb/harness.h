@@ -114,6 +114,8 @@ class Harness {
   void tx_accepted(const ilm::TxBeat& beat);
   void match(int ue);
   void match_tx();
+  void cover_irq_read(uint32_t status);
+  void cover_reset();
   void page_write(uint32_t address, uint32_t data);
   void forget_state();
 
@@ -187,6 +189,10 @@ class Harness {
 
   uint64_t watchdog_limit_ = 100000;
   uint64_t last_progress_ = 0;
+
+  // IRQ_STATUS bits seen set, and those a W1C was written to since
+  uint32_t irq_seen_set_ = 0;
+  uint32_t irq_cleared_ = 0;
 };
 
 // helpers shared by the tests
