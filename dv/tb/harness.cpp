@@ -2,7 +2,9 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <climits>
 #include <cstdio>
+#include <cstring>
 #include <sstream>
 
 #include "Vilm_top.h"
@@ -48,12 +50,26 @@ ilm::cint unpack_sample(uint32_t word) {
   return ilm::cint(int16_t(word & 0xffff), int16_t(word >> 16));
 }
 
-Harness::Harness(uint64_t seed, std::string target)
+Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
     : rng_(seed), seed_(seed), target_(std::move(target)) {
   context_ = std::make_unique<VerilatedContext>();
   context_->fatalOnError(false);
+
+  // Initial flop values are random and differ from run to run unless +verilator+seed+N is given.
+  // The seed is printed so that a run can be replayed.
   context_->randReset(2);
-  context_->randSeed(int(seed % 1000003) + 1);
+  bool seed_given = false;
+  if (argc > 0) {
+    context_->commandArgs(argc, argv);
+    for (int i = 1; i < argc; ++i)
+      if (std::strncmp(argv[i], "+verilator+seed+", 16) == 0) seed_given = true;
+  }
+  if (!seed_given) {
+    std::random_device device;
+    context_->randSeed(std::uniform_int_distribution<int>(1, INT_MAX)(device));
+  }
+  std::printf("initial flop values: +verilator+seed+%d +verilator+rand+reset+%d\n", context_->randSeed(),
+              context_->randReset());
   context_->assertOn(false);
   ilm::set_cover_hook(cover_hit);
   top_ = std::make_unique<Vilm_top>(context_.get(), "ilm_top");
@@ -363,8 +379,16 @@ void Harness::tick() {
     apb_state_ = ApbState::Idle;
     apb_complete(apb_error, apb_rdata);
   }
-  if (llr_fire) llr_accepted(llr_beat);
-  if (tx_fire) tx_accepted(tx_beat);
+  if (llr_fire) {
+    digest(cycle_);
+    for (uint32_t word : llr_payload) digest(word);
+    llr_accepted(llr_beat);
+  }
+  if (tx_fire) {
+    digest(cycle_);
+    for (uint32_t word : tx_payload) digest(word);
+    tx_accepted(tx_beat);
+  }
 
   // idle timeout of the data port, as the block counts it
   if (!reset_asserted_ && idle_timeout_ != 0 && rx_ready && !rx_valid) {
@@ -400,6 +424,14 @@ void Harness::tick() {
          << outstanding_beats() << ")";
     fail(text.str());
   }
+}
+
+void Harness::digest(uint64_t value) {
+  for (int i = 0; i < 8; ++i) {
+    digest_ ^= (value >> (8 * i)) & 0xff;
+    digest_ *= 0x100000001b3ull;
+  }
+  ++digest_items_;
 }
 
 void Harness::run(uint64_t cycles) {
@@ -451,6 +483,7 @@ void Harness::apb_complete(bool error, uint32_t data) {
          " PSLVERR");
   apb_data_ = data;
   if (!apb_write_) {
+    digest(uint64_t(address) << 32 | data);
     if (address == ILM_REG_IRQ_STATUS) {
       cover_irq_read(data);
       irq_check_ = true;
@@ -775,6 +808,8 @@ void Harness::finish(uint64_t limit) {
   check_counters();
   log(std::to_string(llr_beats_) + " m_axis_llr beats compared with the model");
   if (tx_beats_) log(std::to_string(tx_beats_) + " m_axis_tx beats compared with the model");
+  std::printf("output digest %s over %" PRIu64 " transfers and reads, cycle %" PRIu64 "\n", hex(digest_).c_str(),
+              digest_items_, cycle_);
 }
 
 }  // namespace tb

@@ -25,7 +25,8 @@ struct Failure : std::runtime_error {
 
 class Harness {
  public:
-  Harness(uint64_t seed, std::string target);
+  // argv may carry +verilator+seed+N and +verilator+rand+reset+N for the initial flop values
+  Harness(uint64_t seed, std::string target, int argc = 0, char** argv = nullptr);
   ~Harness();
 
   const ilm::Config& config() const { return config_; }
@@ -114,6 +115,7 @@ class Harness {
   void tx_accepted(const ilm::TxBeat& beat);
   void match(int ue);
   void match_tx();
+  void digest(uint64_t value);
   void cover_irq_read(uint32_t status);
   void cover_reset();
   void page_write(uint32_t address, uint32_t data);
@@ -193,6 +195,10 @@ class Harness {
   // IRQ_STATUS bits seen set, and those a W1C was written to since
   uint32_t irq_seen_set_ = 0;
   uint32_t irq_cleared_ = 0;
+
+  // every output transfer and APB read, to compare runs from different initial flop values
+  uint64_t digest_ = 0xcbf29ce484222325ull;
+  uint64_t digest_items_ = 0;
 };
 
 // helpers shared by the tests

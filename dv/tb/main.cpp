@@ -46,7 +46,7 @@ int main(int argc, char** argv) {
   const uint64_t seed = std::strtoull(seed_text.c_str(), nullptr, 0);
 
   try {
-    tb::Harness h(seed, target.empty() ? "test-top" : target);
+    tb::Harness h(seed, target.empty() ? "test-top" : target, argc, argv);
     h.reset(5);
     found->second(h);
     h.finish();
