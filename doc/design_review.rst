@@ -1,104 +1,123 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. Each row gives the failing case, its severity, the fix now in the design, and the test or run that shows the fixed behaviour. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
+The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. Each row gives the failing case, its severity, the fix now in the design, the test or run that shows the fixed behaviour, and the last result of that test or run. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 8 30 26
+   :widths: 5 25 7 25 21 17
 
    * - Id
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Last result
    * - DR-01
      - A special slot committed as one slot cannot precode its downlink symbols until its own uplink estimates have arrived and every job has retired, well after the downlink air time.
      - critical
      - Slots are processing slots, taken in commit order. Software commits a special slot as two slots, downlink part first. A mixed symbol map remains legal and becomes active when all of its jobs retire. Downlink jobs come first in every job list.
      - ``special_two_slots``: the downlink part flows before the uplink estimates arrive. ``special_mixed_slot`` (both configurations): one mixed slot switches direction, every sample and LLR bit-exact. ``ul_dl_special_back_to_back``.
+     - All four passed in the last ``make test-top`` run. ``make test-top-ref`` has not been run with the current harness, so no result of ``special_mixed_slot`` at the reference configuration is given.
    * - DR-02
      - Chase selection evaluated as eight full 8x8 sorted QRs costs about 6,000 complex MACs per job, so a full slot's weights take 82,000 to 109,000 cycles against 64,000.
      - critical
      - Candidate pivot norms come from a Schur-complement recursion, the full sorted QR of the triangular inverse runs once, and ``ilm_order`` is a pipeline of sections of at most 200 cycles each.
      - ``make test-order`` measures the job interval per mode at 8 layers: 180 cycles LMMSE, 183 decision feedback and 191 Chase on average, with single Chase intervals up to 279 cycles, a listed miss. ``ref_weight_latency`` measures a full Chase slot's weights from the last estimate beat (2,253 cycles). Every section shares one pool of complex multipliers, 16 at the implementation configuration and 64 at the reference configuration against 32, which is listed as a known issue.
+     - ``make test-order`` and ``make test-top-ref`` have not been run with the current model and harness. The figures are those of their earlier runs, as the README gives them.
    * - DR-03
      - With two layers and a full QPSK list, slicing the biased MMSE-DF value picks the inner 16QAM point where ML picks the outer one, so the decision differs from exhaustive ML.
      - major
      - Stages slice the unbiased value and drop the extended model's sigma^2 |b|^2 term, so the cost is the ML metric up to a common constant.
      - ``detect_two_layer_ml`` at both configurations against the model, and ``make test-model`` (``check_detect.py``): two layers with a full QPSK list against exhaustive ML for every modulation of the second layer, and list size 1 against a NumPy decision feedback.
+     - ``detect_two_layer_ml`` passed in the last ``make test-top`` run, and ``make test-model`` passed in its last run. ``make test-top-ref`` has not been run with the current harness.
    * - DR-04
      - Eight co-scheduled one-layer 256QAM UEs complete up to eight LLR beats from one vector, twice a four-beat credit, so the FIFO overflows under backpressure or the pipeline must stall.
      - major
      - Credits count LLRs, LLRs waiting in the packers stay counted, and credits return when beats leave the port.
      - ``eight_ue_backpressure`` at both configurations, with the FIFO and credit assertions of ``ilm_io_llr``.
+     - ``eight_ue_backpressure`` passed in the last ``make test-top`` run. ``make test-top-ref`` has not been run with the current harness.
    * - DR-05
      - With per-PRB groups the Chase pipeline holds vectors of three groups, so a group-ahead coefficient stream overwrites coefficients still in use or stalls each group.
      - major
      - Each unit requests its own refill when it releases a cache entry, the weight store arbitrates its read port, and every stage selects its coefficients by the group marker carried with the vector.
      - ``per_prb_line_rate`` and ``detect_per_prb_line_rate``: distinct weights in every group, bit-exact, no input wait cycle inside the slot. ``make test-chase`` runs the detector's own line-rate case with a group change every 48 cycles.
+     - Both passed in the last ``make test-top`` run. ``make test-top-ref`` has not been run with the current harness, and ``make test-chase`` has not been run with the current model.
    * - DR-06
      - A dropped descriptor leaves its PRBs' estimate blocks unmatched, so positional matching shifts every later slot's estimates, and one missing block hangs the slot.
      - critical
      - Blocks are matched by tag, direction and PRB on an in-order walk. Unmatched blocks are discarded and skipped PRBs are loaded as zero estimates, each with FRAMING.
      - ``estimate_framing``: a dropped descriptor's blocks, a missing block, an out-of-order block, with the following slots checked bit-exact.
+     - ``estimate_framing`` and ``dl_estimate_framing`` passed in the last ``make test-top`` run.
    * - DR-07
      - After a reset in mid-symbol, with the front end not reset, its stale beats are taken as the next slot's first symbol and every later slot is shifted.
      - critical
      - After reset and after each swap, data beats are discarded with FRAMING until one carries start of slot. An early start of slot closes the active slot with zero fill and is held for the next slot.
      - ``reset_traffic`` and ``data_framing``.
+     - ``reset_traffic``, ``data_framing`` and ``reset_port_states`` passed in the last ``make test-top`` run.
    * - DR-08
      - A downlink-only slot never passes through ``ilm_llr``, so a drain condition taken at ``ilm_llr`` either swaps the banks with vectors in flight or never swaps.
      - major
      - A slot is drained when its last vector has reached its output FIFO in either direction and the LLR packers have flushed. The old active page is freed only then.
      - ``dl_consecutive_scales``: consecutive downlink slots with different output scales, bit-exact. Uplink drain by ``back_to_back``. The swap conditions are proved by ``make formal``.
+     - ``dl_consecutive_scales`` and ``back_to_back`` passed in the last ``make test-top`` run. ``make formal`` was not run for this table.
    * - DR-09
      - With all three pages in use, a descriptor write met two rules at once, and a repeated commit could run a slot twice.
      - minor
      - Descriptor writes always go to the write page. With no free page they return PSLVERR and COMMIT is refused with OVERFLOW, and neither changes state. A freed page starts empty.
      - ``pages_and_commit``, including a commit in the first cycle after reset.
+     - ``pages_and_commit`` passed in the last ``make test-top`` run.
    * - DR-10
      - A fixed 8x8 combining array makes the implementation configuration over 150,000 cells and the array alone over 40,000.
      - minor
      - ``ilm_sfa`` has ports x layers / 4 complex MACs, the weight-engine MAC counts follow the layer count, and layout can run unit by unit.
      - ``make synth`` at the implementation configuration, cells per unit in the README. The combining array now scales, but every unit synthesized so far is still above 40,000 cells, which is listed as a known issue.
+     - ``make synth`` was not run for this table. The cell counts are those of the README.
    * - DR-11
      - The 400-cycle QR budget left out the initial column norms and the dependency stalls of the last steps.
      - minor
      - Column norms are computed in the load path, dot products use the unnormalized pivot and are scaled afterwards, and the wait for fresh norms is filled with the normalization of finished pivots.
      - ``make test-qr`` measures 366 cycles per job and lane at 8 layers, including tied column norms, and 183 cycles per job on average with two lanes.
+     - ``make test-qr`` passed in its last run, at 366 cycles per job and lane at 8 layers.
    * - DR-12
      - A dropped descriptor's leftover estimate blocks arrive after its slot's jobs have all retired. They are taken as the next slot's estimates, that slot's real start-of-slot block then looks like a later slot's, and every following slot uses the previous slot's channels. When every descriptor of a slot is dropped, waiting for start of slot does not help.
      - critical
      - Every estimate block carries the slot tag given at COMMIT. A block with an older tag is discarded as STALE. A block with a newer tag ends the pending slot's walk, its remaining PRBs are loaded as zero estimates, and the block waits for its own slot.
      - ``estimate_framing``: a stale block from an earlier slot and a block with a newer tag.
+     - ``estimate_framing`` passed in the last ``make test-top`` run.
    * - DR-13
      - An uplink slot whose last symbol is lost is closed only by the next start of slot on ``s_axis_rx``, which may be several downlink slots later or never, so the downlink slots miss their air time or the block hangs.
      - major
      - ``IDLE_TIMEOUT`` counts cycles in which the active slot expects an uplink symbol and ``s_axis_rx`` is ready but idle. On expiry the slot is closed with zero fill and FRAMING.
      - ``data_framing``: the idle timeout after a lost last symbol.
+     - ``data_framing`` passed in the last ``make test-top`` run.
    * - DR-14
      - With two identical user channels and a small sigma, a column norm obtained by downdating with the rounded ``r_kj`` can be negative or several times too large, so ``r_kk``, the SINR and the filter are wrong.
      - major
      - Column norms are recomputed exactly from the stored column after every update and used both for the sort and for ``r_kk``. Norms are never downdated.
      - ``make test-qr``: identical users at both ends of the sigma range, bit-exact and against NumPy. ``identical_channels`` at the top level.
+     - ``make test-qr`` passed in its last run. ``identical_channels`` passed in the last ``make test-top`` run.
    * - DR-15
      - Sixteen one-layer 64QAM UEs whose LLR counts leave half-full last beats. The flush writes sixteen beats covered by only eight entries' worth of credits, so the FIFO overflows, and a vector with fewer than 64 LLRs never returns its unused credits.
      - major
      - One FIFO entry per UE is reserved before the slot's first vector and released when that UE's last beat leaves the port. Each vector takes credits for its own LLR count only.
      - ``sixteen_ue_partial_beats``, with the decoder stalling near the end of the slot.
+     - ``sixteen_ue_partial_beats`` passed in the last ``make test-top`` run.
    * - DR-16
      - No outcome was defined for a symbol with the wrong index. Taking it as the next expected symbol shifts every later symbol's LLRs by one place while the counts stay right.
      - major
      - A later index zero-fills the skipped symbols and processes the symbol in its own place. An earlier index, or one that is not an uplink symbol of the map, is discarded.
      - ``data_framing``: an index ahead of the expected one and an index behind or outside the map.
+     - ``data_framing`` passed in the last ``make test-top`` run.
    * - DR-17
      - Padding a short uplink symbol with zero receive vectors gives confident false LLRs, about 80 for a 16QAM amplitude bit at 20 dB, because a zero output looks like an inner point.
      - major
      - Padded and zero-filled vectors are marked erased and give LLRs of value 0.
      - ``data_framing``: a short symbol.
+     - ``data_framing`` passed in the last ``make test-top`` run.
    * - DR-18
      - Candidate costs taken as the sum of ``w |u - x|^2`` over the stages, on the unbiased values, differ from the ML metric by ``(1 - MSE) |u|^2 / c_M`` per stage after the first. That term depends on the candidate through its cancelled value, so list costs and max-log LLRs are off by up to about 20 LLR units on 4-layer 16QAM.
      - major
      - Each stage's metric also subtracts ``v |u|^2``, with the energy weight ``v = (1 - MSE) / c_M`` stored in the stage's own feedback field. Slicing and the fallback are unchanged.
      - ``make test-model``: ``check_detect.py`` compares float64 candidate costs with the ML metric (within 2e-11) and the bit-accurate list detector with a NumPy list detector. ``detect_two_layer_ml`` and ``detect_modes`` at the top level.
+     - ``make test-model`` passed in its last run, and ``detect_two_layer_ml`` and ``detect_modes`` passed in the last ``make test-top`` run.
