@@ -192,20 +192,77 @@ The block has one clock domain and one reset, so every reset test resets the who
    * - APB COMMIT held
      - While a slot streams, the next slot's page is written and COMMIT is started. Reset lands with ``pready`` low in its access phase.
      - ``reset_ports_*``, ``reset_during_commit``
+   * - A data port holding a start of slot, waiting for one, between symbols or discarding a symbol
+     - The port is brought into the state and left there, with nothing else queued, before the reset. The source then sends one more beat of the cut symbol, which must be discarded with NO_SOS or DL_NO_SOS, and a slot of the same direction follows.
+     - ``reset_port_states``
    * - Access in the first cycle after the quiet cycles
      - An APB write whose setup phase falls in that cycle. The next slot's estimate blocks and a stale data beat are offered from the release, and the tests log the cycle of each port's first transfer.
      - ``reset_ports_*``, ``reset_apb_access_phase``, ``dl_first_cycle_after_reset``, ``reset_traffic``, ``pages_and_commit``
 
 The interface specification states that an access offered in the first cycle is served normally but not that the stream ports take it in that cycle, so the tests check the outcome of the first transfers (the framing cause, the tags and the slot's data) and not their cycle. The estimate port takes its first beat only after a slot is committed, as the specification states. ``reset_apb_access_phase`` puts the access phase of the first APB read, write or COMMIT in that cycle, with its setup phase in the last quiet cycle.
 
+Initial state
+-------------
+
+The top-level builds start every flop from a random value (``--x-initial unique``). Each run draws a new seed for these values unless ``+verilator+seed+N`` is given, and prints it on its first line as ``+verilator+seed+N +verilator+rand+reset+2``, so a failing run can be replayed with those two arguments. The stimulus still comes from the fixed seed of the case list. ``make test-top-init`` runs the cases of ``dv/tests/cases/top_init.txt`` from the initial seeds 1, 2 and 3 and requires every run to pass with the same output digest, a hash of the cycle and payload of every ``m_axis_llr`` and ``m_axis_tx`` transfer and of every APB read. Equal digests show that these tests behave the same, cycle for cycle, from three different initial states.
+
 Cover points
 ------------
+
+The harness and the model count named cover points through ``cover_hit`` (``dv/tb/cover.cpp``). A run with ``ILM_COVER_FILE`` set writes one line per point it reached, the name and its count, to that file when the process exits. ``dv/tests/cases/cover_points.txt`` lists every point that the tests must reach, one per line with its meaning. A point is counted where the model or the harness decides the event, never where a test only attempts it. Points of the weight kernels count only inside a job that the model runs in lockstep with the block, so a test that calls a kernel for its own reference check adds nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Points
+     - Counted when
+     - Tests that reach them
+   * - ``malformed_layers``, ``malformed_mod``, ``malformed_mode``, ``malformed_list``, ``malformed_range``, ``malformed_align``, ``malformed_overlap``, ``malformed_cosched``, ``malformed_layer_sum``, ``malformed_symmap``, ``malformed_group``
+     - The model drops a descriptor for that MALFORMED reason at COMMIT, or refuses the commit for its symbol map or group size.
+     - ``malformed_descriptors``, ``malformed_page``, ``dl_malformed``, ``event_two_drops``
+   * - ``framing_`` followed by the cause in lower case, for the fifteen FRAMING causes (``framing_unmatched`` to ``framing_dl_timeout``)
+     - The model raises the cause.
+     - ``estimate_framing``, ``data_framing``, ``idle_timeout_boundary``, ``dl_framing``, ``dl_estimate_framing``
+   * - ``irq_late_job_raised``, ``irq_late_job_masked``, ``irq_late_job_cleared``, and the same for ``overflow``, ``malformed`` and ``framing``
+     - Raised: an ``IRQ_STATUS`` read shows the bit with its enable bit set and ``irq`` high. Masked: a read shows the bit with its enable bit clear. Cleared: a read showed the bit set, a 1 was then written to it, and the next read shows it clear.
+     - ``interrupts_w1c``, ``late_job``, ``pages_and_commit``, ``dl_late_change``, ``random_faults_*``
+   * - ``counter_sfa_sat``, ``counter_llr_clip``, ``counter_tx_clip``, ``counter_weight_sat``, ``counter_detect_sat``
+     - The harness reads a nonzero count that equals the model's.
+     - ``full_scale``, ``detect_corners``, ``dl_counters``, ``dl_full_scale``, ``detect_modes``
+   * - ``mode_lmmse_layers_1`` to ``mode_lmmse_layers_8``, the same for ``df`` and ``chase``, ``mode_lmmse_qpsk`` to ``mode_lmmse_256qam`` and the same for ``df`` and ``chase``, ``chase_list_one``, ``chase_list_two_to_four``, ``chase_list_five_to_seven``, ``chase_list_eight``
+     - The model detects the first vector of an allocation group that is not erased, in that mode with that layer count, modulation or list size. Layer counts 5 to 8 exist only at the reference configuration.
+     - ``detect_modes``, ``detect_weight_order``, ``list_one_equals_df``, ``ref_mode_layers`` (``make test-top-ref``)
+   * - ``tie_qr_sort_ul``, ``tie_qr_sort_dl``, ``tie_post_sort``, ``tie_selection``
+     - A step of the sorted QR of a job with nonzero estimates, or of the post-sort, picks a column whose norm another remaining column equals. For the selection, another candidate list layer has the least metric too.
+     - ``tied_norms``, ``dl_tied_norms``, ``tied_post_sort_df``, ``tied_post_sort_chase``, ``detect_modes``
+   * - ``short_group_1``
+     - The model runs the job of a last group of one PRB with a group size of 2 or 4.
+     - ``ref_groups`` (``make test-top-ref``)
+   * - ``swap_held_by_pending_jobs``, ``swap_held_by_uplink``, ``swap_held_by_downlink``
+     - While a slot is active, exactly one of the three swap conditions held the swap back, and the swap then took place. The model has no job timing, so it counts the pending slot's jobs as outstanding while its estimates are still arriving.
+     - ``back_to_back``, ``data_framing``, ``dl_consecutive_scales``, ``dl_sos_at_swap_without_downlink``
+   * - ``ce_walk_cut_by_newer_tag``
+     - A block with a newer tag ends the pending slot's walk before all of its PRBs are loaded.
+     - ``estimate_framing``
+   * - ``reset_ce_idle``, ``reset_ce_between_blocks``, ``reset_ce_mid_block``, and ``reset_rx_`` and ``reset_dl_`` followed by ``idle``, ``held``, ``wait_sos``, ``symbol_start``, ``in_symbol``, ``discard`` or ``finished``
+     - ``rst_n`` falls with the port in that state, as the model sees it, or for a block in mid-transfer on ``s_axis_ce`` as the harness sees it. The reset at the start of every test is not counted.
+     - ``reset_ports_*``, ``reset_traffic``, ``dl_reset_mid_symbol``, ``reset_port_states``, ``random_faults_*``
+
+A short last group of 2 or 3 PRBs cannot occur and is not in the list. The reference configuration's 273 PRBs leave a last group of one PRB for group sizes 2 and 4, and the implementation configuration's 24 PRBs divide by every group size.
+
+In one run of the tests of ``dv/tests/cases/top_impl.txt``, each test with its own ``ILM_COVER_FILE`` and the counts summed outside the repository, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. No make target sums the files yet, and line and branch coverage of the RTL is not measured.
+
+Directed cases
+--------------
+
+The cases below are set up by the named tests, which check their outcome. They are not counted as cover points.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 40 20
 
-   * - Cover point
+   * - Case
      - Tests
      - Target
    * - Every uplink FRAMING cause (UNMATCHED, STALE, MISSING, LENGTH, NO_SOS, EARLY_SOS, INDEX, SHORT, LONG, TIMEOUT)
@@ -253,14 +310,15 @@ Cover points
    * - Mixed slot with both directions
      - ``special_mixed_slot``, ``malformed_page``
      - ``make test-top``
+   * - A start of slot waiting on ``s_axis_dl`` as a slot without downlink symbols (uplink symbols only, or none) becomes active. The port must stay closed until the next downlink slot is active, which then takes the beat as its first.
+     - ``dl_sos_at_swap_without_downlink``
+     - ``make test-top``
    * - Erased vectors and zero-filled symbols
      - ``data_framing``
      - ``make test-top``
    * - SIGMA of zero, below the range
      - ``sigma_range``
      - ``make test-top``
-
-These cover points are reached by each test's stimulus, which the test checks, and not counted by a coverage tool. There is no ``make coverage`` target, so the line and branch coverage that the requirements set (90%) is not measured.
 
 Randomized traffic
 ------------------
@@ -276,7 +334,8 @@ The cases in ``dv/tests/cases/top_impl.txt`` are seeds from a local sweep of 400
 Gaps
 ----
 
-* Line and branch coverage is not measured, and the cover points above are not counted by a tool.
+* Line and branch coverage of the RTL is not measured. The cover points are counted by the harness, but no make target adds up the counts of a run or fails on a missed point.
+* The model has no job timing, so ``swap_held_by_pending_jobs`` counts a swap held back while the pending slot's estimates are still arriving, not while its jobs compute.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
 * The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.
@@ -284,4 +343,4 @@ Gaps
 * The randomized tests cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size.
 * ``random_faults_*`` checks LATE_JOB only on slots that are certainly late, because the model has no job timing, so a LATE_JOB raised on a slot in time would go unseen. DEADLINE is never written below a count in progress, which the specification does not cover.
 * ``random_faults_*`` closes a start of slot still held at the end of a batch with a recovery slot ended by the idle timeout, moves the tags by 130 empty commits after every reset, skips the cause check in batches cut by a reset or closed by a timeout it did not inject, and checks only the presence of each FRAMING cause. It never drops the ``tlast`` of a slot's last symbol, whose outcome the specification does not state.
-* No directed test starts a slot without downlink symbols while an ``s_axis_dl`` beat is offered. Only the assertion ``ilm_io_frame_take_framed`` would catch a beat taken there, and no test is known to reach that point.
+* ``dl_sos_at_swap_without_downlink`` finds the cycles in which the slot without downlink symbols is active by reading ``STATUS`` back to back, one read every three cycles. A beat taken in the last cycles of that slot, after the last read that saw it active, is not told apart from one taken at the next swap.
