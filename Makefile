@@ -14,6 +14,35 @@ PYTHON ?= python3
 # compile jobs of each Verilator build, 0 for one per core
 VERILATOR_JOBS ?= 0
 
+# Every test build counts lines, branch arms and cover properties, and each test run writes its
+# own counts under COVERAGE_DIR, so make coverage needs no builds of its own. Toggle coverage is
+# left out (see the test plan).
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+COVERAGE_DIR := $(abspath $(BUILD))/coverage
+ifneq ($(strip $(COVERAGE_FLAGS)),)
+export ILM_COVERAGE_DIR := $(COVERAGE_DIR)
+endif
+
+# Verilator's generated make compiles through ccache where it is installed, which lets a mutant
+# build reuse the objects of every file its edit leaves unchanged
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+endif
+
+# cover_env TARGET RUN is the environment of one test run of a C++ bench, cover_arg TARGET RUN the
+# arguments of a --binary bench, and cover_clean TARGET drops the counts of an earlier run
+cover_env = $(if $(ILM_COVERAGE_DIR),ILM_COVERAGE_DAT=$(COVERAGE_DIR)/dat/$(1)/$(2).dat \
+	ILM_COVER_FILE=$(COVERAGE_DIR)/points/$(1)/$(2).txt)
+cover_arg = $(if $(ILM_COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/dat/$(1)/$(2).dat)
+cover_clean = $(if $(ILM_COVERAGE_DIR),rm -rf $(COVERAGE_DIR)/dat/$(1) $(COVERAGE_DIR)/points/$(1); \
+	mkdir -p $(COVERAGE_DIR)/dat/$(1) $(COVERAGE_DIR)/points/$(1),true)
+
+# FIRST_FAIL=1 stops a test target at its first failing run, as a mutant run needs no more
+FIRST_FAIL ?=
+export ILM_FIRST_FAIL := $(FIRST_FAIL)
+
 CONFIGS := ref impl
 TOP := ilm_top
 SYN_UNITS := $(patsubst syn/%/config.mk,%,$(wildcard syn/*/config.mk))
@@ -27,12 +56,12 @@ TEST_SHARED :=
 
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-.PHONY: help lint elab test mutants synth pnr clean
+.PHONY: help lint elab test coverage mutants synth pnr clean
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
 .PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 help:
-	@echo "targets: lint elab test mutants synth pnr clean"
+	@echo "targets: lint elab test coverage mutants synth pnr clean"
 	@echo "tests: $(TESTS)"
 
 # lint
@@ -94,6 +123,27 @@ test: $(TEST_RUNS)
 	if [ -z "$(strip $(TESTS))" ]; then echo "no test targets registered"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# coverage
+# The counts of every test run are merged, reported per unit and checked against the line limit
+# and the cover point list. Each test target clears its own counts when it starts.
+COVER_POINTS ?= dv/tests/cases/cover_points.txt
+COVER_EXCLUSIONS := dv/cover/exclusions.txt
+VERILATOR_COVERAGE ?= verilator_coverage
+
+coverage: $(TEST_RUNS)
+	@[ -n "$(strip $(COVERAGE_FLAGS))" ] || { echo "coverage: COVERAGE_FLAGS is empty"; exit 1; }
+	rm -rf $(COVERAGE_DIR)/report
+	@mkdir -p $(COVERAGE_DIR)/report
+	@find $(COVERAGE_DIR)/dat -name '*.dat' 2>/dev/null | sort >$(COVERAGE_DIR)/report/inputs.txt
+	@[ -s $(COVERAGE_DIR)/report/inputs.txt ] || { echo "coverage: no counts under $(COVERAGE_DIR)/dat"; exit 1; }
+	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/report/merged.dat $$(cat $(COVERAGE_DIR)/report/inputs.txt) \
+		>$(COVERAGE_DIR)/report/merge.log 2>&1 || { tail -n 20 $(COVERAGE_DIR)/report/merge.log; exit 1; }
+	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/report/annotated $(COVERAGE_DIR)/report/merged.dat \
+		>$(COVERAGE_DIR)/report/annotate.log 2>&1 || { tail -n 20 $(COVERAGE_DIR)/report/annotate.log; exit 1; }
+	$(PYTHON) dv/cover/report.py --merged $(COVERAGE_DIR)/report/merged.dat --points $(COVERAGE_DIR)/points \
+		--cover-list $(COVER_POINTS) --exclusions $(COVER_EXCLUSIONS) --known dv/tests/known_issues.txt \
+		--out $(COVERAGE_DIR)/report
 
 # mutants
 mutants:

@@ -9,7 +9,7 @@ QR_SEEDS_IMPL := 3 4
 
 # -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
-QR_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
+QR_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	--top-module ilm_qr_tb -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -32,11 +32,12 @@ $(QR_BUILD)/impl/Vilm_qr_tb: $(QR_DEPS)
 		|| { tail -n 40 $(QR_BUILD)/impl/build.log; exit 1; }
 
 test-qr: $(QR_BUILD)/ref/Vilm_qr_tb $(QR_BUILD)/impl/Vilm_qr_tb
+	@$(call cover_clean,test-qr)
 	@for seed in $(QR_SEEDS_REF); do \
-		$(QR_BUILD)/ref/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/ref/dump_$$seed.txt \
+		$(call cover_env,test-qr,ref_$$seed) $(QR_BUILD)/ref/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/ref/dump_$$seed.txt \
 			| tee $(QR_BUILD)/ref/run_$$seed.txt; done
 	@for seed in $(QR_SEEDS_IMPL); do \
-		$(QR_BUILD)/impl/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/impl/dump_$$seed.txt \
+		$(call cover_env,test-qr,impl_$$seed) $(QR_BUILD)/impl/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/impl/dump_$$seed.txt \
 			| tee $(QR_BUILD)/impl/run_$$seed.txt; done
 	$(PYTHON) dv/unit/qr/check_qr.py $(foreach seed,$(QR_SEEDS_REF),$(QR_BUILD)/ref/dump_$(seed).txt) \
 		$(foreach seed,$(QR_SEEDS_IMPL),$(QR_BUILD)/impl/dump_$(seed).txt)

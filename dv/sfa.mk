@@ -2,7 +2,7 @@ SFA_BUILD := $(BUILD)/sfa_tb
 SFA_TB := dv/unit/sfa/ilm_sfa_tb.sv
 SFA_DEPS := $(SFA_TB) $(wildcard rtl/*.sv rtl/*.f)
 
-SFA_VERILATOR_FLAGS := --binary --timing -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
+SFA_VERILATOR_FLAGS := --binary --timing -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	--top-module ilm_sfa_tb -Wno-fatal \
 	-CFLAGS "-O2" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
 
@@ -17,7 +17,8 @@ $(SFA_BUILD)/%/Vilm_sfa_tb: $(SFA_DEPS)
 		|| { tail -n 40 $(SFA_BUILD)/$*/build.log; exit 1; }
 
 test-sfa: $(SFA_BUILD)/impl/Vilm_sfa_tb $(SFA_BUILD)/ref/Vilm_sfa_tb
-	$(SFA_BUILD)/impl/Vilm_sfa_tb +verilator+seed+1 | tee $(SFA_BUILD)/impl/run.log
+	@$(call cover_clean,test-sfa)
+	$(SFA_BUILD)/impl/Vilm_sfa_tb +verilator+seed+1 $(call cover_arg,test-sfa,impl) | tee $(SFA_BUILD)/impl/run.log
 	grep -q '^PASS' $(SFA_BUILD)/impl/run.log
-	$(SFA_BUILD)/ref/Vilm_sfa_tb +verilator+seed+1 | tee $(SFA_BUILD)/ref/run.log
+	$(SFA_BUILD)/ref/Vilm_sfa_tb +verilator+seed+1 $(call cover_arg,test-sfa,ref) | tee $(SFA_BUILD)/ref/run.log
 	grep -q '^PASS' $(SFA_BUILD)/ref/run.log

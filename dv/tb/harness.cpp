@@ -3,11 +3,13 @@
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
+#include <cstdlib>
 #include <sstream>
 
 #include "Vilm_top.h"
 #include "ilm_regs.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace tb {
 
@@ -80,7 +82,12 @@ Harness::Harness(uint64_t seed, std::string target)
   forget_state();
 }
 
-Harness::~Harness() { top_->final(); }
+Harness::~Harness() {
+  top_->final();
+#if VM_COVERAGE
+  if (const char* file = std::getenv("ILM_COVERAGE_DAT")) context_->coveragep()->write(file);
+#endif
+}
 
 void Harness::log(const std::string& line) {
   std::printf("[%8" PRIu64 "] %s\n", cycle_, line.c_str());

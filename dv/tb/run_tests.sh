@@ -9,12 +9,19 @@ target=$4
 jobs=${TB_JOBS:-$(nproc)}
 limit=${TB_TIMEOUT:-1800}
 
+cover=${ILM_COVERAGE_DIR:-}
+
 mkdir -p "$logs"
 rm -f "$logs"/*.log "$logs"/*.result
+if [ -n "$cover" ]; then
+  rm -rf "$cover/dat/$target" "$cover/points/$target"
+  mkdir -p "$cover/dat/$target" "$cover/points/$target"
+fi
 
 run_one() {
-  local name=$1 seed=$2 log="$logs/$1.log" status line
-  timeout "$limit" "$binary" "+test=$name" "+seed=$seed" "+target=$target" >"$log" 2>&1
+  local name=$1 seed=$2 log="$logs/$1.log" status line counts=()
+  [ -z "$cover" ] || counts=("ILM_COVERAGE_DAT=$cover/dat/$target/$name.dat" "ILM_COVER_FILE=$cover/points/$target/$name.txt")
+  timeout "$limit" env "${counts[@]}" "$binary" "+test=$name" "+seed=$seed" "+target=$target" >"$log" 2>&1
   status=$?
   line=$(grep -E "^(PASS|FAIL) $name" "$log" | tail -n 1)
   if [ -z "$line" ]; then
@@ -25,6 +32,8 @@ run_one() {
     fi
   elif [ "$status" -ne 0 ] && [ "${line#PASS}" != "$line" ]; then
     line="FAIL $name: exited with status $status after PASS (see $log)"
+  elif [ -n "$cover" ] && [ "${line#PASS}" != "$line" ] && [ ! -s "$cover/dat/$target/$name.dat" ]; then
+    line="FAIL $name: no coverage counts written"
   elif grep -q "RTL assertion failed" <<<"$line"; then
     line="$line: $(grep -m 1 -o 'Assertion failed in [^:]*' "$log")"
   fi

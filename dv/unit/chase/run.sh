@@ -8,6 +8,11 @@ limit=${CHASE_TIMEOUT:-1800}
 passed=0
 failed=0
 declare -A configs=()
+cover=${ILM_COVERAGE_DIR:-}
+if [ -n "$cover" ]; then
+  rm -rf "$cover/dat/test-chase" "$cover/points/test-chase"
+  mkdir -p "$cover/dat/test-chase" "$cover/points/test-chase"
+fi
 
 while read -r config seed rest; do
   case "$config" in ''|'#'*) continue ;; esac
@@ -18,7 +23,10 @@ while read -r config seed rest; do
   fi
   configs[$config]=1
   log=$build/$config/seed_$seed.log
-  timeout "$limit" "$build/$config/Vilm_chase_tb" "--seed=$seed" >"$log" 2>&1
+  counts=()
+  [ -z "$cover" ] || counts=("ILM_COVERAGE_DAT=$cover/dat/test-chase/${config}_$seed.dat"
+    "ILM_COVER_FILE=$cover/points/test-chase/${config}_$seed.txt")
+  timeout "$limit" env "${counts[@]}" "$build/$config/Vilm_chase_tb" "--seed=$seed" >"$log" 2>&1
   status=$?
   grep -E "^(PASS|FAIL|figure) |^  error: " "$log" | sed "s/^/$config $seed: /"
   case_passes=$(grep -c "^PASS " "$log")
@@ -35,6 +43,14 @@ while read -r config seed rest; do
       echo "FAIL $config seed $seed: exited with status $status without a complete summary (see $log)"
     fi
     failed=$((failed + 1))
+  elif [ -n "$cover" ] && [ ! -s "$cover/dat/test-chase/${config}_$seed.dat" ]; then
+    echo "FAIL $config seed $seed: no coverage counts written"
+    failed=$((failed + 1))
+  fi
+  if [ -n "${ILM_FIRST_FAIL:-}" ] && [ "$failed" -gt 0 ]; then
+    echo "stopped after the first failing seed"
+    echo "$passed passed, $failed failed"
+    exit 1
   fi
 done <"$cases"
 

@@ -1,4 +1,5 @@
 #include <verilated.h>
+#include <verilated_cov.h>
 
 #include <algorithm>
 #include <array>
@@ -498,6 +499,13 @@ struct Slot {
 class Bench {
  public:
   Bench(uint64_t seed) : random_(seed), top_(new Vilm_chase_tb) {}
+
+  ~Bench() {
+#if VM_COVERAGE
+    if (const char* file = std::getenv("ILM_COVERAGE_DAT"))
+      Verilated::threadContextp()->coveragep()->write(file);
+#endif
+  }
 
   int failures = 0;
   long checked = 0;

@@ -1,10 +1,12 @@
 #include <verilated.h>
+#include <verilated_cov.h>
 
 #include <algorithm>
 #include <array>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -313,7 +315,12 @@ class Bench {
     top_ = std::make_unique<Vilm_prec_tb>(context_.get());
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    if (const char* file = std::getenv("ILM_COVERAGE_DAT")) context_->coveragep()->write(file);
+#endif
+  }
 
   void reset(int cycles) {
     idle_inputs();

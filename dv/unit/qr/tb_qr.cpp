@@ -1,4 +1,5 @@
 #include <verilated.h>
+#include <verilated_cov.h>
 
 #include <algorithm>
 #include <cmath>
@@ -491,7 +492,12 @@ class Bench {
     if (!dump_) fail("cannot open dump file " + dump_path);
   }
 
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+#if VM_COVERAGE
+    if (const char* file = std::getenv("ILM_COVERAGE_DAT")) context_->coveragep()->write(file);
+#endif
+  }
 
   void reset(int cycles) {
     // a falling edge, so the asynchronous reset acts before the first clock
