@@ -6,19 +6,26 @@ cd "$(dirname "$self")/../.."
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 controls=dv/mutants/controls.tsv
 out=build/mutants
-# each build compiles on every core itself, so half the cores run mutants side by side
+# half the cores run mutants side by side, and each build compiles on two
 jobs=${MUTANT_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
 limit=${MUTANT_TIMEOUT:-1800}
 root=$(pwd)
-# the top-level harness objects do not depend on the RTL, so every mutant links the unchanged tree's
-# an equivalence row proves the copy against the unchanged tree
-shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root"
+# The top-level harness objects do not depend on the RTL, so every mutant links the unchanged
+# tree's. An equivalence row proves the copy against the unchanged tree. A mutant's test stops
+# at its first failing run.
+shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root FIRST_FAIL=1 VERILATOR_JOBS=${VERILATOR_JOBS:-2}"
+
+# every copy compiles through the unchanged tree's ccache, so only the files a mutant changes
+# are compiled again
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
+fi
 
 # a compile error prints a column, a runtime check does not
 build_error=': error: |%Error: Exiting due to|%Error(-[A-Z0-9]+)?: [^ :]+:[0-9]+:[0-9]+: |No rule to make target|command not found'
 caught='Assertion failed|%Error: [^ :]+:[0-9]+: |%Fatal: [^ :]+:[0-9]+: |watchdog|\bFAIL|mismatch'
 # harness lines that report a crash, a missing result or the wall-clock limit, none of them a kill
-not_caught='wall-clock|no result|no such test|no \+seed|exception'
+not_caught='wall-clock|no result|no such test|no \+seed|exception|no coverage counts'
 
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
