@@ -39,9 +39,13 @@ cover_arg = $(if $(ILM_COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/da
 cover_clean = $(if $(ILM_COVERAGE_DIR),rm -rf $(COVERAGE_DIR)/dat/$(1) $(COVERAGE_DIR)/points/$(1); \
 	mkdir -p $(COVERAGE_DIR)/dat/$(1) $(COVERAGE_DIR)/points/$(1),true)
 
-# FIRST_FAIL=1 stops a test target at its first failing run, as a mutant run needs no more
+# FIRST_FAIL=1 stops a test target at its first failing run, as a mutant run needs no more. Such
+# a target also builds each bench configuration only when its first run comes up, through
+# build_on_demand, rather than as a prerequisite.
 FIRST_FAIL ?=
 export ILM_FIRST_FAIL := $(FIRST_FAIL)
+build_on_demand = $(if $(FIRST_FAIL),$(MAKE) --no-print-directory $(1))
+export ILM_BUILD_ON_DEMAND := $(if $(FIRST_FAIL),$(MAKE) --no-print-directory)
 
 CONFIGS := ref impl
 TOP := ilm_top

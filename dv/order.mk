@@ -30,5 +30,5 @@ $(ORDER_BUILD)/impl/Vilm_order_tb: $(ORDER_DEPS)
 # ORDER_FIRST_FAIL=1 stops at the first seed with a failing case, as a mutant run needs no more
 ORDER_FIRST_FAIL ?=
 
-test-order: $(ORDER_BUILD)/ref/Vilm_order_tb $(ORDER_BUILD)/impl/Vilm_order_tb
+test-order: $(if $(FIRST_FAIL),,$(ORDER_BUILD)/ref/Vilm_order_tb $(ORDER_BUILD)/impl/Vilm_order_tb)
 	ORDER_FIRST_FAIL=$(ORDER_FIRST_FAIL) dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)

@@ -36,7 +36,7 @@ $(PREC_BUILD)/merge/Vilm_ws_merge_tb: $(MERGE_TB) rtl/ilm_pkg.sv rtl/ilm_ws_merg
 		|| { tail -n 40 $(PREC_BUILD)/merge/build.log; exit 1; }
 
 # the merge bench fails unless it prints its summary with no failure
-test-prec: $(PREC_BUILD)/ref/Vilm_prec_tb $(PREC_BUILD)/impl/Vilm_prec_tb $(PREC_BUILD)/merge/Vilm_ws_merge_tb
+test-prec: $(PREC_BUILD)/merge/Vilm_ws_merge_tb $(if $(FIRST_FAIL),,$(PREC_BUILD)/ref/Vilm_prec_tb $(PREC_BUILD)/impl/Vilm_prec_tb)
 	@$(call cover_clean,test-prec)
 	$(PREC_BUILD)/merge/Vilm_ws_merge_tb +verilator+seed+1 $(call cover_arg,test-prec,merge) >$(PREC_BUILD)/merge/run.log 2>&1 || true
 	grep -E "^(PASS|FAIL) |^  error: " $(PREC_BUILD)/merge/run.log || true

@@ -31,11 +31,13 @@ $(QR_BUILD)/impl/Vilm_qr_tb: $(QR_DEPS)
 		--Mdir $(QR_BUILD)/impl/obj -o ../Vilm_qr_tb >$(QR_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(QR_BUILD)/impl/build.log; exit 1; }
 
-test-qr: $(QR_BUILD)/ref/Vilm_qr_tb $(QR_BUILD)/impl/Vilm_qr_tb
+test-qr: $(if $(FIRST_FAIL),,$(QR_BUILD)/ref/Vilm_qr_tb $(QR_BUILD)/impl/Vilm_qr_tb)
 	@$(call cover_clean,test-qr)
+	$(call build_on_demand,$(QR_BUILD)/ref/Vilm_qr_tb)
 	@for seed in $(QR_SEEDS_REF); do \
 		$(call cover_env,test-qr,ref_$$seed) $(QR_BUILD)/ref/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/ref/dump_$$seed.txt \
 			| tee $(QR_BUILD)/ref/run_$$seed.txt; done
+	$(call build_on_demand,$(QR_BUILD)/impl/Vilm_qr_tb)
 	@for seed in $(QR_SEEDS_IMPL); do \
 		$(call cover_env,test-qr,impl_$$seed) $(QR_BUILD)/impl/Vilm_qr_tb --seed=$$seed --dump=$(QR_BUILD)/impl/dump_$$seed.txt \
 			| tee $(QR_BUILD)/impl/run_$$seed.txt; done

@@ -16,9 +16,11 @@ $(SFA_BUILD)/%/Vilm_sfa_tb: $(SFA_DEPS)
 		--Mdir $(SFA_BUILD)/$*/obj -o ../Vilm_sfa_tb >$(SFA_BUILD)/$*/build.log 2>&1 \
 		|| { tail -n 40 $(SFA_BUILD)/$*/build.log; exit 1; }
 
-test-sfa: $(SFA_BUILD)/impl/Vilm_sfa_tb $(SFA_BUILD)/ref/Vilm_sfa_tb
+test-sfa: $(if $(FIRST_FAIL),,$(SFA_BUILD)/impl/Vilm_sfa_tb $(SFA_BUILD)/ref/Vilm_sfa_tb)
 	@$(call cover_clean,test-sfa)
+	$(call build_on_demand,$(SFA_BUILD)/impl/Vilm_sfa_tb)
 	$(SFA_BUILD)/impl/Vilm_sfa_tb +verilator+seed+1 $(call cover_arg,test-sfa,impl) | tee $(SFA_BUILD)/impl/run.log
 	grep -q '^PASS' $(SFA_BUILD)/impl/run.log
+	$(call build_on_demand,$(SFA_BUILD)/ref/Vilm_sfa_tb)
 	$(SFA_BUILD)/ref/Vilm_sfa_tb +verilator+seed+1 $(call cover_arg,test-sfa,ref) | tee $(SFA_BUILD)/ref/run.log
 	grep -q '^PASS' $(SFA_BUILD)/ref/run.log

@@ -21,6 +21,10 @@ while read -r config seed rest; do
     failed=$((failed + 1))
     continue
   fi
+  # a mutant run builds a configuration when its first seed comes up
+  if [ -n "${ILM_BUILD_ON_DEMAND:-}" ] && [ -z "${configs[$config]:-}" ]; then
+    $ILM_BUILD_ON_DEMAND "$build/$config/Vilm_chase_tb" || exit 1
+  fi
   configs[$config]=1
   log=$build/$config/seed_$seed.log
   counts=()
