@@ -131,11 +131,32 @@ if [ ${#enabled[@]} -eq 0 ]; then
   exit 0
 fi
 
+# base_passed TARGET succeeds where make test has already passed TARGET on this tree: its marker
+# is newer than every source, and a TB_ONLY test has its own PASS line
+base_passed() {
+  local words arg logs
+  read -ra words <<<"$1"
+  [ -f "build/test/${words[0]}.passed" ] || return 1
+  [ -z "$(find rtl dv include formal -type f -newer "build/test/${words[0]}.passed" -print -quit)" ] || return 1
+  case ${words[0]} in test-top) logs=build/tb/impl/logs ;; test-top-ref) logs=build/tb/ref/logs ;; *) logs= ;; esac
+  for arg in "${words[@]:1}"; do
+    case $arg in
+      ORDER_FIRST_FAIL=*) ;;
+      TB_ONLY=*) [ -n "$logs" ] && grep -Eq "^PASS ${arg#TB_ONLY=}( |$)" "$logs/${arg#TB_ONLY=}.result" 2>/dev/null || return 1 ;;
+      *) return 1 ;;
+    esac
+  done
+}
+
 # every catching test must pass on the unchanged tree first, in its own build folder, whose
 # binaries make test has already built in a CI run
 mkdir -p "$out/base"
 failed=0
 while read -r target; do
+  if base_passed "$target"; then
+    echo "mutants: '$target' passed in make test of this tree"
+    continue
+  fi
   # shellcheck disable=SC2086
   if ! timeout "$limit" make --no-print-directory $target > "$out/base/${target// /_}.log" 2>&1; then
     echo "mutants: '$target' fails without a mutant, see $out/base/${target// /_}.log"
