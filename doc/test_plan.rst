@@ -260,7 +260,7 @@ Cover points
      - ``sigma_range``
      - ``make test-top``
 
-These cover points are reached by each test's stimulus, which the test checks, and not counted by a coverage tool. There is no ``make coverage`` target, so the line and branch coverage that the requirements set (90%) is not measured.
+These cover points are reached by each test's stimulus, which the test checks. ``make coverage`` counts the points listed in ``dv/tests/cases/cover_points.txt`` (see Code coverage).
 
 Randomized traffic
 ------------------
@@ -273,10 +273,34 @@ Every output beat is compared with the model, and the model's own errors end the
 
 The cases in ``dv/tests/cases/top_impl.txt`` are seeds from a local sweep of 400 seeds (300 of 8 slots, 100 of 16). The sweep found two faults of ``s_axis_rx`` between slots, both fixed: a start-of-slot beat lost when a slot with no uplink symbols became active, and an early start-of-slot beat of a mixed slot that the model took as data. ``random_traffic_2_held_sos``, ``random_traffic_3_shifted_llr`` and ``random_traffic_1_mixed_early_rx`` keep their shortest seeds.
 
+Code coverage
+-------------
+
+Every Verilator build of ``make test`` counts lines, branch arms and cover properties (``--coverage-line --coverage-user``), and every test run writes its own counts and the names of the cover points it hit under ``build/coverage``. ``make coverage`` runs the tests, merges the counts of every unit and top-level test run and reports them per unit. The check fails when a unit has less than 90 % of its line and branch points hit, or when a point listed in ``dv/tests/cases/cover_points.txt`` has no hit, either from the harness's ``cover_hit`` or from an SV cover property of the same name (with dots written as underscores). A unit or cover point listed in ``dv/tests/known_issues.txt`` under the target ``coverage`` is reported and does not fail the check. A point that no stimulus can reach is excluded by file and line in ``dv/cover/exclusions.txt``, with its reason, and an exclusion that matches no point fails the check.
+
+A point counts once per source location, so it is hit when any instance in any configuration or bench hit it. Each RTL file is attributed to a group:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Files
+   * - ``common``
+     - ``ilm_pkg``, ``ilm_skid``, ``ilm_fifo``, ``ilm_ram_sp``, ``ilm_ram_1r1w``, ``ilm_coef_entries``, ``ilm_coef_cache``
+   * - ``ilm_top``
+     - ``ilm_top``, ``ilm_rst_sync``, ``ilm_rsqrt``, ``ilm_rsqrt_table``, ``ilm_qr_route``, ``ilm_ws_merge``
+   * - each other unit
+     - the unit's own file and every file whose name begins with the unit's name and an underscore (``ilm_io_frame`` belongs to ``ilm_io``)
+
+The report is ``build/coverage/report/report.md``. The points not hit are listed per group in ``build/coverage/report/GROUP.txt``, and ``build/coverage/report/annotated`` holds the annotated sources.
+
+Toggle coverage is not counted, because in one hand-run build of the list-detector bench at the implementation configuration (seed 4) it made the compile 1.7 times and the run 5 times as long as without coverage, against 1.2 and 1.6 times for the line and cover-property counts. A build from clean with ``COVERAGE_FLAGS=--coverage`` adds the toggle counts, which the report gives per group without a limit. The simulations of the formal properties (``make formal``) are built without coverage and are not counted.
+
 Gaps
 ----
 
-* Line and branch coverage is not measured, and the cover points above are not counted by a tool.
+* Toggle coverage is not measured in CI (see Code coverage).
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
 * The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.

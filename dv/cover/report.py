@@ -133,7 +133,11 @@ def main():
             handle.writelines(f"not hit {hole}\n" for hole in holes[unit])
 
     # cover points from the harness count files, and from SV cover properties of the same name
-    listed = [name for name, _ in read_list(args.cover_list, 2)]
+    listed = []
+    if os.path.exists(args.cover_list):
+        listed = [name for name, _ in read_list(args.cover_list, 2)]
+    else:
+        failures.append(f"cover point list {args.cover_list} is missing")
     hits = collections.Counter()
     files = sorted(glob.glob(os.path.join(args.points, "**", "*.txt"), recursive=True))
     for path in files:
