@@ -251,7 +251,7 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
 
 A short last group of 2 or 3 PRBs cannot occur and is not in the list. The reference configuration's 273 PRBs leave a last group of one PRB for group sizes 2 and 4, and the implementation configuration's 24 PRBs divide by every group size.
 
-In one run of the tests of ``dv/tests/cases/top_impl.txt``, each test with its own ``ILM_COVER_FILE`` and the counts summed outside the repository, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. No make target sums the files yet, and line and branch coverage of the RTL is not measured.
+``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one run of the tests of ``dv/tests/cases/top_impl.txt`` outside that target, each test with its own ``ILM_COVER_FILE`` and the counts summed by hand, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached.
 
 Directed cases
 --------------
@@ -331,10 +331,34 @@ Every output beat is compared with the model, and the model's own errors end the
 
 The cases in ``dv/tests/cases/top_impl.txt`` are seeds from a local sweep of 400 seeds (300 of 8 slots, 100 of 16). The sweep found two faults of ``s_axis_rx`` between slots, both fixed: a start-of-slot beat lost when a slot with no uplink symbols became active, and an early start-of-slot beat of a mixed slot that the model took as data. ``random_traffic_2_held_sos``, ``random_traffic_3_shifted_llr`` and ``random_traffic_1_mixed_early_rx`` keep their shortest seeds.
 
+Code coverage
+-------------
+
+Every Verilator build of ``make test`` counts lines, branch arms and cover properties (``--coverage-line --coverage-user``), and every test run writes its own counts and the names of the cover points it hit under ``build/coverage``. ``make coverage`` runs the tests, merges the counts of every unit and top-level test run and reports them per unit. The check fails when a unit has less than 90 % of its line and branch points hit, or when a point listed in ``dv/tests/cases/cover_points.txt`` has no hit, either from the harness's ``cover_hit`` or from an SV cover property of the same name (with dots written as underscores). A unit or cover point listed in ``dv/tests/known_issues.txt`` under the target ``coverage`` is reported and does not fail the check. A point that no stimulus can reach is excluded by file and line in ``dv/cover/exclusions.txt``, with its reason, and an exclusion that matches no point fails the check.
+
+A point counts once per source location, so it is hit when any instance in any configuration or bench hit it. Each RTL file is attributed to a group:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Group
+     - Files
+   * - ``common``
+     - ``ilm_pkg``, ``ilm_skid``, ``ilm_fifo``, ``ilm_ram_sp``, ``ilm_ram_1r1w``, ``ilm_coef_entries``, ``ilm_coef_cache``
+   * - ``ilm_top``
+     - ``ilm_top``, ``ilm_rst_sync``, ``ilm_rsqrt``, ``ilm_rsqrt_table``, ``ilm_qr_route``, ``ilm_ws_merge``
+   * - each other unit
+     - the unit's own file and every file whose name begins with the unit's name and an underscore (``ilm_io_frame`` belongs to ``ilm_io``)
+
+The report is ``build/coverage/report/report.md``. The points not hit are listed per group in ``build/coverage/report/GROUP.txt``, and ``build/coverage/report/annotated`` holds the annotated sources.
+
+Toggle coverage is not counted, because in one hand-run build of the list-detector bench at the implementation configuration (seed 4) it made the compile 1.7 times and the run 5 times as long as without coverage, against 1.2 and 1.6 times for the line and cover-property counts. A build from clean with ``COVERAGE_FLAGS=--coverage`` adds the toggle counts, which the report gives per group without a limit. The simulations of the formal properties (``make formal``) are built without coverage and are not counted.
+
 Gaps
 ----
 
-* Line and branch coverage of the RTL is not measured. The cover points are counted by the harness, but no make target adds up the counts of a run or fails on a missed point.
+* Toggle coverage is not measured in CI (see Code coverage).
 * The model has no job timing, so ``swap_held_by_pending_jobs`` counts a swap held back while the pending slot's estimates are still arriving, not while its jobs compute.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.

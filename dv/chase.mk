@@ -6,7 +6,7 @@ CHASE_DEPS := $(CHASE_TB) $(CHASE_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
 
 # -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
-CHASE_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
+CHASE_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
 	--top-module ilm_chase_tb -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -27,7 +27,7 @@ $(CHASE_BUILD)/impl/Vilm_chase_tb: $(CHASE_DEPS)
 		--Mdir $(CHASE_BUILD)/impl/obj -o ../Vilm_chase_tb >$(CHASE_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(CHASE_BUILD)/impl/build.log; exit 1; }
 
-test-chase: $(CHASE_BUILD)/ref/Vilm_chase_tb $(CHASE_BUILD)/impl/Vilm_chase_tb
+test-chase: $(if $(FIRST_FAIL),,$(CHASE_BUILD)/ref/Vilm_chase_tb $(CHASE_BUILD)/impl/Vilm_chase_tb)
 	dv/unit/chase/run.sh $(CHASE_BUILD) $(CHASE_CASES)
 
 # equivalence of ilm_chase with the copy in MUTANT_GOLD, for mutant rows

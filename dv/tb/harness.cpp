@@ -4,6 +4,7 @@
 #include <cinttypes>
 #include <climits>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <sstream>
 
@@ -11,6 +12,7 @@
 #include "cover.h"
 #include "ilm_regs.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace tb {
 
@@ -98,7 +100,12 @@ Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
   forget_state();
 }
 
-Harness::~Harness() { top_->final(); }
+Harness::~Harness() {
+  top_->final();
+#if VM_COVERAGE
+  if (const char* file = std::getenv("ILM_COVERAGE_DAT")) context_->coveragep()->write(file);
+#endif
+}
 
 void Harness::log(const std::string& line) {
   std::printf("[%8" PRIu64 "] %s\n", cycle_, line.c_str());
