@@ -253,6 +253,67 @@ A short last group of 2 or 3 PRBs cannot occur and is not in the list. The refer
 
 ``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one run of the tests of ``dv/tests/cases/top_impl.txt`` outside that target, each test with its own ``ILM_COVER_FILE`` and the counts summed outside the repository, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached.
 
+The line and branch counts of ``make test-top`` alone, from one run of its 80 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Unit
+     - Line and branch points
+     - Hit (%)
+     - Excluded
+   * - ``common``
+     - 121
+     - 100.0
+     - 0
+   * - ``ilm_chase``
+     - 293
+     - 92.8
+     - 0
+   * - ``ilm_io``
+     - 425
+     - 95.8
+     - 0
+   * - ``ilm_llr``
+     - 191
+     - 96.3
+     - 0
+   * - ``ilm_order``
+     - 1242
+     - 94.0
+     - 0
+   * - ``ilm_prec``
+     - 380
+     - 95.5
+     - 0
+   * - ``ilm_qr``
+     - 447
+     - 96.6
+     - 0
+   * - ``ilm_regs``
+     - 105
+     - 98.1
+     - 0
+   * - ``ilm_sched``
+     - 201
+     - 100.0
+     - 0
+   * - ``ilm_sfa``
+     - 159
+     - 96.2
+     - 0
+   * - ``ilm_top``
+     - 1098
+     - 100.0
+     - 0
+   * - ``ilm_wstore``
+     - 55
+     - 100.0
+     - 8
+
+Verilator counts no ``return`` inside a function, so the arms of a case that returns from a function read as never hit even where the function is called on every cycle. The eight excluded lines of ``ilm_wstore`` are such arms, and the same effect lowers the figures of ``ilm_chase``, ``ilm_llr`` and others, whose level and sign functions have the same form.
+
 Directed cases
 --------------
 
