@@ -251,7 +251,7 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
 
 A short last group of 2 or 3 PRBs cannot occur and is not in the list. The reference configuration's 273 PRBs leave a last group of one PRB for group sizes 2 and 4, and the implementation configuration's 24 PRBs divide by every group size.
 
-``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one run of the tests of ``dv/tests/cases/top_impl.txt`` outside that target, each test with its own ``ILM_COVER_FILE`` and the counts summed outside the repository, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached.
+``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one run of the tests of ``dv/tests/cases/top_impl.txt`` outside that target, each test with its own ``ILM_COVER_FILE`` and the counts summed outside the repository, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. ``ref_mode_layers`` itself has not been run.
 
 The line and branch counts of ``make test-top`` alone, from one run of its 80 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
 
@@ -420,6 +420,7 @@ Gaps
 ----
 
 * Toggle coverage is not measured in CI (see Code coverage).
+* ``ref_mode_layers``, the only test of five to eight layers in the LMMSE and decision-feedback modes, has not been run, and the thirteen cover points of the reference configuration have not been counted.
 * The model has no job timing, so ``swap_held_by_pending_jobs`` counts a swap held back while the pending slot's estimates are still arriving, not while its jobs compute.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
