@@ -420,7 +420,7 @@ Gaps
 ----
 
 * Toggle coverage is not measured in CI (see Code coverage).
-* ``ref_mode_layers``, the only test of five to eight layers in the LMMSE and decision-feedback modes, has not been run, and the thirteen cover points of the reference configuration have not been counted.
+* ``ref_mode_layers``, which detects every mode at five to eight layers, has not been run, and the thirteen cover points of the reference configuration have not been counted.
 * The model has no job timing, so ``swap_held_by_pending_jobs`` counts a swap held back while the pending slot's estimates are still arriving, not while its jobs compute.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
