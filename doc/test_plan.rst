@@ -232,13 +232,13 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
      - ``full_scale``, ``detect_corners``, ``dl_counters``, ``dl_full_scale``, ``detect_modes``
    * - ``mode_lmmse_layers_1`` to ``mode_lmmse_layers_8``, the same for ``df`` and ``chase``, ``mode_lmmse_qpsk`` to ``mode_lmmse_256qam`` and the same for ``df`` and ``chase``, ``chase_list_one``, ``chase_list_two_to_four``, ``chase_list_five_to_seven``, ``chase_list_eight``
      - The model detects the first vector of an allocation group that is not erased, in that mode with that layer count, modulation or list size. Layer counts 5 to 8 exist only at the reference configuration.
-     - ``detect_modes``, ``detect_weight_order``, ``list_one_equals_df``, ``ref_mode_layers`` (``make test-top-ref``)
+     - ``detect_modes``, ``detect_weight_order``, ``list_one_equals_df``, and ``ref_mode_layers`` (``make test-top-ref``, not run) for five to eight layers
    * - ``tie_qr_sort_ul``, ``tie_qr_sort_dl``, ``tie_post_sort``, ``tie_selection``
      - A step of the sorted QR of a job with nonzero estimates, or of the post-sort, picks a column whose norm another remaining column equals. For the selection, another candidate list layer has the least metric too.
      - ``tied_norms``, ``dl_tied_norms``, ``tied_post_sort_df``, ``tied_post_sort_chase``, ``detect_modes``
    * - ``short_group_1``
      - The model runs the job of a last group of one PRB with a group size of 2 or 4.
-     - ``ref_groups`` (``make test-top-ref``)
+     - ``ref_groups`` (``make test-top-ref``, not run with the counting harness)
    * - ``swap_held_by_pending_jobs``, ``swap_held_by_uplink``, ``swap_held_by_downlink``
      - While a slot is active, exactly one of the three swap conditions held the swap back, and the swap then took place. The model has no job timing, so it counts the pending slot's jobs as outstanding while its estimates are still arriving.
      - ``back_to_back``, ``data_framing``, ``dl_consecutive_scales``, ``dl_sos_at_swap_without_downlink``
