@@ -421,6 +421,7 @@ Gaps
 
 * Toggle coverage is not measured in CI (see Code coverage).
 * ``ref_mode_layers``, which detects every mode at five to eight layers, has not been run, and the thirteen cover points of the reference configuration have not been counted.
+* ``make test-top-init`` compares three initial states for the 12 cases of ``dv/tests/cases/top_init.txt`` only, to keep its run time near two minutes. Every other top-level test runs from one random initial state per run, which shows that it passes from that state but not that its outputs are unchanged.
 * The model has no job timing, so ``swap_held_by_pending_jobs`` counts a swap held back while the pending slot's estimates are still arriving, not while its jobs compute.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
 * The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
