@@ -37,7 +37,7 @@ CoverCounts& counts() {
 }
 
 // constructed before main, so a run with no hit still writes an empty file
-const CoverCounts& early_counts = counts();
+[[maybe_unused]] const CoverCounts& early_counts = counts();
 
 }  // namespace
 
