@@ -251,7 +251,7 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
 
 A short last group of 2 or 3 PRBs cannot occur and is not in the list. The reference configuration's 273 PRBs leave a last group of one PRB for group sizes 2 and 4, and the implementation configuration's 24 PRBs divide by every group size.
 
-``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one run of the tests of ``dv/tests/cases/top_impl.txt`` outside that target, each test with its own ``ILM_COVER_FILE`` and the counts summed outside the repository, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. ``ref_mode_layers`` itself has not been run.
+``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one ``make test-top`` run with the coverage build, whose cover files ``dv/cover/report.py`` checked outside ``make coverage``, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. ``ref_mode_layers`` itself has not been run.
 
 The line and branch counts of ``make test-top`` alone, from one run of its 80 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
 
