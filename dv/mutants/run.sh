@@ -6,19 +6,26 @@ cd "$(dirname "$self")/../.."
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 controls=dv/mutants/controls.tsv
 out=build/mutants
-# each build compiles on every core itself, so half the cores run mutants side by side
+# half the cores run mutants side by side, and each build compiles on two
 jobs=${MUTANT_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
 limit=${MUTANT_TIMEOUT:-1800}
 root=$(pwd)
-# the top-level harness objects do not depend on the RTL, so every mutant links the unchanged tree's
-# an equivalence row proves the copy against the unchanged tree
-shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root"
+# The top-level harness objects do not depend on the RTL, so every mutant links the unchanged
+# tree's. An equivalence row proves the copy against the unchanged tree. A mutant's test stops
+# at its first failing run.
+shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root FIRST_FAIL=1 VERILATOR_JOBS=${VERILATOR_JOBS:-2}"
+
+# every copy compiles through the unchanged tree's ccache, so only the files a mutant changes
+# are compiled again
+if command -v ccache >/dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
+fi
 
 # a compile error prints a column, a runtime check does not
 build_error=': error: |%Error: Exiting due to|%Error(-[A-Z0-9]+)?: [^ :]+:[0-9]+:[0-9]+: |No rule to make target|command not found'
 caught='Assertion failed|%Error: [^ :]+:[0-9]+: |%Fatal: [^ :]+:[0-9]+: |watchdog|\bFAIL|mismatch'
 # harness lines that report a crash, a missing result or the wall-clock limit, none of them a kill
-not_caught='wall-clock|no result|no such test|no \+seed|exception'
+not_caught='wall-clock|no result|no such test|no \+seed|exception|no coverage counts'
 
 unset MAKEFLAGS MFLAGS MAKELEVEL
 
@@ -124,11 +131,32 @@ if [ ${#enabled[@]} -eq 0 ]; then
   exit 0
 fi
 
+# base_passed TARGET succeeds where make test has already passed TARGET on this tree: its marker
+# is newer than every source, and a TB_ONLY test has its own PASS line
+base_passed() {
+  local words arg logs
+  read -ra words <<<"$1"
+  [ -f "build/test/${words[0]}.passed" ] || return 1
+  [ -z "$(find rtl dv include formal -type f -newer "build/test/${words[0]}.passed" -print -quit)" ] || return 1
+  case ${words[0]} in test-top) logs=build/tb/impl/logs ;; test-top-ref) logs=build/tb/ref/logs ;; *) logs= ;; esac
+  for arg in "${words[@]:1}"; do
+    case $arg in
+      ORDER_FIRST_FAIL=*) ;;
+      TB_ONLY=*) [ -n "$logs" ] && grep -Eq "^PASS ${arg#TB_ONLY=}( |$)" "$logs/${arg#TB_ONLY=}.result" 2>/dev/null || return 1 ;;
+      *) return 1 ;;
+    esac
+  done
+}
+
 # every catching test must pass on the unchanged tree first, in its own build folder, whose
 # binaries make test has already built in a CI run
 mkdir -p "$out/base"
 failed=0
 while read -r target; do
+  if base_passed "$target"; then
+    echo "mutants: '$target' passed in make test of this tree"
+    continue
+  fi
   # shellcheck disable=SC2086
   if ! timeout "$limit" make --no-print-directory $target > "$out/base/${target// /_}.log" 2>&1; then
     echo "mutants: '$target' fails without a mutant, see $out/base/${target// /_}.log"

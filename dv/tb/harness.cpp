@@ -2,12 +2,17 @@
 
 #include <algorithm>
 #include <cinttypes>
+#include <climits>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <sstream>
 
 #include "Vilm_top.h"
+#include "cover.h"
 #include "ilm_regs.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 namespace tb {
 
@@ -47,13 +52,28 @@ ilm::cint unpack_sample(uint32_t word) {
   return ilm::cint(int16_t(word & 0xffff), int16_t(word >> 16));
 }
 
-Harness::Harness(uint64_t seed, std::string target)
+Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
     : rng_(seed), seed_(seed), target_(std::move(target)) {
   context_ = std::make_unique<VerilatedContext>();
   context_->fatalOnError(false);
+
+  // Initial flop values are random and differ from run to run unless +verilator+seed+N is given.
+  // The seed is printed so that a run can be replayed.
   context_->randReset(2);
-  context_->randSeed(int(seed % 1000003) + 1);
+  bool seed_given = false;
+  if (argc > 0) {
+    context_->commandArgs(argc, argv);
+    for (int i = 1; i < argc; ++i)
+      if (std::strncmp(argv[i], "+verilator+seed+", 16) == 0) seed_given = true;
+  }
+  if (!seed_given) {
+    std::random_device device;
+    context_->randSeed(std::uniform_int_distribution<int>(1, INT_MAX)(device));
+  }
+  std::printf("initial flop values: +verilator+seed+%d +verilator+rand+reset+%d\n", context_->randSeed(),
+              context_->randReset());
   context_->assertOn(false);
+  ilm::set_cover_hook(cover_hit);
   top_ = std::make_unique<Vilm_top>(context_.get(), "ilm_top");
 #ifdef ILM_TB_REFERENCE
   config_ = ilm::cfg_ref();
@@ -80,7 +100,12 @@ Harness::Harness(uint64_t seed, std::string target)
   forget_state();
 }
 
-Harness::~Harness() { top_->final(); }
+Harness::~Harness() {
+  top_->final();
+#if VM_COVERAGE
+  if (const char* file = std::getenv("ILM_COVERAGE_DAT")) context_->coveragep()->write(file);
+#endif
+}
 
 void Harness::log(const std::string& line) {
   std::printf("[%8" PRIu64 "] %s\n", cycle_, line.c_str());
@@ -109,6 +134,8 @@ void Harness::forget_state() {
   detect_sat_base_ = 0;
   ce_first_ = true;
   irq_check_ = false;
+  irq_seen_set_ = 0;
+  irq_cleared_ = 0;
   llr_check_.reset();
   tx_check_.reset();
   bit_checks_.clear();
@@ -116,7 +143,22 @@ void Harness::forget_state() {
   tx_seen_.clear();
 }
 
+// the state of each input port when a reset lands, past the first reset of the run
+void Harness::cover_reset() {
+  if (released_at_ == 0) return;
+  if (!ce_first_)
+    cover_hit("reset_ce_mid_block");
+  else if (model_->ce_expected())
+    cover_hit("reset_ce_between_blocks");
+  else
+    cover_hit("reset_ce_idle");
+  cover_hit((std::string("reset_rx_") + model_->rx_state()).c_str());
+  cover_hit((std::string("reset_dl_") + model_->dl_state()).c_str());
+}
+
 void Harness::assert_reset() {
+  cover_reset();
+
   // an access in flight is abandoned, as a bus master would on a reset of the block
   apb_state_ = ApbState::Idle;
   apb_request_ = false;
@@ -344,8 +386,16 @@ void Harness::tick() {
     apb_state_ = ApbState::Idle;
     apb_complete(apb_error, apb_rdata);
   }
-  if (llr_fire) llr_accepted(llr_beat);
-  if (tx_fire) tx_accepted(tx_beat);
+  if (llr_fire) {
+    digest(cycle_);
+    for (uint32_t word : llr_payload) digest(word);
+    llr_accepted(llr_beat);
+  }
+  if (tx_fire) {
+    digest(cycle_);
+    for (uint32_t word : tx_payload) digest(word);
+    tx_accepted(tx_beat);
+  }
 
   // idle timeout of the data port, as the block counts it
   if (!reset_asserted_ && idle_timeout_ != 0 && rx_ready && !rx_valid) {
@@ -381,6 +431,14 @@ void Harness::tick() {
          << outstanding_beats() << ")";
     fail(text.str());
   }
+}
+
+void Harness::digest(uint64_t value) {
+  for (int i = 0; i < 8; ++i) {
+    digest_ ^= (value >> (8 * i)) & 0xff;
+    digest_ *= 0x100000001b3ull;
+  }
+  ++digest_items_;
 }
 
 void Harness::run(uint64_t cycles) {
@@ -432,7 +490,9 @@ void Harness::apb_complete(bool error, uint32_t data) {
          " PSLVERR");
   apb_data_ = data;
   if (!apb_write_) {
+    digest(uint64_t(address) << 32 | data);
     if (address == ILM_REG_IRQ_STATUS) {
+      cover_irq_read(data);
       irq_check_ = true;
       irq_check_expected_ = (data & irq_enable_) != 0;
       irq_check_seen_ = irq_;
@@ -455,6 +515,9 @@ void Harness::apb_complete(bool error, uint32_t data) {
     return;
   }
   switch (address) {
+    case ILM_REG_IRQ_STATUS:
+      irq_cleared_ |= apb_wdata_ & irq_seen_set_;
+      break;
     case ILM_REG_IRQ_ENABLE:
       irq_enable_ = apb_wdata_ & ILM_IRQ_ALL;
       irq_enable_written_ = cycle_;
@@ -526,6 +589,25 @@ void Harness::page_write(uint32_t address, uint32_t data) {
 ilm::CommitResult Harness::commit() {
   write(ILM_REG_CTRL, ILM_CTRL_COMMIT);
   return last_commit_;
+}
+
+// A bit counts as cleared by W1C only when it was read set, a 1 was written to it and the next
+// read shows it clear.
+void Harness::cover_irq_read(uint32_t status) {
+  static const char* const names[4] = {"late_job", "overflow", "malformed", "framing"};
+  for (int b = 0; b < 4; ++b) {
+    const uint32_t bit = 1u << b;
+    const std::string name = names[b];
+    if (status & bit) {
+      if ((irq_enable_ & bit) && irq_) cover_hit(("irq_" + name + "_raised").c_str());
+      if (!(irq_enable_ & bit)) cover_hit(("irq_" + name + "_masked").c_str());
+      irq_seen_set_ |= bit;
+    } else if (irq_cleared_ & bit) {
+      cover_hit(("irq_" + name + "_cleared").c_str());
+      irq_seen_set_ &= ~bit;
+    }
+    irq_cleared_ &= ~bit;
+  }
 }
 
 void Harness::expect_irq(uint32_t expected, const std::string& what) {
@@ -689,13 +771,16 @@ void Harness::drain(uint64_t limit) {
 void Harness::check_counters() {
   const uint64_t model_value[4] = {model_->sfa_sat(), model_->llr_clip(), model_->tx_clip(), model_->weight_sat()};
   const char* names[4] = {"SFA_SAT", "LLR_CLIP", "TX_CLIP", "WEIGHT_SAT"};
+  const char* points[4] = {"counter_sfa_sat", "counter_llr_clip", "counter_tx_clip", "counter_weight_sat"};
   for (int i = 0; i < 4; ++i) {
     uint64_t expected = model_value[i] - counter_base_[i];
     if (expected > kCounterMax) expected = kCounterMax;
     expect_register(kCounterBase + 4 * i, uint32_t(expected), names[i]);
+    if (expected > 0) cover_hit(points[i]);
   }
   const uint64_t detect = std::min<uint64_t>(model_->detect_sat() - detect_sat_base_, kCounterMax);
   expect_register(ILM_REG_DETECT_SAT, uint32_t(detect), "DETECT_SAT");
+  if (detect > 0) cover_hit("counter_detect_sat");
 }
 
 void Harness::finish(uint64_t limit) {
@@ -730,6 +815,8 @@ void Harness::finish(uint64_t limit) {
   check_counters();
   log(std::to_string(llr_beats_) + " m_axis_llr beats compared with the model");
   if (tx_beats_) log(std::to_string(tx_beats_) + " m_axis_tx beats compared with the model");
+  std::printf("output digest %s over %" PRIu64 " transfers and reads, cycle %" PRIu64 "\n", hex(digest_).c_str(),
+              digest_items_, cycle_);
 }
 
 }  // namespace tb

@@ -25,7 +25,8 @@ struct Failure : std::runtime_error {
 
 class Harness {
  public:
-  Harness(uint64_t seed, std::string target);
+  // argv may carry +verilator+seed+N and +verilator+rand+reset+N for the initial flop values
+  Harness(uint64_t seed, std::string target, int argc = 0, char** argv = nullptr);
   ~Harness();
 
   const ilm::Config& config() const { return config_; }
@@ -114,6 +115,9 @@ class Harness {
   void tx_accepted(const ilm::TxBeat& beat);
   void match(int ue);
   void match_tx();
+  void digest(uint64_t value);
+  void cover_irq_read(uint32_t status);
+  void cover_reset();
   void page_write(uint32_t address, uint32_t data);
   void forget_state();
 
@@ -187,6 +191,14 @@ class Harness {
 
   uint64_t watchdog_limit_ = 100000;
   uint64_t last_progress_ = 0;
+
+  // IRQ_STATUS bits seen set, and those a W1C was written to since
+  uint32_t irq_seen_set_ = 0;
+  uint32_t irq_cleared_ = 0;
+
+  // every output transfer and APB read, to compare runs from different initial flop values
+  uint64_t digest_ = 0xcbf29ce484222325ull;
+  uint64_t digest_items_ = 0;
 };
 
 // helpers shared by the tests
