@@ -259,7 +259,9 @@ module ilm_formal_bench
   assign write_page_ok = 32'(write_page) < NumPages && write_page_valid == (free_pages != 0) &&
       (!write_page_valid || page_state[write_page] == ILM_PAGE_FREE);
 
-  assign engine_ok = (issuer_state == IssuerWait) == (engine_state != EngineIdle) &&
+  // the request is registered, so the engine starts one cycle after the issuer leaves idle
+  assign engine_ok = (issuer_state == IssuerWait && !commit_req) == (engine_state != EngineIdle) &&
+      (!commit_req || issuer_state == IssuerWait) &&
       issuer_state != IssuerUnused &&
       (engine_state == EngineIdle || engine_state == EngineStart || engine_state == EngineDone ||
        (!engine_overflow && engine_status == ILM_COMMIT_OK)) &&

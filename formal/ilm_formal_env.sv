@@ -77,20 +77,18 @@ module ilm_formal_env
   } commit_state_e;
 
   commit_state_e commit_state;
-  logic          started;
-
-  assign commit_req = started && commit_state == CommitIdle && stim.commit_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started <= 1'b0;
       commit_state <= CommitIdle;
+      commit_req   <= 1'b0;
     end else begin
-      started <= 1'b1;
+      commit_req <= 1'b0;
       case (commit_state)
         CommitIdle: begin
-          if (commit_req) begin
+          if (stim.commit_go) begin
             commit_state <= CommitWait;
+            commit_req   <= 1'b1;
           end
         end
         CommitWait: begin
