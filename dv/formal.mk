@@ -1,7 +1,7 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := handover order route
+FORMAL_PROOFS := handover order route lanes
 FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv \
-	rtl/ilm_skid.sv rtl/ilm_qr_route.sv
+	rtl/ilm_skid.sv rtl/ilm_qr_route.sv rtl/ilm_fifo.sv rtl/ilm_io_ce.sv
 FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_formal_bench.sv
 FORMAL_SEEDS := 1 2 3 4
 FORMAL_CYCLES := 200000

@@ -89,6 +89,24 @@ package ilm_formal_pkg;
   localparam int unsigned RouteStimW = $bits(ilm_formal_route_stim_t);
   localparam int unsigned RouteStimWords = (RouteStimW + 31) / 32;
 
+  // the lane proof: the estimate walk of ilm_io_ce with free ports
+
+  typedef struct packed {
+    logic [1:0]         raw;
+    logic               slot_go;
+    logic               ce_valid;
+    logic [CeUserW-1:0] ce_user;
+    logic               ce_last;
+    logic [AxisW-1:0]   ce_data;
+    ilm_slot_t          slot;
+    ilm_slot_cfg_t      slot_cfg;
+    ilm_alloc_t         alloc;
+    logic [1:0]         ready;
+  } ilm_formal_lanes_stim_t;
+
+  localparam int unsigned LanesStimW = $bits(ilm_formal_lanes_stim_t);
+  localparam int unsigned LanesStimWords = (LanesStimW + 31) / 32;
+
   typedef struct packed {
     logic [15:0] commits;
     logic [15:0] swaps;

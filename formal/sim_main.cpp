@@ -20,9 +20,11 @@ constexpr uint64_t kMinSwaps = 50;
 constexpr uint64_t kMinRetires = 50;
 constexpr uint64_t kMinReads = 50;
 
-// the route proof counts jobs, slots and the jobs of each port in the same four fields
-#ifdef ILM_FORMAL_PROOF_route
+// the route and lane proofs count their own events in the same four fields
+#if defined(ILM_FORMAL_PROOF_route)
 constexpr const char* kNames[4] = {"jobs", "slots", "uplink jobs", "downlink jobs"};
+#elif defined(ILM_FORMAL_PROOF_lanes)
+constexpr const char* kNames[4] = {"jobs", "lane 0 jobs", "lane 1 jobs", "walks"};
 #else
 constexpr const char* kNames[4] = {"commits", "swaps", "retires", "reads"};
 #endif

@@ -447,6 +447,20 @@ module ilm_io_ce
   assert property (@(posedge clk) disable iff (!rst_n)
       state != CE_IDLE && state != CE_ENTER && !finished |-> pending_alloc.layers != '0
       && 32'(pending_alloc.layers) <= Cfg.layers);
+
+  // lane turn
+  logic [QrLaneW-1:0] expected_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_lane <= '0;
+    end else if (ce_valid && ce_ready && ce_beat.last) begin
+      expected_lane <= expected_lane + 1'b1;
+    end
+  end
+
+  ilm_io_ce_lane_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> ce_beat.lane == expected_lane);
   ilm_io_ce_input_stable :
   assume property (@(posedge clk) disable iff (!rst_n)
       s_axis_ce_tvalid && !s_axis_ce_tready |=> s_axis_ce_tvalid && $stable(
