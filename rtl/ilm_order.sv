@@ -925,6 +925,51 @@ module ilm_order
       || ws_write.seq == $past(
       ws_write.seq
   ));
+
+  // jobs leave in header order
+  localparam int unsigned TakenDepth = 16;
+  localparam int unsigned TakenW = $clog2(TakenDepth);
+
+  logic [  SeqW-1:0] taken_seq   [TakenDepth];
+  logic [TakenW-1:0] taken_head;
+  logic [TakenW-1:0] taken_tail;
+  logic [  TakenW:0] taken_count;
+  logic              write_open;
+  logic              write_end;
+
+  assign write_end = ws_write_valid && ws_write_ready && ws_write.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_head  <= '0;
+      taken_tail  <= '0;
+      taken_count <= '0;
+      write_open  <= 1'b0;
+    end else begin
+      if (take_header) begin
+        taken_tail <= taken_tail + 1'b1;
+      end
+      if (write_end) begin
+        taken_head <= taken_head + 1'b1;
+      end
+      taken_count <= taken_count + (TakenW + 1)'(take_header) - (TakenW + 1)'(write_end);
+      if (ws_write_valid && ws_write_ready) begin
+        write_open <= !ws_write.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_header) begin
+      taken_seq[taken_tail] <= qr_word.header.job.seq;
+    end
+  end
+
+  ilm_order_job_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ws_write_valid && !write_open |-> taken_count != '0 && ws_write.seq == taken_seq[taken_head]);
+  ilm_order_job_count :
+  assert property (@(posedge clk) disable iff (!rst_n) taken_count < (TakenW + 1)'(TakenDepth));
 `endif
 
 endmodule
