@@ -498,4 +498,25 @@ module ilm_top
     count_inc.weight_sat = qr_sat_inc + order_sat_inc + prec_sat_inc;
   end
 
+`ifndef SYNTHESIS
+  // refill streams open at the weight store
+
+  // readers that join one record read are granted together and answered by one stream
+  logic [1:0] refills_open;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      refills_open <= '0;
+    end else begin
+      refills_open <= refills_open + 2'(|(ws_req_valid & ws_req_ready))
+          - 2'(|ws_rsp_valid && ws_rsp.last);
+    end
+  end
+
+  // the bank swap takes active_done as proof that no refill of the active slot is outstanding
+  ilm_top_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      active_done |-> ws_req_valid == '0 && refills_open == '0);
+`endif
+
 endmodule
