@@ -33,4 +33,5 @@ else
   reach="bounded to depth $depth only"
 fi
 echo "PASS $proof: $asserts assertions proved, $reach ($engine)"
-grep 'cell \$assert' "$work/run/model/design_prep.il" | sed 's/.*\\/  /' | sort
+grep 'cell \$assert' "$work/run/model/design_prep.il" | sed 's/.*\\//' | sort |
+  while read -r name; do echo "  $name: proved, $reach ($engine)"; done
