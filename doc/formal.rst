@@ -1,7 +1,7 @@
 Formal proofs of bank handover and job retirement
 ==================================================
 
-The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route proof is described after the retirement properties.
+The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The estimate walk of ``ilm_io_ce`` is proved to hand jobs to the QR lanes in turn. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route and lane proofs are described after the retirement properties.
 
 Every property is written twice in its wrapper. Under ``FORMAL`` it is a clocked ``assert property`` of one expression, which Yosys reads. Otherwise it is a concurrent assertion with ``disable iff (!rst_n)``, which runs in a Verilator simulation of the same wrapper along with the units' own assertions.
 
@@ -17,7 +17,7 @@ The units see the rest of the block through ``ilm_formal_env``, which is driven 
    * - Interface
      - Model
    * - ``commit_req``
-     - As ``ilm_regs`` issues it: one pulse, then nothing until ``commit_done`` and one cycle more.
+     - As ``ilm_regs`` issues it. The pulse is registered from a free request bit, so the earliest one comes in the second cycle out of reset, and the next one can follow three cycles after ``commit_done``.
    * - ``desc_rd_data``, ``page_cfg``
      - Any value in every cycle. Three quarters of the values are folded into legal ranges so that simulated commits succeed, and the rest are passed through unchanged.
    * - ``ce_first_beat``
@@ -27,7 +27,7 @@ The units see the rest of the block through ``ilm_formal_env``, which is driven 
    * - Refill requests
      - Any reader, group and region, held until taken, and raised only while an active slot runs.
    * - ``active_done``
-     - High after reset and low from the cycle after a swap. It rises when the active slot finishes, which is allowed only while no refill is requested or streaming, because the slot's last vector has then left the combiner.
+     - High after reset and low from the cycle after a swap. It rises when the active slot finishes, which is allowed only while no refill is requested or streaming.
 
 Properties
 ----------
@@ -89,12 +89,48 @@ The route proof (``ilm_formal_route``) wraps ``ilm_qr_route`` alone, at ``Formal
    * - ``lanes``, ``turn``, ``skids``
      - Lemmas that relate the lane models, the route's turn and current direction, and its skid buffers to the reference.
 
+The lane proof (``ilm_formal_lanes``) wraps ``ilm_io_ce`` alone at ``FormalRouteCfg``. The estimate port, the pending slot and configuration, the allocation entry and ``ce_ready`` are free, under three rules. An estimate beat is held until it is taken, the pending slot changes only in a cycle in which the walk is idle and does not restart, and every allocation has 1 or 2 layers, as the scheduler's descriptor checks give it. Most slots, allocations and block headers are folded into a few PRBs and two tags so that simulated walks end, and one stimulus in four passes them unchanged.
+
+.. list-table:: Lanes (``ilm_formal_lanes``)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``turn``
+     - Every beat offered to the QR lanes carries the lane of a reference counter, which is 0 after reset and moves on with the last beat of each job. Each job therefore goes whole to one lane, and jobs alternate between the lanes from lane 0.
+
 The proofs of the scheduler and weight store also carry the lemmas of ``ilm_formal_bench`` (``pages``, ``write_page``, ``engine``, ``writes``, ``reads`` and ``tags``). They relate the page states, the commit engine, the write pipeline, the read stream and the slot tags, and they make the properties inductive. They are proved, not assumed.
+
+Assumptions
+-----------
+
+The environments and lane models stand for units that are left out of the proofs. Three of the four rules they rely on are written as concurrent assertions at the end of the unit that produces them, so they run in every top-level test, where the harness builds with ``--assert``. Of these only the lane rule is also proved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Rule relied on
+     - Assertion in the RTL
+     - Status
+   * - ``ilm_io`` hands jobs to the QR lanes alternately, from lane 0 after reset
+     - ``ilm_io_ce_lane_turn``
+     - Proved unbounded on ``ilm_io_ce`` (``lanes.sby``, abc pdr), and held in every test of ``make test-top``.
+   * - Each QR lane returns its jobs in the order it received them
+     - none
+     - Not proved. The QR unit test (``make test-qr``) checks in simulation that the lanes and the route release each direction's jobs in sequence order.
+   * - Jobs reach the weight store in sequence order from 0, one sequence number per job
+     - ``ilm_order_job_sequence`` (jobs leave ``ilm_order`` in the order their headers were taken), ``ilm_order_job_order``, ``ilm_ws_merge_in_order``
+     - Simulation only. Together with ``take_order`` of the route proof these give the order at the store, but ``ilm_order`` and ``ilm_prec`` are far too large for SymbiYosys, and no bounded proof of them was attempted. Held in every test of ``make test-top``.
+   * - ``active_done`` is high only while no refill is requested and every accepted refill has delivered its last word
+     - ``ilm_top_done_drained``
+     - Simulation only, because it spans ``ilm_io``, both coefficient caches and the weight store. Held in every test of ``make test-top``.
 
 Results
 -------
 
-Each proof is unbounded, by k-induction with k = 4 (``smtbmc yices``). A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
+The handover, retirement and route proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -127,15 +163,24 @@ Each proof is unbounded, by k-induction with k = 4 (``smtbmc yices``). A timeout
      - 7 and the route's own
      - no failure in 4 seeds of 200,000 cycles
      - ``make formal-sim-route``
+   * - ``lanes.sby``
+     - 1
+     - proved, unbounded
+     - ``make formal-prove-lanes``
+   * - Lane twins in Verilator
+     - 1 and the walk's own
+     - no failure in 4 seeds of 200,000 cycles
+     - ``make formal-sim-lanes``
 
-``make formal`` runs all six. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+``make formal`` runs all eight. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, and for the lanes, 50 jobs on each lane and 50 walks), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+
+One run of ``make formal`` from an empty build folder took 132 CPU-seconds (user and system time, 2 Verilator jobs). The four proofs take about 20 of them, and the four Verilator builds of the twins most of the rest.
 
 Limits
 ------
 
-* Job ordering upstream of the weight store is proved only for ``ilm_qr_route``. The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count, not ``ilm_order`` or ``ilm_prec``. The route proof assumes, through its lane models, that ``ilm_io`` alternates jobs between the lanes from lane 0 and that each lane returns its own jobs in the order it received them. Neither is proved on ``ilm_io_ce`` or ``ilm_qr``, and the QR unit test checks both in simulation.
+* The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count. Upstream of the store only ``ilm_qr_route`` and ``ilm_io_ce`` are proved. The order kept by ``ilm_order`` and the drain rule behind ``active_done`` rest on their assertions in simulation (see Assumptions).
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
-* ``active_done`` is an input. The proofs rely on the drain rule in the environment table and do not check how ``ilm_io`` computes it.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
 * No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached.
 * Yosys defines ``SYNTHESIS``, so the proofs see the RAM wrapper's macro path with the simulation model of ``fakeram7_64x256``, and they do not see the units' own concurrent assertions. The Verilator twins use the flop path and run those assertions.
