@@ -116,16 +116,16 @@ The environments and lane models stand for units that are left out of the proofs
      - Status
    * - ``ilm_io`` hands jobs to the QR lanes alternately, from lane 0 after reset
      - ``ilm_io_ce_lane_turn``
-     - Proved unbounded on ``ilm_io_ce`` (``lanes.sby``, abc pdr), and held in every test of ``make test-top``.
+     - Proved unbounded on ``ilm_io_ce`` (``lanes.sby``, abc pdr), and held in every test of ``make test-top`` and ``make test-top-ref``.
    * - Each QR lane returns its jobs in the order it received them
      - none
      - Not proved. The QR unit test (``make test-qr``) checks in simulation that the lanes and the route release each direction's jobs in sequence order.
    * - Jobs reach the weight store in sequence order from 0, one sequence number per job
      - ``ilm_order_job_sequence`` (jobs leave ``ilm_order`` in the order their headers were taken), ``ilm_order_job_order``, ``ilm_ws_merge_in_order``
-     - Simulation only. Together with ``take_order`` of the route proof these give the order at the store, but ``ilm_order`` and ``ilm_prec`` are far too large for SymbiYosys, and no bounded proof of them was attempted. Held in every test of ``make test-top``.
+     - Simulation only. Together with ``take_order`` of the route proof these give the order at the store, but ``ilm_order`` and ``ilm_prec`` are far too large for SymbiYosys, and no bounded proof of them was attempted. Held in every test of ``make test-top`` and ``make test-top-ref``.
    * - ``active_done`` is high only while no refill is requested and every accepted refill has delivered its last word
      - ``ilm_top_done_drained``
-     - Simulation only, because it spans ``ilm_io``, both coefficient caches and the weight store. Held in every test of ``make test-top``.
+     - Simulation only, because it spans ``ilm_io``, both coefficient caches and the weight store. Held in every test of ``make test-top`` and ``make test-top-ref``.
 
 Results
 -------
