@@ -10,6 +10,9 @@ package ilm_formal_pkg;
       ues: 16,
       qr_lanes: 1,
       order_macs: 4,
+      order_detect_macs: 4,
+      order_select_engines: 3,
+      order_sort_engines: 2,
       prec_macs: 2
   };
 
@@ -52,6 +55,9 @@ package ilm_formal_pkg;
       ues: 16,
       qr_lanes: 2,
       order_macs: 4,
+      order_detect_macs: 4,
+      order_select_engines: 3,
+      order_sort_engines: 2,
       prec_macs: 2
   };
 

@@ -33,8 +33,10 @@ module ilm_order
   localparam int unsigned FWordW = 2 * PortsPerBeat * 2 * PhiW;
   localparam int unsigned QWordW = Layers * 2 * QrW;
   localparam int unsigned RowW = $clog2(Layers);
-  localparam int unsigned Slots = 10;
-  localparam int unsigned SlotW = 4;
+  localparam int unsigned SelectEngines = Cfg.order_select_engines;
+  localparam int unsigned SortEngines = Cfg.order_sort_engines;
+  localparam int unsigned Slots = SelectEngines + SortEngines + 5;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned Entries = Layers * (Layers + 1) / 2;
   localparam int unsigned GramW = 2 * QrW + 1 + PortW;
 
@@ -134,9 +136,9 @@ module ilm_order
 
   // Q1 rows, ten jobs in flight
 
-  // A job keeps its Q1 rows from capture until its filter pass, and up to ten jobs sit between
-  // the two in the detection modes (the job being captured, inverse, correction, three selection
-  // and two post-sort engines, stage and filter).
+  // A job keeps its Q1 rows from capture until its filter pass. In the detection modes one job
+  // can sit in each of capture, inverse, correction, stage, filter and every selection and
+  // post-sort engine, so there is one slot for each.
 
   logic              q_read;
   logic [ PortW-1:0] q_read_port;
@@ -164,12 +166,12 @@ module ilm_order
 
   // multiplier pool
 
-  // At eight layers the selection and post-sort engines keep the base groups busy for about 150
-  // of every 200 cycles in Chase mode, so the pool is doubled there and the LMMSE sections take
-  // the added groups.
-  localparam int unsigned BaseGroups = Cfg.order_macs / Layers;
-  localparam int unsigned ExtraGroups = (Layers > 4) ? BaseGroups : 0;
-  localparam int unsigned PoolGroups = BaseGroups + ExtraGroups;
+  // The detection sections place their rows on the lowest order_detect_macs lanes and the LMMSE
+  // sections take groups from the top. At eight layers the selection and post-sort engines keep
+  // 32 lanes busy for about 150 of every 200 cycles in Chase mode, so the reference configuration
+  // builds 64 lanes to leave the LMMSE sections groups of their own.
+  localparam int unsigned BaseGroups = Cfg.order_detect_macs / Layers;
+  localparam int unsigned PoolGroups = Cfg.order_macs / Layers;
   localparam int unsigned BaseLanes = BaseGroups * Layers;
   localparam int unsigned PoolLanes = PoolGroups * Layers;
   localparam int unsigned PoolAW = 32;
@@ -178,13 +180,13 @@ module ilm_order
   localparam int unsigned PoolTagW = 24;
   localparam int unsigned PoolStage = 0;
   localparam int unsigned PoolSelect = 1;
-  localparam int unsigned PoolSort = 4;
-  localparam int unsigned DetectUsers = 6;
-  localparam int unsigned PoolInverse = 6;
-  localparam int unsigned PoolCorrect = 7;
-  localparam int unsigned PoolFilter = 8;
-  localparam int unsigned PoolGram = 9;
-  localparam int unsigned PoolUsers = 10;
+  localparam int unsigned PoolSort = PoolSelect + SelectEngines;
+  localparam int unsigned DetectUsers = PoolSort + SortEngines;
+  localparam int unsigned PoolInverse = DetectUsers;
+  localparam int unsigned PoolCorrect = DetectUsers + 1;
+  localparam int unsigned PoolFilter = DetectUsers + 2;
+  localparam int unsigned PoolGram = DetectUsers + 3;
+  localparam int unsigned PoolUsers = DetectUsers + 4;
 
   // first group of each LMMSE section, from the top of the pool
   localparam int unsigned InverseGroup = PoolGroups - 1;
@@ -195,8 +197,11 @@ module ilm_order
   localparam int unsigned XiW = 32;
   localparam int unsigned MseW = 33;
 
-  if (PoolGroups < 4) begin : g_pool_size
-    $error("ilm_order needs at least four lane groups in its multiplier pool");
+  if (Cfg.order_macs % Layers != 0 || Cfg.order_detect_macs % Layers != 0) begin : g_pool_groups
+    $error("ilm_order builds its multiplier pool in whole groups of Cfg.layers lanes");
+  end
+  if (PoolGroups < 4 || BaseGroups < 1 || BaseGroups > PoolGroups) begin : g_pool_size
+    $error("ilm_order needs four lane groups, and the detection groups must fit in the pool");
   end
 
   logic [  PoolUsers-1:0]                             pool_req_valid;
@@ -395,9 +400,9 @@ module ilm_order
 
   // requesters: inverse, stage weights, noise level, then the selection and post-sort engines
   localparam int unsigned RsqrtStage = 1;
-  localparam int unsigned RsqrtSelect = 3;
-  localparam int unsigned RsqrtSort = 6;
-  localparam int unsigned RsqrtUsers = 8;
+  localparam int unsigned RsqrtSelect = RsqrtStage + 2;
+  localparam int unsigned RsqrtSort = RsqrtSelect + SelectEngines;
+  localparam int unsigned RsqrtUsers = RsqrtSort + SortEngines;
 
   logic           [RsqrtUsers-1:0] rs_req_valid;
   logic           [RsqrtUsers-1:0] rs_req_ready;
@@ -472,15 +477,13 @@ module ilm_order
       .sat_inc         (cor_sat_inc)
   );
 
-  // list-layer selection and post-sort, two engines each taking every other job
+  // list-layer selection and post-sort engines, taking jobs in turn
 
   // At eight layers a Chase job holds a selection engine for about 500 cycles and a post-sort
-  // engine for about 310, so three selection and two post-sort engines take jobs in turn to keep
-  // one job every 200 cycles.
-  localparam int unsigned SelectEngines = 3;
-  localparam int unsigned SortEngines = 2;
-  localparam int unsigned SelectPickW = $clog2(SelectEngines);
-  localparam int unsigned SortPickW = $clog2(SortEngines);
+  // engine for about 310, so both configurations build three selection and two post-sort engines
+  // to keep one job every 200 cycles.
+  localparam int unsigned SelectPickW = (SelectEngines > 1) ? $clog2(SelectEngines) : 1;
+  localparam int unsigned SortPickW = (SortEngines > 1) ? $clog2(SortEngines) : 1;
 
   logic           [SelectEngines-1:0]                                      sel_e_in_ready;
   logic           [SelectEngines-1:0]                                      sel_e_valid;

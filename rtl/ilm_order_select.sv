@@ -6,7 +6,7 @@ module ilm_order_select
     localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1,
     localparam int unsigned GainW = 25,
     localparam int unsigned RowExpW = 12,
-    localparam int unsigned Slots = Cfg.order_macs / Layers,
+    localparam int unsigned Slots = Cfg.order_detect_macs / Layers,
     localparam int unsigned PoolLanes = Slots * Layers,
     localparam int unsigned PoolAW = 32,
     localparam int unsigned PoolBW = 26,

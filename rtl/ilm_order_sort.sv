@@ -8,7 +8,7 @@ module ilm_order_sort
     localparam int unsigned RowExpW = 12,
     localparam int unsigned MseW = 33,
     localparam int unsigned XiW = 32,
-    localparam int unsigned Slots = Cfg.order_macs / Layers,
+    localparam int unsigned Slots = Cfg.order_detect_macs / Layers,
     localparam int unsigned PoolLanes = Slots * Layers,
     localparam int unsigned PoolAW = 32,
     localparam int unsigned PoolBW = 26,

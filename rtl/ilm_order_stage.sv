@@ -8,7 +8,7 @@ module ilm_order_stage
     localparam int unsigned RowExpW = 12,
     localparam int unsigned MseW = 33,
     localparam int unsigned XiW = 32,
-    localparam int unsigned PoolLanes = (Cfg.order_macs / Layers) * Layers,
+    localparam int unsigned PoolLanes = (Cfg.order_detect_macs / Layers) * Layers,
     localparam int unsigned PoolAW = 32,
     localparam int unsigned PoolBW = 26,
     localparam int unsigned PoolPW = PoolAW + PoolBW + 1,

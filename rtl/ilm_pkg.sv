@@ -9,6 +9,9 @@ package ilm_pkg;
     int unsigned ues;
     int unsigned qr_lanes;
     int unsigned order_macs;
+    int unsigned order_detect_macs;
+    int unsigned order_select_engines;
+    int unsigned order_sort_engines;
     int unsigned prec_macs;
   } ilm_cfg_t;
 
@@ -18,7 +21,10 @@ package ilm_pkg;
       prbs: 273,
       ues: 16,
       qr_lanes: 2,
-      order_macs: 32,
+      order_macs: 64,
+      order_detect_macs: 32,
+      order_select_engines: 3,
+      order_sort_engines: 2,
       prec_macs: 8
   };
   // the reference build leaves this unused, as ILM_CFG_IMPL selects it
@@ -30,6 +36,9 @@ package ilm_pkg;
       ues: 16,
       qr_lanes: 2,
       order_macs: 16,
+      order_detect_macs: 16,
+      order_select_engines: 3,
+      order_sort_engines: 2,
       prec_macs: 4
   };
   /* verilator lint_on UNUSEDPARAM */

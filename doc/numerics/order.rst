@@ -224,7 +224,7 @@ A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``t``, ``τ``,
 Structure and timing
 ~~~~~~~~~~~~~~~~~~~~
 
-The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The sections of the detection modes, described in the next section, sit between the correction and the filter. The Q1 rows are kept in a RAM with ten job slots, so a job's rows stay readable from capture until its filter pass while later jobs are captured.
+The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The sections of the detection modes, described in the next section, sit between the correction and the filter. The Q1 rows are kept in a RAM with one job slot for each section and engine (ten), so a job's rows stay readable from capture until its filter pass while later jobs are captured.
 
 Every section takes its complex products from the shared multiplier pool described under the order unit multiplier pool below. The Gram accumulation covers ``2 Lmax`` entries of ``G`` per grant, so one Q word takes ``ceil((Lmax + 1) / 4)`` grants and Q words are taken at most that often. The correction section multiplies one scalar by one row per grant. It forms ``ζ`` in ``Lmax`` grants, ``H`` in ``Lmax (Lmax + 1) / 2`` grants and ``τ'`` in another ``Lmax (Lmax + 1) / 2``, and drains its pipeline after each pass. The filter takes two rows of ``τ'`` against one port per grant and spans every column, so the full rows of ``τ'`` cost it no grants.
 

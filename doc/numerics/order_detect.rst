@@ -190,9 +190,9 @@ Structure and timing
 
 The detection modes add three sections between the correction and the filter: the list-layer selection, the post-sort and the stage section, which forms the stage weights, filter gains and feedback terms. The correction section writes ``ω`` in place of ``τ'``, and the filter and output sections are shared with LMMSE mode. A job in LMMSE mode passes the new sections in a few cycles, and a decision-feedback job passes the selection likewise.
 
-The new sections draw their complex products from the shared multiplier pool. A selection or post-sort request covers up to ``order_macs / Lmax`` rows of ``Lmax`` products each, and a stage request one row. At ``L = 8`` a Chase job needs about 170 pool requests: about 110 for the selection (the MSE matrix, then per step the pivot reciprocals, coefficients and Schur updates of all candidates), about 40 for the post-sort (norms, dot products, and row updates that carry the feedback row beside the working row) and 17 for the stage section. The coefficient mantissas of the post-sort (``d_j * ι``, 54 by 26 bits) use two multipliers of their own in each post-sort engine, and the stage weights use the weight datapath of the LMMSE section.
+The new sections draw their complex products from the shared multiplier pool. A selection or post-sort request covers up to ``order_detect_macs / Lmax`` rows of ``Lmax`` products each, and a stage request one row. At ``L = 8`` a Chase job needs about 170 pool requests: about 110 for the selection (the MSE matrix, then per step the pivot reciprocals, coefficients and Schur updates of all candidates), about 40 for the post-sort (norms, dot products, and row updates that carry the feedback row beside the working row) and 17 for the stage section. The coefficient mantissas of the post-sort (``d_j * ι``, 54 by 26 bits) use two multipliers of their own in each post-sort engine, and the stage weights use the weight datapath of the LMMSE section.
 
-Each step of the post-sort and of the selection waits on the reciprocal square root of its pivot, so a section's time per job is set by the number of steps rather than by its products. At ``L = 8`` a Chase job holds a selection engine for about 500 cycles and a post-sort engine for about 310. Three selection engines and two post-sort engines therefore take jobs in turn, and leave them in the same turn, so job order holds. The Q1 row store keeps ten jobs, one for every job that can sit between capture and the filter pass.
+Each step of the post-sort and of the selection waits on the reciprocal square root of its pivot, so a section's time per job is set by the number of steps rather than by its products. At ``L = 8`` a Chase job holds a selection engine for about 500 cycles and a post-sort engine for about 310. Three selection engines and two post-sort engines (``order_select_engines`` and ``order_sort_engines``) therefore take jobs in turn, and leave them in the same turn, so job order holds. The Q1 row store keeps one job for every job that can sit between capture and the filter pass, ten with these engine counts.
 
 .. list-table::
    :header-rows: 1

@@ -3,12 +3,39 @@ Order unit multiplier pool
 
 Every complex product of ``ilm_order`` is taken in one pool of complex multipliers (``ilm_order_pool``). Each lane multiplies a 32-bit by a 26-bit complex operand and returns the exact product, with the second operand conjugated where the request asks for it, four cycles after the grant. Products are exact and every sum in this specification is exact, so the numerics do not depend on when a product is taken.
 
-The lanes are arranged in groups of ``Lmax`` lanes. The base pool has ``order_macs / Lmax`` groups (four in both configurations). At ``Lmax = 8`` four more groups are added, so the reference configuration has 64 lanes and the implementation configuration 16. The reason is given under load and schedule.
+The pool has ``order_macs`` lanes in groups of ``Lmax`` lanes. The detection sections place their rows on the lowest ``order_detect_macs`` lanes, and the LMMSE sections take their groups from the top of the pool. The configuration fields set every count of the unit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Field
+     - Reference
+     - Implementation
+     - Sets
+   * - ``order_macs``
+     - 64
+     - 16
+     - Pool lanes
+   * - ``order_detect_macs``
+     - 32
+     - 16
+     - Lanes of the selection, post-sort and stage requests
+   * - ``order_select_engines``
+     - 3
+     - 3
+     - Selection engines
+   * - ``order_sort_engines``
+     - 2
+     - 2
+     - Post-sort engines
+
+The pool then has ``order_select_engines + order_sort_engines + 5`` requesters and the Q1 row store as many job slots. At ``Lmax = 4`` both lane counts are 16, so all sections share the same four groups. At ``Lmax = 8`` the reference configuration builds twice the detection lanes. The reason is given under load and schedule.
 
 Grants
 ~~~~~~
 
-Each requester uses a fixed set of groups. Every cycle the pool walks the requesters in turn, starting after the first one granted in the previous cycle, and grants every request whose groups are all still free. Requesters on disjoint groups therefore share a cycle. An LMMSE section holds its request until it is granted, counts its pipeline stages from the grant and reads its products from its own groups. The detection sections get a tag back with their products. No request waits longer than one round of the ten requesters.
+Each requester uses a fixed set of groups. Every cycle the pool walks the requesters in turn, starting after the first one granted in the previous cycle, and grants every request whose groups are all still free. Requesters on disjoint groups therefore share a cycle. An LMMSE section holds its request until it is granted, counts its pipeline stages from the grant and reads its products from its own groups. The detection sections get a tag back with their products. No request waits longer than one round of the requesters (ten in both configurations).
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +130,7 @@ Every grant of the selection and post-sort holds all four base groups, and a sta
 Load and schedule
 ~~~~~~~~~~~~~~~~~
 
-A job interval of 200 cycles offers 200 grants to each group. At ``L = 8`` in Chase mode the selection and post-sort engines hold every base group for about 150 grants per job, and the LMMSE sections need 564 group grants per job (Gram 192, inverse 36, correction 80, filter 256). Both together exceed the 800 group grants of four groups, so the LMMSE sections take four added groups there. The filter holds its two groups for 128 grants and the Gram accumulation its two for 96, which leaves room for the inverse (36) and the correction (80) beside the Gram accumulation. At ``L = 4`` every section fits in the four base groups.
+A job interval of 200 cycles offers 200 grants to each group. At ``L = 8`` in Chase mode the selection and post-sort engines hold every base group for about 150 grants per job, and the LMMSE sections need 564 group grants per job (Gram 192, inverse 36, correction 80, filter 256). Both together exceed the 800 group grants of four groups, so the LMMSE sections take four groups above the detection lanes there. The filter holds its two groups for 128 grants and the Gram accumulation its two for 96, which leaves room for the inverse (36) and the correction (80) beside the Gram accumulation. At ``L = 4`` every section fits in the four base groups.
 
 The sections are not given fixed cycles within the interval. Their times per job vary with the mode, the layer count and, in the selection and post-sort, with the data, and the sections of one job and of the jobs around it overlap. Arbitration is therefore done per cycle over fixed groups.
 
@@ -136,4 +163,4 @@ Multipliers
      - 4 of 54 by 25 bits
      - 4 of 53 by 25 bits
 
-The specification's limit is ``order_macs`` complex multipliers, 32 in the reference and 16 in the implementation configuration. The reference configuration exceeds it by the four added groups.
+The specification's limit is 32 complex multipliers in the reference and 16 in the implementation configuration. The implementation configuration meets it. The reference configuration builds 64 (``order_macs``) and misses it by the four groups above the detection lanes.
