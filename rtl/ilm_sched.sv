@@ -340,8 +340,32 @@ module ilm_sched
     return slot;
   endfunction
 
+  // active slot settings
+
+  // active_cfg is registered so that it leaves the unit at clock-to-q. It loads the page that is
+  // active in the next cycle, which equals page_cfg[active_page] whenever a slot is active,
+  // because an active or pending page is never written.
+  localparam ilm_slot_cfg_t ActiveCfgReset = '{
+      symbol_map: '0,
+      group_code: '0,
+      sigma_mant: '0,
+      sigma_exp: '0,
+      alpha_mant: '0,
+      alpha_exp: '0,
+      llr_scale: LlrScaleReset,
+      dl_scale: DlScaleReset,
+      power_limit: PowerLimitReset
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_cfg <= ActiveCfgReset;
+    end else begin
+      active_cfg <= page_cfg[next_active_page];
+    end
+  end
+
   assign pending_cfg = page_cfg[pending_page];
-  assign active_cfg = page_cfg[active_page];
   assign pending_slot = slot_view(
       pending_valid,
       pending_page,
@@ -432,6 +456,9 @@ module ilm_sched
   assert property (@(posedge clk) disable iff (!rst_n) ce_first_beat |-> pending_valid && !timed);
   ilm_sched_clear_one_page :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(page_clear));
+  ilm_sched_active_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_valid |-> active_cfg == page_cfg[active_page]);
 `endif
 
 endmodule
