@@ -345,22 +345,22 @@ module ilm_order
 
   // inverse and weights
 
-  logic                                                rsqrt_req_valid;
-  logic                                                rsqrt_req_ready;
-  ilm_rsqrt_req_t                                      rsqrt_req;
-  logic                                                rsqrt_rsp_valid;
-  ilm_rsqrt_rsp_t                                      rsqrt_rsp;
-  logic                                                inv_valid;
-  logic                                                inv_ready;
-  ilm_qr_header_t                                      inv_header;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] inv_tau;
-  logic           [Layers-1:0][RowExpW-1:0]            inv_tau_exp;
-  logic           [Layers-1:0][  GainW-1:0]            inv_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            inv_row_exp;
-  logic           [Layers-1:0]                         inv_live;
-  logic           [Layers-1:0][       15:0]            inv_weight_mant;
-  logic           [Layers-1:0][        5:0]            inv_weight_shift;
-  logic           [  IncW-1:0]                         inv_sat_inc;
+  logic                                                    rsqrt_req_valid;
+  logic                                                    rsqrt_req_ready;
+  ilm_rsqrt_req_t                                          rsqrt_req;
+  logic                                                    rsqrt_rsp_valid;
+  ilm_rsqrt_rsp_t                                          rsqrt_rsp;
+  logic                                                    inv_valid;
+  logic                                                    inv_ready;
+  ilm_qr_header_t                                          inv_header;
+  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] inv_tau;
+  logic           [Layers-1:0][    RowExpW-1:0]            inv_tau_exp;
+  logic           [Layers-1:0][      GainW-1:0]            inv_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]            inv_row_exp;
+  logic           [Layers-1:0]                             inv_live;
+  logic           [Layers-1:0][WeightMantW-1:0]            inv_weight_mant;
+  logic           [Layers-1:0][            5:0]            inv_weight_shift;
+  logic           [  IncW-1:0]                             inv_sat_inc;
 
   ilm_order_inverse #(
       .Cfg(Cfg)
@@ -428,16 +428,16 @@ module ilm_order
 
   // orthogonality correction
 
-  logic                                                cor_valid;
-  logic                                                cor_ready;
-  ilm_qr_header_t                                      cor_header;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] cor_tau;
-  logic           [Layers-1:0][  GainW-1:0]            cor_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            cor_row_exp;
-  logic           [Layers-1:0]                         cor_live;
-  logic           [Layers-1:0][       15:0]            cor_weight_mant;
-  logic           [Layers-1:0][        5:0]            cor_weight_shift;
-  logic           [  IncW-1:0]                         cor_sat_inc;
+  logic                                                    cor_valid;
+  logic                                                    cor_ready;
+  ilm_qr_header_t                                          cor_header;
+  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] cor_tau;
+  logic           [Layers-1:0][      GainW-1:0]            cor_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]            cor_row_exp;
+  logic           [Layers-1:0]                             cor_live;
+  logic           [Layers-1:0][WeightMantW-1:0]            cor_weight_mant;
+  logic           [Layers-1:0][            5:0]            cor_weight_shift;
+  logic           [  IncW-1:0]                             cor_sat_inc;
 
   ilm_order_correct #(
       .Cfg(Cfg)
@@ -485,32 +485,32 @@ module ilm_order
   localparam int unsigned SelectPickW = (SelectEngines > 1) ? $clog2(SelectEngines) : 1;
   localparam int unsigned SortPickW = (SortEngines > 1) ? $clog2(SortEngines) : 1;
 
-  logic           [SelectEngines-1:0]                                      sel_e_in_ready;
-  logic           [SelectEngines-1:0]                                      sel_e_valid;
-  ilm_qr_header_t [SelectEngines-1:0]                                      sel_e_header;
-  logic           [SelectEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] sel_e_rows;
-  logic           [SelectEngines-1:0]                                      sel_e_select_valid;
-  logic           [SelectEngines-1:0][   RowW-1:0]                         sel_e_select;
-  logic           [SelectEngines-1:0][ Layers-1:0][  GainW-1:0]            sel_e_gain;
-  logic           [SelectEngines-1:0][ Layers-1:0][RowExpW-1:0]            sel_e_row_exp;
-  logic           [SelectEngines-1:0][ Layers-1:0]                         sel_e_live;
-  logic           [SelectEngines-1:0][ Layers-1:0][       15:0]            sel_e_weight_mant;
-  logic           [SelectEngines-1:0][ Layers-1:0][        5:0]            sel_e_weight_shift;
-  logic           [SelectEngines-1:0][   IncW-1:0]                         sel_e_sat_inc;
-  logic           [  SelectPickW-1:0]                                      sel_in_pick;
-  logic           [  SelectPickW-1:0]                                      sel_out_pick;
+  logic [SelectEngines-1:0] sel_e_in_ready;
+  logic [SelectEngines-1:0] sel_e_valid;
+  ilm_qr_header_t [SelectEngines-1:0] sel_e_header;
+  logic [SelectEngines-1:0][Layers-1:0][Layers-1:0][2*QrW-1:0] sel_e_rows;
+  logic [SelectEngines-1:0] sel_e_select_valid;
+  logic [SelectEngines-1:0][RowW-1:0] sel_e_select;
+  logic [SelectEngines-1:0][Layers-1:0][GainW-1:0] sel_e_gain;
+  logic [SelectEngines-1:0][Layers-1:0][RowExpW-1:0] sel_e_row_exp;
+  logic [SelectEngines-1:0][Layers-1:0] sel_e_live;
+  logic [SelectEngines-1:0][Layers-1:0][WeightMantW-1:0] sel_e_weight_mant;
+  logic [SelectEngines-1:0][Layers-1:0][5:0] sel_e_weight_shift;
+  logic [SelectEngines-1:0][IncW-1:0] sel_e_sat_inc;
+  logic [SelectPickW-1:0] sel_in_pick;
+  logic [SelectPickW-1:0] sel_out_pick;
 
-  logic                                                                    sel_valid;
-  logic                                                                    sel_ready;
-  ilm_qr_header_t                                                          sel_header;
-  logic           [       Layers-1:0][ Layers-1:0][  2*QrW-1:0]            sel_rows;
-  logic                                                                    sel_select_valid;
-  logic           [         RowW-1:0]                                      sel_select;
-  logic           [       Layers-1:0][  GainW-1:0]                         sel_gain;
-  logic           [       Layers-1:0][RowExpW-1:0]                         sel_row_exp;
-  logic           [       Layers-1:0]                                      sel_live;
-  logic           [       Layers-1:0][       15:0]                         sel_weight_mant;
-  logic           [       Layers-1:0][        5:0]                         sel_weight_shift;
+  logic sel_valid;
+  logic sel_ready;
+  ilm_qr_header_t sel_header;
+  logic [Layers-1:0][Layers-1:0][2*QrW-1:0] sel_rows;
+  logic sel_select_valid;
+  logic [RowW-1:0] sel_select;
+  logic [Layers-1:0][GainW-1:0] sel_gain;
+  logic [Layers-1:0][RowExpW-1:0] sel_row_exp;
+  logic [Layers-1:0] sel_live;
+  logic [Layers-1:0][WeightMantW-1:0] sel_weight_mant;
+  logic [Layers-1:0][5:0] sel_weight_shift;
 
   assign cor_ready = sel_e_in_ready[sel_in_pick];
 
@@ -572,36 +572,36 @@ module ilm_order
   assign sel_weight_mant = sel_e_weight_mant[sel_out_pick];
   assign sel_weight_shift = sel_e_weight_shift[sel_out_pick];
 
-  logic           [SortEngines-1:0]                                      srt_e_in_ready;
-  logic           [SortEngines-1:0]                                      srt_e_valid;
-  ilm_qr_header_t [SortEngines-1:0]                                      srt_e_header;
-  logic           [SortEngines-1:0]                                      srt_e_detect;
-  logic           [SortEngines-1:0]                                      srt_e_singular;
-  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] srt_e_rows;
-  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*XiW-1:0] srt_e_xi;
-  logic           [SortEngines-1:0][ Layers-1:0][   MseW-1:0]            srt_e_mse;
-  logic           [SortEngines-1:0][ Layers-1:0][  GainW-1:0]            srt_e_gain;
-  logic           [SortEngines-1:0][ Layers-1:0][RowExpW-1:0]            srt_e_row_exp;
-  logic           [SortEngines-1:0][ Layers-1:0]                         srt_e_live;
-  logic           [SortEngines-1:0][ Layers-1:0][       15:0]            srt_e_weight_mant;
-  logic           [SortEngines-1:0][ Layers-1:0][        5:0]            srt_e_weight_shift;
-  logic           [SortEngines-1:0][   IncW-1:0]                         srt_e_sat_inc;
-  logic           [  SortPickW-1:0]                                      srt_in_pick;
-  logic           [  SortPickW-1:0]                                      srt_out_pick;
+  logic           [SortEngines-1:0]                                              srt_e_in_ready;
+  logic           [SortEngines-1:0]                                              srt_e_valid;
+  ilm_qr_header_t [SortEngines-1:0]                                              srt_e_header;
+  logic           [SortEngines-1:0]                                              srt_e_detect;
+  logic           [SortEngines-1:0]                                              srt_e_singular;
+  logic           [SortEngines-1:0][     Layers-1:0][     Layers-1:0][2*QrW-1:0] srt_e_rows;
+  logic           [SortEngines-1:0][     Layers-1:0][     Layers-1:0][2*XiW-1:0] srt_e_xi;
+  logic           [SortEngines-1:0][     Layers-1:0][       MseW-1:0]            srt_e_mse;
+  logic           [SortEngines-1:0][     Layers-1:0][      GainW-1:0]            srt_e_gain;
+  logic           [SortEngines-1:0][     Layers-1:0][    RowExpW-1:0]            srt_e_row_exp;
+  logic           [SortEngines-1:0][     Layers-1:0]                             srt_e_live;
+  logic           [SortEngines-1:0][     Layers-1:0][WeightMantW-1:0]            srt_e_weight_mant;
+  logic           [SortEngines-1:0][     Layers-1:0][            5:0]            srt_e_weight_shift;
+  logic           [SortEngines-1:0][       IncW-1:0]                             srt_e_sat_inc;
+  logic           [  SortPickW-1:0]                                              srt_in_pick;
+  logic           [  SortPickW-1:0]                                              srt_out_pick;
 
-  logic                                                                  srt_valid;
-  logic                                                                  srt_ready;
-  ilm_qr_header_t                                                        srt_header;
-  logic                                                                  srt_detect;
-  logic                                                                  srt_singular;
-  logic           [     Layers-1:0][ Layers-1:0][  2*QrW-1:0]            srt_rows;
-  logic           [     Layers-1:0][ Layers-1:0][  2*XiW-1:0]            srt_xi;
-  logic           [     Layers-1:0][   MseW-1:0]                         srt_mse;
-  logic           [     Layers-1:0][  GainW-1:0]                         srt_gain;
-  logic           [     Layers-1:0][RowExpW-1:0]                         srt_row_exp;
-  logic           [     Layers-1:0]                                      srt_live;
-  logic           [     Layers-1:0][       15:0]                         srt_weight_mant;
-  logic           [     Layers-1:0][        5:0]                         srt_weight_shift;
+  logic                                                                          srt_valid;
+  logic                                                                          srt_ready;
+  ilm_qr_header_t                                                                srt_header;
+  logic                                                                          srt_detect;
+  logic                                                                          srt_singular;
+  logic           [     Layers-1:0][     Layers-1:0][      2*QrW-1:0]            srt_rows;
+  logic           [     Layers-1:0][     Layers-1:0][      2*XiW-1:0]            srt_xi;
+  logic           [     Layers-1:0][       MseW-1:0]                             srt_mse;
+  logic           [     Layers-1:0][      GainW-1:0]                             srt_gain;
+  logic           [     Layers-1:0][    RowExpW-1:0]                             srt_row_exp;
+  logic           [     Layers-1:0]                                              srt_live;
+  logic           [     Layers-1:0][WeightMantW-1:0]                             srt_weight_mant;
+  logic           [     Layers-1:0][            5:0]                             srt_weight_shift;
 
   assign sel_ready = srt_e_in_ready[srt_in_pick];
 
@@ -714,18 +714,18 @@ module ilm_order
 
   // stage weights, gains and feedback terms
 
-  logic                                                  stg_valid;
-  logic                                                  stg_ready;
-  ilm_qr_header_t                                        stg_header;
-  logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] stg_rows;
-  logic           [Layers-1:0][  GainW-1:0]              stg_gain;
-  logic           [Layers-1:0][RowExpW-1:0]              stg_row_exp;
-  logic           [Layers-1:0]                           stg_live;
-  logic           [Layers-1:0][       15:0]              stg_weight_mant;
-  logic           [Layers-1:0][        5:0]              stg_weight_shift;
-  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] stg_feedback;
-  logic signed    [  ExpW-1:0]                           stg_feedback_shift;
-  logic           [  IncW-1:0]                           stg_sat_inc;
+  logic                                                      stg_valid;
+  logic                                                      stg_ready;
+  ilm_qr_header_t                                            stg_header;
+  logic           [Layers-1:0][     Layers-1:0][  2*QrW-1:0] stg_rows;
+  logic           [Layers-1:0][      GainW-1:0]              stg_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]              stg_row_exp;
+  logic           [Layers-1:0]                               stg_live;
+  logic           [Layers-1:0][WeightMantW-1:0]              stg_weight_mant;
+  logic           [Layers-1:0][            5:0]              stg_weight_shift;
+  logic           [Layers-1:0][     Layers-1:0][2*CoefW-1:0] stg_feedback;
+  logic signed    [  ExpW-1:0]                               stg_feedback_shift;
+  logic           [  IncW-1:0]                               stg_sat_inc;
 
   ilm_order_stage #(
       .Cfg(Cfg)
@@ -778,22 +778,22 @@ module ilm_order
 
   // filter
 
-  logic                                                        flt_in_valid;
-  logic                                                        flt_in_ready;
-  logic                                                        f_write;
-  logic           [PairW+BlockW-1:0]                           f_write_addr;
-  logic           [      FWordW-1:0]                           f_write_data;
-  logic                                                        f_half;
-  logic                                                        flt_valid;
-  logic                                                        flt_ready;
-  ilm_qr_header_t                                              flt_header;
-  logic           [      Layers-1:0][RowExpW-1:0]              flt_row_exp;
-  logic           [      Layers-1:0][   PhiW-1:0]              flt_row_bits;
-  logic           [      Layers-1:0]                           flt_live;
-  logic           [      Layers-1:0][       15:0]              flt_weight_mant;
-  logic           [      Layers-1:0][        5:0]              flt_weight_shift;
-  logic           [      Layers-1:0][ Layers-1:0][2*CoefW-1:0] flt_feedback;
-  logic signed    [        ExpW-1:0]                           flt_feedback_shift;
+  logic                                                            flt_in_valid;
+  logic                                                            flt_in_ready;
+  logic                                                            f_write;
+  logic           [PairW+BlockW-1:0]                               f_write_addr;
+  logic           [      FWordW-1:0]                               f_write_data;
+  logic                                                            f_half;
+  logic                                                            flt_valid;
+  logic                                                            flt_ready;
+  ilm_qr_header_t                                                  flt_header;
+  logic           [      Layers-1:0][    RowExpW-1:0]              flt_row_exp;
+  logic           [      Layers-1:0][       PhiW-1:0]              flt_row_bits;
+  logic           [      Layers-1:0]                               flt_live;
+  logic           [      Layers-1:0][WeightMantW-1:0]              flt_weight_mant;
+  logic           [      Layers-1:0][            5:0]              flt_weight_shift;
+  logic           [      Layers-1:0][     Layers-1:0][2*CoefW-1:0] flt_feedback;
+  logic signed    [        ExpW-1:0]                               flt_feedback_shift;
 
   // a job enters the filter only once its Q1 rows are all written
   assign flt_in_valid = stg_valid && q_full[q_read_slot];

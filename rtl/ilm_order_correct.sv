@@ -18,16 +18,16 @@ module ilm_order_correct
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                in_valid,
-    output logic                                                in_ready,
-    input  ilm_qr_header_t                                      in_header,
-    input  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] in_tau,
-    input  logic           [Layers-1:0][RowExpW-1:0]            in_tau_exp,
-    input  logic           [Layers-1:0][  GainW-1:0]            in_gain,
-    input  logic           [Layers-1:0][RowExpW-1:0]            in_row_exp,
-    input  logic           [Layers-1:0]                         in_live,
-    input  logic           [Layers-1:0][       15:0]            in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]            in_weight_shift,
+    input  logic                                                    in_valid,
+    output logic                                                    in_ready,
+    input  ilm_qr_header_t                                          in_header,
+    input  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] in_tau,
+    input  logic           [Layers-1:0][    RowExpW-1:0]            in_tau_exp,
+    input  logic           [Layers-1:0][      GainW-1:0]            in_gain,
+    input  logic           [Layers-1:0][    RowExpW-1:0]            in_row_exp,
+    input  logic           [Layers-1:0]                             in_live,
+    input  logic           [Layers-1:0][WeightMantW-1:0]            in_weight_mant,
+    input  logic           [Layers-1:0][            5:0]            in_weight_shift,
 
     output logic                          pool_req_valid,
     input  logic                          pool_req_ready,
@@ -42,15 +42,15 @@ module ilm_order_correct
     output logic                            gram_ready,
     input  logic [Entries-1:0][2*GramW-1:0] gram,
 
-    output logic                                                out_valid,
-    input  logic                                                out_ready,
-    output ilm_qr_header_t                                      out_header,
-    output logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] out_tau,
-    output logic           [Layers-1:0][  GainW-1:0]            out_gain,
-    output logic           [Layers-1:0][RowExpW-1:0]            out_row_exp,
-    output logic           [Layers-1:0]                         out_live,
-    output logic           [Layers-1:0][       15:0]            out_weight_mant,
-    output logic           [Layers-1:0][        5:0]            out_weight_shift,
+    output logic                                                    out_valid,
+    input  logic                                                    out_ready,
+    output ilm_qr_header_t                                          out_header,
+    output logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] out_tau,
+    output logic           [Layers-1:0][      GainW-1:0]            out_gain,
+    output logic           [Layers-1:0][    RowExpW-1:0]            out_row_exp,
+    output logic           [Layers-1:0]                             out_live,
+    output logic           [Layers-1:0][WeightMantW-1:0]            out_weight_mant,
+    output logic           [Layers-1:0][            5:0]            out_weight_shift,
 
     output logic [IncW-1:0] sat_inc
 );
@@ -139,29 +139,29 @@ module ilm_order_correct
 
   // job registers
 
-  ilm_qr_header_t                            hdr;
-  logic                                      singular;
-  qword_t                                    tau_re       [ Layers] [Layers];
-  qword_t                                    tau_im       [ Layers] [Layers];
-  logic signed    [RowExpW-1:0]              tau_exp      [ Layers];
-  logic           [ Layers-1:0][  GainW-1:0] gain;
-  logic           [ Layers-1:0][RowExpW-1:0] row_exp;
-  logic           [ Layers-1:0]              live;
-  logic           [ Layers-1:0][       15:0] weight_mant;
-  logic           [ Layers-1:0][        5:0] weight_shift;
-  logic signed    [  GramW-1:0]              gram_re      [Entries];
-  logic signed    [  GramW-1:0]              gram_im      [Entries];
-  logic                                      gram_full;
+  ilm_qr_header_t                                hdr;
+  logic                                          singular;
+  qword_t                                        tau_re       [ Layers] [Layers];
+  qword_t                                        tau_im       [ Layers] [Layers];
+  logic signed    [RowExpW-1:0]                  tau_exp      [ Layers];
+  logic           [ Layers-1:0][      GainW-1:0] gain;
+  logic           [ Layers-1:0][    RowExpW-1:0] row_exp;
+  logic           [ Layers-1:0]                  live;
+  logic           [ Layers-1:0][WeightMantW-1:0] weight_mant;
+  logic           [ Layers-1:0][            5:0] weight_shift;
+  logic signed    [  GramW-1:0]                  gram_re      [Entries];
+  logic signed    [  GramW-1:0]                  gram_im      [Entries];
+  logic                                          gram_full;
 
   // the work matrix holds zeta until the Hermitian pass, then the corrected rows
-  qword_t                                    work_re      [ Layers] [Layers];
-  qword_t                                    work_im      [ Layers] [Layers];
-  qword_t                                    dmat_re      [ Layers] [Layers];
-  qword_t                                    dmat_im      [ Layers] [Layers];
+  qword_t                                        work_re      [ Layers] [Layers];
+  qword_t                                        work_im      [ Layers] [Layers];
+  qword_t                                        dmat_re      [ Layers] [Layers];
+  qword_t                                        dmat_im      [ Layers] [Layers];
 
   // the detection modes correct the rows of zeta in place of those of tau
-  logic                                      detect;
-  logic                                      quiet;
+  logic                                          detect;
+  logic                                          quiet;
 
   assign detect = hdr.job.mode == ILM_MODE_DF || hdr.job.mode == ILM_MODE_CHASE;
   assign quiet = detect && hdr.sigma == '0;

@@ -23,17 +23,17 @@ module ilm_order_filter
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                  in_valid,
-    output logic                                                  in_ready,
-    input  ilm_qr_header_t                                        in_header,
-    input  logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] in_tau,
-    input  logic           [Layers-1:0][  GainW-1:0]              in_gain,
-    input  logic           [Layers-1:0][RowExpW-1:0]              in_row_exp,
-    input  logic           [Layers-1:0]                           in_live,
-    input  logic           [Layers-1:0][       15:0]              in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]              in_weight_shift,
-    input  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] in_feedback,
-    input  logic signed    [  ExpW-1:0]                           in_feedback_shift,
+    input  logic                                                      in_valid,
+    output logic                                                      in_ready,
+    input  ilm_qr_header_t                                            in_header,
+    input  logic           [Layers-1:0][     Layers-1:0][  2*QrW-1:0] in_tau,
+    input  logic           [Layers-1:0][      GainW-1:0]              in_gain,
+    input  logic           [Layers-1:0][    RowExpW-1:0]              in_row_exp,
+    input  logic           [Layers-1:0]                               in_live,
+    input  logic           [Layers-1:0][WeightMantW-1:0]              in_weight_mant,
+    input  logic           [Layers-1:0][            5:0]              in_weight_shift,
+    input  logic           [Layers-1:0][     Layers-1:0][2*CoefW-1:0] in_feedback,
+    input  logic signed    [  ExpW-1:0]                               in_feedback_shift,
 
     output logic                    q_read,
     output logic [       PortW-1:0] q_read_port,
@@ -53,16 +53,16 @@ module ilm_order_filter
     output logic [PairW+BlockW-1:0] f_write_addr,
     output logic [      FWordW-1:0] f_write_data,
 
-    output logic                                                  out_valid,
-    input  logic                                                  out_ready,
-    output ilm_qr_header_t                                        out_header,
-    output logic           [Layers-1:0][RowExpW-1:0]              out_row_exp,
-    output logic           [Layers-1:0][   PhiW-1:0]              out_row_bits,
-    output logic           [Layers-1:0]                           out_live,
-    output logic           [Layers-1:0][       15:0]              out_weight_mant,
-    output logic           [Layers-1:0][        5:0]              out_weight_shift,
-    output logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] out_feedback,
-    output logic signed    [  ExpW-1:0]                           out_feedback_shift
+    output logic                                                      out_valid,
+    input  logic                                                      out_ready,
+    output ilm_qr_header_t                                            out_header,
+    output logic           [Layers-1:0][    RowExpW-1:0]              out_row_exp,
+    output logic           [Layers-1:0][       PhiW-1:0]              out_row_bits,
+    output logic           [Layers-1:0]                               out_live,
+    output logic           [Layers-1:0][WeightMantW-1:0]              out_weight_mant,
+    output logic           [Layers-1:0][            5:0]              out_weight_shift,
+    output logic           [Layers-1:0][     Layers-1:0][2*CoefW-1:0] out_feedback,
+    output logic signed    [  ExpW-1:0]                               out_feedback_shift
 );
 
   localparam int unsigned TreeLevels = (Layers > 1) ? $clog2(Layers) : 1;
@@ -95,7 +95,7 @@ module ilm_order_filter
   logic [Layers-1:0][Layers-1:0][2*CoefW-1:0] feedback;
   logic signed [ExpW-1:0] feedback_shift;
   logic [Layers-1:0] live;
-  logic [Layers-1:0][15:0] weight_mant;
+  logic [Layers-1:0][WeightMantW-1:0] weight_mant;
   logic [Layers-1:0][5:0] weight_shift;
   logic [Layers-1:0][PhiW-1:0] row_bits;
 

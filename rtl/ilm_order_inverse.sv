@@ -37,16 +37,16 @@ module ilm_order_inverse
     input  logic [Layers-1:0][PoolPW-1:0] pool_rsp_re,
     input  logic [Layers-1:0][PoolPW-1:0] pool_rsp_im,
 
-    output logic                                                out_valid,
-    input  logic                                                out_ready,
-    output ilm_qr_header_t                                      out_header,
-    output logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] out_tau,
-    output logic           [Layers-1:0][RowExpW-1:0]            out_tau_exp,
-    output logic           [Layers-1:0][  GainW-1:0]            out_gain,
-    output logic           [Layers-1:0][RowExpW-1:0]            out_row_exp,
-    output logic           [Layers-1:0]                         out_live,
-    output logic           [Layers-1:0][       15:0]            out_weight_mant,
-    output logic           [Layers-1:0][        5:0]            out_weight_shift,
+    output logic                                                    out_valid,
+    input  logic                                                    out_ready,
+    output ilm_qr_header_t                                          out_header,
+    output logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] out_tau,
+    output logic           [Layers-1:0][    RowExpW-1:0]            out_tau_exp,
+    output logic           [Layers-1:0][      GainW-1:0]            out_gain,
+    output logic           [Layers-1:0][    RowExpW-1:0]            out_row_exp,
+    output logic           [Layers-1:0]                             out_live,
+    output logic           [Layers-1:0][WeightMantW-1:0]            out_weight_mant,
+    output logic           [Layers-1:0][            5:0]            out_weight_shift,
 
     output logic [IncW-1:0] sat_inc
 );
@@ -352,14 +352,14 @@ module ilm_order_inverse
 
   // MSE, LLR weight and row gain
 
-  logic                           weights_done;
-  logic                           weight_clamp;
-  logic [Layers-1:0]              dead;
-  logic [Layers-1:0][        3:0] norm_shift_bus;
-  logic [Layers-1:0][  GainW-1:0] gain;
-  logic [Layers-1:0][RowExpW-1:0] row_exp;
-  logic [Layers-1:0][       15:0] weight_mant;
-  logic [Layers-1:0][        5:0] weight_shift;
+  logic                               weights_done;
+  logic                               weight_clamp;
+  logic [Layers-1:0]                  dead;
+  logic [Layers-1:0][            3:0] norm_shift_bus;
+  logic [Layers-1:0][      GainW-1:0] gain;
+  logic [Layers-1:0][    RowExpW-1:0] row_exp;
+  logic [Layers-1:0][WeightMantW-1:0] weight_mant;
+  logic [Layers-1:0][            5:0] weight_shift;
 
   always_comb begin
     for (int row = 0; row < Layers; row++) begin

@@ -19,16 +19,16 @@ module ilm_order_output
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                  in_valid,
-    output logic                                                  in_ready,
-    input  ilm_qr_header_t                                        in_header,
-    input  logic           [Layers-1:0][RowExpW-1:0]              in_row_exp,
-    input  logic           [Layers-1:0][   PhiW-1:0]              in_row_bits,
-    input  logic           [Layers-1:0]                           in_live,
-    input  logic           [Layers-1:0][       15:0]              in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]              in_weight_shift,
-    input  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] in_feedback,
-    input  logic signed    [  ExpW-1:0]                           in_feedback_shift,
+    input  logic                                                      in_valid,
+    output logic                                                      in_ready,
+    input  ilm_qr_header_t                                            in_header,
+    input  logic           [Layers-1:0][    RowExpW-1:0]              in_row_exp,
+    input  logic           [Layers-1:0][       PhiW-1:0]              in_row_bits,
+    input  logic           [Layers-1:0]                               in_live,
+    input  logic           [Layers-1:0][WeightMantW-1:0]              in_weight_mant,
+    input  logic           [Layers-1:0][            5:0]              in_weight_shift,
+    input  logic           [Layers-1:0][     Layers-1:0][2*CoefW-1:0] in_feedback,
+    input  logic signed    [  ExpW-1:0]                               in_feedback_shift,
 
     output logic                    f_read,
     output logic [PairW+BlockW-1:0] f_read_addr,
@@ -58,26 +58,26 @@ module ilm_order_output
 
   typedef logic signed [PhiW-1:0] phi_t;
 
-  out_state_e                                            state;
+  out_state_e                                                 state;
 
-  logic           [ CountW-1:0]                          fifo_count;
-  logic                                                  o1_valid;
-  logic                                                  o2_valid;
+  logic           [ CountW-1:0]                               fifo_count;
+  logic                                                       o1_valid;
+  logic                                                       o2_valid;
 
   // job registers
 
   // the header travels whole between the sections, and only its job fields and perm are used here
   // verilator lint_off UNUSEDSIGNAL
-  ilm_qr_header_t                                        hdr;
+  ilm_qr_header_t                                             hdr;
   // verilator lint_on UNUSEDSIGNAL
-  logic signed    [RowExpW-1:0]                          row_exp        [Layers];
-  logic           [   PhiW-1:0]                          row_bits       [Layers];
-  logic           [ Layers-1:0]                          live;
-  logic           [ Layers-1:0][      15:0]              weight_mant;
-  logic           [ Layers-1:0][       5:0]              weight_shift;
-  logic           [ Layers-1:0][Layers-1:0][2*CoefW-1:0] feedback;
-  logic signed    [   ExpW-1:0]                          feedback_shift;
-  logic                                                  detect;
+  logic signed    [RowExpW-1:0]                               row_exp        [Layers];
+  logic           [   PhiW-1:0]                               row_bits       [Layers];
+  logic           [ Layers-1:0]                               live;
+  logic           [ Layers-1:0][WeightMantW-1:0]              weight_mant;
+  logic           [ Layers-1:0][            5:0]              weight_shift;
+  logic           [ Layers-1:0][     Layers-1:0][2*CoefW-1:0] feedback;
+  logic signed    [   ExpW-1:0]                               feedback_shift;
+  logic                                                       detect;
 
   assign detect   = hdr.job.mode == ILM_MODE_DF || hdr.job.mode == ILM_MODE_CHASE;
 

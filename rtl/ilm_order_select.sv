@@ -19,15 +19,15 @@ module ilm_order_select
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                in_valid,
-    output logic                                                in_ready,
-    input  ilm_qr_header_t                                      in_header,
-    input  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] in_rows,
-    input  logic           [Layers-1:0][  GainW-1:0]            in_gain,
-    input  logic           [Layers-1:0][RowExpW-1:0]            in_row_exp,
-    input  logic           [Layers-1:0]                         in_live,
-    input  logic           [Layers-1:0][       15:0]            in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]            in_weight_shift,
+    input  logic                                                    in_valid,
+    output logic                                                    in_ready,
+    input  ilm_qr_header_t                                          in_header,
+    input  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] in_rows,
+    input  logic           [Layers-1:0][      GainW-1:0]            in_gain,
+    input  logic           [Layers-1:0][    RowExpW-1:0]            in_row_exp,
+    input  logic           [Layers-1:0]                             in_live,
+    input  logic           [Layers-1:0][WeightMantW-1:0]            in_weight_mant,
+    input  logic           [Layers-1:0][            5:0]            in_weight_shift,
 
     output logic                             pool_req_valid,
     input  logic                             pool_req_ready,
@@ -48,17 +48,17 @@ module ilm_order_select
     input  logic           rsqrt_rsp_valid,
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
 
-    output logic                                                out_valid,
-    input  logic                                                out_ready,
-    output ilm_qr_header_t                                      out_header,
-    output logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] out_rows,
-    output logic                                                out_select_valid,
-    output logic           [  RowW-1:0]                         out_select,
-    output logic           [Layers-1:0][  GainW-1:0]            out_gain,
-    output logic           [Layers-1:0][RowExpW-1:0]            out_row_exp,
-    output logic           [Layers-1:0]                         out_live,
-    output logic           [Layers-1:0][       15:0]            out_weight_mant,
-    output logic           [Layers-1:0][        5:0]            out_weight_shift,
+    output logic                                                    out_valid,
+    input  logic                                                    out_ready,
+    output ilm_qr_header_t                                          out_header,
+    output logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] out_rows,
+    output logic                                                    out_select_valid,
+    output logic           [  RowW-1:0]                             out_select,
+    output logic           [Layers-1:0][      GainW-1:0]            out_gain,
+    output logic           [Layers-1:0][    RowExpW-1:0]            out_row_exp,
+    output logic           [Layers-1:0]                             out_live,
+    output logic           [Layers-1:0][WeightMantW-1:0]            out_weight_mant,
+    output logic           [Layers-1:0][            5:0]            out_weight_shift,
 
     output logic [IncW-1:0] sat_inc
 );
@@ -171,40 +171,40 @@ module ilm_order_select
     return PsiW'(value);
   endfunction
 
-  sel_state_e                                          state;
+  sel_state_e state;
 
   // job registers
 
-  ilm_qr_header_t                                      hdr;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] rows;
-  logic           [Layers-1:0][  GainW-1:0]            pass_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            pass_row_exp;
-  logic           [Layers-1:0]                         pass_live;
-  logic           [Layers-1:0][       15:0]            pass_weight_mant;
-  logic           [Layers-1:0][        5:0]            pass_weight_shift;
-  logic                                                active;
+  ilm_qr_header_t hdr;
+  logic [Layers-1:0][Layers-1:0][2*QrW-1:0] rows;
+  logic [Layers-1:0][GainW-1:0] pass_gain;
+  logic [Layers-1:0][RowExpW-1:0] pass_row_exp;
+  logic [Layers-1:0] pass_live;
+  logic [Layers-1:0][WeightMantW-1:0] pass_weight_mant;
+  logic [Layers-1:0][5:0] pass_weight_shift;
+  logic active;
 
   // candidate k works on its own copy work[k] of the MSE matrix
-  psi_t                                                work_re           [Layers] [Layers] [Layers];
-  psi_t                                                work_im           [Layers] [Layers] [Layers];
-  logic           [Layers-1:0]                         left              [Layers];
-  logic           [  RowW-1:0]                         pivot             [Layers];
-  logic           [  PsiW-1:0]                         metric            [Layers];
-  logic           [   QrW-1:0]                         rsqrt_mant        [Layers];
-  logic signed    [  ExpW-1:0]                         rsqrt_exp         [Layers];
-  logic           [ IotaW-1:0]                         iota              [Layers];
-  logic signed    [ MantW-1:0]                         coef_re           [Layers] [Layers];
-  logic signed    [ MantW-1:0]                         coef_im           [Layers] [Layers];
-  logic           [ShiftW-1:0]                         coef_shift        [Layers] [Layers];
-  logic           [Layers-1:0]                         candidates;
-  logic           [  RowW-1:0]                         step;
-  logic           [ PairW-1:0]                         pair;
-  logic           [  RowW-1:0]                         cand;
-  logic           [Layers-1:0]                         todo;
-  logic           [  RowW-1:0]                         request;
-  logic                                                requests_done;
-  logic           [Layers-1:0]                         answered;
-  logic           [       5:0]                         outstanding;
+  psi_t work_re[Layers][Layers][Layers];
+  psi_t work_im[Layers][Layers][Layers];
+  logic [Layers-1:0] left[Layers];
+  logic [RowW-1:0] pivot[Layers];
+  logic [PsiW-1:0] metric[Layers];
+  logic [QrW-1:0] rsqrt_mant[Layers];
+  logic signed [ExpW-1:0] rsqrt_exp[Layers];
+  logic [IotaW-1:0] iota[Layers];
+  logic signed [MantW-1:0] coef_re[Layers][Layers];
+  logic signed [MantW-1:0] coef_im[Layers][Layers];
+  logic [ShiftW-1:0] coef_shift[Layers][Layers];
+  logic [Layers-1:0] candidates;
+  logic [RowW-1:0] step;
+  logic [PairW-1:0] pair;
+  logic [RowW-1:0] cand;
+  logic [Layers-1:0] todo;
+  logic [RowW-1:0] request;
+  logic requests_done;
+  logic [Layers-1:0] answered;
+  logic [5:0] outstanding;
 
   function automatic logic [Layers-1:0] job_rows(logic [LayerCntW-1:0] layers);
     logic [Layers-1:0] mask;

@@ -21,17 +21,17 @@ module ilm_order_sort
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                in_valid,
-    output logic                                                in_ready,
-    input  ilm_qr_header_t                                      in_header,
-    input  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] in_rows,
-    input  logic                                                in_select_valid,
-    input  logic           [  RowW-1:0]                         in_select,
-    input  logic           [Layers-1:0][  GainW-1:0]            in_gain,
-    input  logic           [Layers-1:0][RowExpW-1:0]            in_row_exp,
-    input  logic           [Layers-1:0]                         in_live,
-    input  logic           [Layers-1:0][       15:0]            in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]            in_weight_shift,
+    input  logic                                                    in_valid,
+    output logic                                                    in_ready,
+    input  ilm_qr_header_t                                          in_header,
+    input  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] in_rows,
+    input  logic                                                    in_select_valid,
+    input  logic           [  RowW-1:0]                             in_select,
+    input  logic           [Layers-1:0][      GainW-1:0]            in_gain,
+    input  logic           [Layers-1:0][    RowExpW-1:0]            in_row_exp,
+    input  logic           [Layers-1:0]                             in_live,
+    input  logic           [Layers-1:0][WeightMantW-1:0]            in_weight_mant,
+    input  logic           [Layers-1:0][            5:0]            in_weight_shift,
 
     output logic                             pool_req_valid,
     input  logic                             pool_req_ready,
@@ -55,19 +55,19 @@ module ilm_order_sort
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic                                                out_valid,
-    input  logic                                                out_ready,
-    output ilm_qr_header_t                                      out_header,
-    output logic                                                out_detect,
-    output logic                                                out_singular,
-    output logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] out_rows,
-    output logic           [Layers-1:0][ Layers-1:0][2*XiW-1:0] out_xi,
-    output logic           [Layers-1:0][   MseW-1:0]            out_mse,
-    output logic           [Layers-1:0][  GainW-1:0]            out_gain,
-    output logic           [Layers-1:0][RowExpW-1:0]            out_row_exp,
-    output logic           [Layers-1:0]                         out_live,
-    output logic           [Layers-1:0][       15:0]            out_weight_mant,
-    output logic           [Layers-1:0][        5:0]            out_weight_shift,
+    output logic                                                    out_valid,
+    input  logic                                                    out_ready,
+    output ilm_qr_header_t                                          out_header,
+    output logic                                                    out_detect,
+    output logic                                                    out_singular,
+    output logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] out_rows,
+    output logic           [Layers-1:0][     Layers-1:0][2*XiW-1:0] out_xi,
+    output logic           [Layers-1:0][       MseW-1:0]            out_mse,
+    output logic           [Layers-1:0][      GainW-1:0]            out_gain,
+    output logic           [Layers-1:0][    RowExpW-1:0]            out_row_exp,
+    output logic           [Layers-1:0]                             out_live,
+    output logic           [Layers-1:0][WeightMantW-1:0]            out_weight_mant,
+    output logic           [Layers-1:0][            5:0]            out_weight_shift,
 
     output logic [IncW-1:0] sat_inc
 );
@@ -122,41 +122,41 @@ module ilm_order_sort
     return length;
   endfunction
 
-  srt_state_e                               state;
+  srt_state_e                                   state;
 
   // job registers
 
-  ilm_qr_header_t                           hdr;
-  logic                                     detect;
-  logic                                     singular;
-  logic                                     select_valid;
-  logic           [  RowW-1:0]              select_row;
-  logic           [Layers-1:0][  GainW-1:0] gain;
-  logic           [Layers-1:0][RowExpW-1:0] row_exp;
-  logic           [Layers-1:0]              live;
-  logic           [Layers-1:0][       15:0] weight_mant;
-  logic           [Layers-1:0][        5:0] weight_shift;
-  qword_t                                   om_re        [Layers] [Layers];
-  qword_t                                   om_im        [Layers] [Layers];
-  xword_t                                   xi_re        [Layers] [Layers];
-  xword_t                                   xi_im        [Layers] [Layers];
-  logic           [ NormW-1:0]              norm         [Layers];
-  logic signed    [  DotW-1:0]              dot_re       [Layers];
-  logic signed    [  DotW-1:0]              dot_im       [Layers];
-  logic signed    [ MantW-1:0]              coef_re      [Layers];
-  logic signed    [ MantW-1:0]              coef_im      [Layers];
-  logic           [ShiftW-1:0]              coef_shift   [Layers];
-  logic           [  RowW-1:0]              pivot        [Layers];
-  logic           [  MseW-1:0]              mse          [Layers];
-  logic           [Layers-1:0]              remaining;
-  logic           [Layers-1:0]              todo;
-  logic           [  RowW-1:0]              step;
-  logic           [  RowW-1:0]              current;
-  logic           [ IotaW-1:0]              iota;
-  logic signed    [  ExpW-1:0]              iota_exp;
-  logic                                     iota_ready;
-  logic                                     rsqrt_wait;
-  logic           [       5:0]              outstanding;
+  ilm_qr_header_t                               hdr;
+  logic                                         detect;
+  logic                                         singular;
+  logic                                         select_valid;
+  logic           [  RowW-1:0]                  select_row;
+  logic           [Layers-1:0][      GainW-1:0] gain;
+  logic           [Layers-1:0][    RowExpW-1:0] row_exp;
+  logic           [Layers-1:0]                  live;
+  logic           [Layers-1:0][WeightMantW-1:0] weight_mant;
+  logic           [Layers-1:0][            5:0] weight_shift;
+  qword_t                                       om_re        [Layers] [Layers];
+  qword_t                                       om_im        [Layers] [Layers];
+  xword_t                                       xi_re        [Layers] [Layers];
+  xword_t                                       xi_im        [Layers] [Layers];
+  logic           [ NormW-1:0]                  norm         [Layers];
+  logic signed    [  DotW-1:0]                  dot_re       [Layers];
+  logic signed    [  DotW-1:0]                  dot_im       [Layers];
+  logic signed    [ MantW-1:0]                  coef_re      [Layers];
+  logic signed    [ MantW-1:0]                  coef_im      [Layers];
+  logic           [ShiftW-1:0]                  coef_shift   [Layers];
+  logic           [  RowW-1:0]                  pivot        [Layers];
+  logic           [  MseW-1:0]                  mse          [Layers];
+  logic           [Layers-1:0]                  remaining;
+  logic           [Layers-1:0]                  todo;
+  logic           [  RowW-1:0]                  step;
+  logic           [  RowW-1:0]                  current;
+  logic           [ IotaW-1:0]                  iota;
+  logic signed    [  ExpW-1:0]                  iota_exp;
+  logic                                         iota_ready;
+  logic                                         rsqrt_wait;
+  logic           [       5:0]                  outstanding;
 
   function automatic logic job_singular(logic [QrW-1:0] sigma, logic [LayerCntW-1:0] layers,
                                         logic [MaxLayers-1:0][ExpW-1:0] inv_r_exp);

@@ -7,6 +7,7 @@ module ilm_order_stage
     localparam int unsigned GainW = 25,
     localparam int unsigned RowExpW = 12,
     localparam int unsigned MseW = 33,
+    localparam int unsigned ModConstW = 24,
     localparam int unsigned XiW = 32,
     localparam int unsigned PoolLanes = (Cfg.order_detect_macs / Layers) * Layers,
     localparam int unsigned PoolAW = 32,
@@ -20,19 +21,19 @@ module ilm_order_stage
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                                                in_valid,
-    output logic                                                in_ready,
-    input  ilm_qr_header_t                                      in_header,
-    input  logic                                                in_detect,
-    input  logic                                                in_singular,
-    input  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] in_rows,
-    input  logic           [Layers-1:0][ Layers-1:0][2*XiW-1:0] in_xi,
-    input  logic           [Layers-1:0][   MseW-1:0]            in_mse,
-    input  logic           [Layers-1:0][  GainW-1:0]            in_gain,
-    input  logic           [Layers-1:0][RowExpW-1:0]            in_row_exp,
-    input  logic           [Layers-1:0]                         in_live,
-    input  logic           [Layers-1:0][       15:0]            in_weight_mant,
-    input  logic           [Layers-1:0][        5:0]            in_weight_shift,
+    input  logic                                                    in_valid,
+    output logic                                                    in_ready,
+    input  ilm_qr_header_t                                          in_header,
+    input  logic                                                    in_detect,
+    input  logic                                                    in_singular,
+    input  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] in_rows,
+    input  logic           [Layers-1:0][     Layers-1:0][2*XiW-1:0] in_xi,
+    input  logic           [Layers-1:0][       MseW-1:0]            in_mse,
+    input  logic           [Layers-1:0][      GainW-1:0]            in_gain,
+    input  logic           [Layers-1:0][    RowExpW-1:0]            in_row_exp,
+    input  logic           [Layers-1:0]                             in_live,
+    input  logic           [Layers-1:0][WeightMantW-1:0]            in_weight_mant,
+    input  logic           [Layers-1:0][            5:0]            in_weight_shift,
 
     output logic                             pool_req_valid,
     input  logic                             pool_req_ready,
@@ -53,22 +54,24 @@ module ilm_order_stage
     input  logic           [1:0] rsqrt_rsp_valid,
     input  ilm_rsqrt_rsp_t       rsqrt_rsp,
 
-    output logic                                                  out_valid,
-    input  logic                                                  out_ready,
-    output ilm_qr_header_t                                        out_header,
-    output logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] out_rows,
-    output logic           [Layers-1:0][  GainW-1:0]              out_gain,
-    output logic           [Layers-1:0][RowExpW-1:0]              out_row_exp,
-    output logic           [Layers-1:0]                           out_live,
-    output logic           [Layers-1:0][       15:0]              out_weight_mant,
-    output logic           [Layers-1:0][        5:0]              out_weight_shift,
-    output logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] out_feedback,
-    output logic signed    [  ExpW-1:0]                           out_feedback_shift,
+    output logic                                                      out_valid,
+    input  logic                                                      out_ready,
+    output ilm_qr_header_t                                            out_header,
+    output logic           [Layers-1:0][     Layers-1:0][  2*QrW-1:0] out_rows,
+    output logic           [Layers-1:0][      GainW-1:0]              out_gain,
+    output logic           [Layers-1:0][    RowExpW-1:0]              out_row_exp,
+    output logic           [Layers-1:0]                               out_live,
+    output logic           [Layers-1:0][WeightMantW-1:0]              out_weight_mant,
+    output logic           [Layers-1:0][            5:0]              out_weight_shift,
+    output logic           [Layers-1:0][     Layers-1:0][2*CoefW-1:0] out_feedback,
+    output logic signed    [  ExpW-1:0]                               out_feedback_shift,
 
     output logic [IncW-1:0] sat_inc
 );
 
   localparam int unsigned EtaW = 32;
+  localparam int unsigned MseFracW = MseW - 1;
+  localparam logic [MseW-1:0] MseOne = {1'b1, MseFracW'(0)};
   localparam int unsigned BitW = 6;
   localparam int unsigned MaxRight = EtaW + 1;
   localparam int unsigned MaxLeft = CoefW + 1;
@@ -91,12 +94,12 @@ module ilm_order_stage
 
   // 1/sqrt(c_M) as J_M * 2^-j_M
 
-  function automatic logic [23:0] inv_const(logic [3:0] code);
+  function automatic logic [ModConstW-1:0] inv_const(logic [3:0] code);
     case (code)
-      ILM_MOD_QPSK: return 24'd11863283;
-      ILM_MOD_QAM16: return 24'd10610843;
-      ILM_MOD_QAM64: return 24'd10355123;
-      default: return 24'd10294030;
+      ILM_MOD_QPSK: return ModConstW'(11863283);
+      ILM_MOD_QAM16: return ModConstW'(10610843);
+      ILM_MOD_QAM64: return ModConstW'(10355123);
+      default: return ModConstW'(10294030);
     endcase
   endfunction
 
@@ -110,12 +113,12 @@ module ilm_order_stage
   endfunction
 
   // 1/c_M as V_M * 2^-v_M
-  function automatic logic [23:0] recip_const(logic [3:0] code);
+  function automatic logic [ModConstW-1:0] recip_const(logic [3:0] code);
     case (code)
-      ILM_MOD_QPSK: return 24'd8388608;
-      ILM_MOD_QAM16: return 24'd13421773;
-      ILM_MOD_QAM64: return 24'd12782641;
-      default: return 24'd12632257;
+      ILM_MOD_QPSK: return ModConstW'(8388608);
+      ILM_MOD_QAM16: return ModConstW'(13421773);
+      ILM_MOD_QAM64: return ModConstW'(12782641);
+      default: return ModConstW'(12632257);
     endcase
   endfunction
 
@@ -145,21 +148,21 @@ module ilm_order_stage
     return EtaW'(wide >>> 24);
   endfunction
 
-  stg_state_e                                          state;
+  stg_state_e                                              state;
 
   // job registers
 
-  ilm_qr_header_t                                      hdr;
-  logic                                                detect;
-  logic                                                singular;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] rows;
-  logic           [Layers-1:0][ Layers-1:0][2*XiW-1:0] xi;
-  logic           [Layers-1:0][   MseW-1:0]            mse;
-  logic           [Layers-1:0][  GainW-1:0]            pass_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            pass_row_exp;
-  logic           [Layers-1:0]                         pass_live;
-  logic           [Layers-1:0][       15:0]            pass_weight_mant;
-  logic           [Layers-1:0][        5:0]            pass_weight_shift;
+  ilm_qr_header_t                                          hdr;
+  logic                                                    detect;
+  logic                                                    singular;
+  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] rows;
+  logic           [Layers-1:0][     Layers-1:0][2*XiW-1:0] xi;
+  logic           [Layers-1:0][       MseW-1:0]            mse;
+  logic           [Layers-1:0][      GainW-1:0]            pass_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]            pass_row_exp;
+  logic           [Layers-1:0]                             pass_live;
+  logic           [Layers-1:0][WeightMantW-1:0]            pass_weight_mant;
+  logic           [Layers-1:0][            5:0]            pass_weight_shift;
 
   assign in_ready = state == STG_IDLE;
 
@@ -184,16 +187,16 @@ module ilm_order_stage
 
   // stage weights and gains from the stage MSE
 
-  logic                           weight_start;
-  logic                           feed_valid;
-  logic [  RowW-1:0]              feed_row;
-  logic                           weights_done;
-  logic [Layers-1:0][  GainW-1:0] stage_gain;
-  logic [Layers-1:0][RowExpW-1:0] stage_row_exp;
-  logic [Layers-1:0][       15:0] stage_weight_mant;
-  logic [Layers-1:0][        5:0] stage_weight_shift;
-  logic [Layers-1:0]              stage_dead;
-  logic                           weight_clamp;
+  logic                               weight_start;
+  logic                               feed_valid;
+  logic [  RowW-1:0]                  feed_row;
+  logic                               weights_done;
+  logic [Layers-1:0][      GainW-1:0] stage_gain;
+  logic [Layers-1:0][    RowExpW-1:0] stage_row_exp;
+  logic [Layers-1:0][WeightMantW-1:0] stage_weight_mant;
+  logic [Layers-1:0][            5:0] stage_weight_shift;
+  logic [Layers-1:0]                  stage_dead;
+  logic                               weight_clamp;
 
   assign weight_start = state == STG_IDLE && in_valid && in_detect && !in_singular;
   assign feed_valid   = state == STG_FEED;
@@ -207,7 +210,7 @@ module ilm_order_stage
       .header          (hdr),
       .singular        (singular),
       .direct          (1'b1),
-      .direct_mse      (LayerCntW'(feed_row) < hdr.job.layers ? mse[feed_row] : 33'h1_0000_0000),
+      .direct_mse      (LayerCntW'(feed_row) < hdr.job.layers ? mse[feed_row] : MseOne),
       .norm_valid      (feed_valid),
       .norm_row        (feed_row),
       .norm_value      ('0),
@@ -247,18 +250,18 @@ module ilm_order_stage
 
   // energy weights v = (1 - MSE) / c_M of the stages, formed while the stage weights are fed
 
-  localparam int unsigned EnergyW = MseW + 24;
+  localparam int unsigned EnergyW = MseW + ModConstW;
 
-  logic [        2:0] energy_valid;
-  logic [   RowW-1:0] energy_row   [     3];
-  logic [   MseW-1:0] energy_a;
-  logic [       23:0] energy_b;
-  logic [EnergyW-1:0] energy_prod;
-  logic [       15:0] energy_mant  [Layers];
-  logic [        5:0] energy_shift [Layers];
+  logic [            2:0] energy_valid;
+  logic [       RowW-1:0] energy_row   [     3];
+  logic [       MseW-1:0] energy_a;
+  logic [  ModConstW-1:0] energy_b;
+  logic [    EnergyW-1:0] energy_prod;
+  logic [WeightMantW-1:0] energy_mant  [Layers];
+  logic [            5:0] energy_shift [Layers];
 
   always_ff @(posedge clk) begin
-    energy_a <= (LayerCntW'(feed_row) < hdr.job.layers) ? MseW'(64'h1_0000_0000) - mse[feed_row] : '0;
+    energy_a <= (LayerCntW'(feed_row) < hdr.job.layers) ? MseOne - mse[feed_row] : '0;
     energy_b <= recip_const(hdr.job.layer_code[hdr.perm[feed_row]]);
     energy_row[0] <= feed_row;
     energy_row[1] <= energy_row[0];
@@ -275,7 +278,7 @@ module ilm_order_stage
 
   ilm_order_mult #(
       .AW     (MseW),
-      .BW     (24),
+      .BW     (ModConstW),
       .ASigned(1'b0),
       .BSigned(1'b0)
   ) u_energy (
@@ -287,26 +290,26 @@ module ilm_order_stage
 
   // the mantissa takes the top 16 bits, rounded, and one bit less if rounding carries out
   always_ff @(posedge clk) begin
-    logic [ 6:0] length;
-    logic [ 6:0] amount;
-    logic [16:0] rounded;
-    logic [ 6:0] shift;
+    logic [6:0] length;
+    logic [6:0] amount;
+    logic [WeightMantW:0] rounded;
+    logic [6:0] shift;
     length = '0;
     for (int pos = 0; pos < EnergyW; pos++) begin
       if (energy_prod[pos]) begin
         length = 7'(pos + 1);
       end
     end
-    amount = (length > 7'd16) ? length - 7'd16 : '0;
-    rounded = 17'(((EnergyW + 1)'(energy_prod)
+    amount = (length > 7'(WeightMantW)) ? length - 7'(WeightMantW) : '0;
+    rounded = (WeightMantW + 1)'(((EnergyW + 1)'(energy_prod)
         + ((amount == '0) ? '0 : (EnergyW + 1)'(1) << (amount - 1'b1))) >> amount);
     shift = 7'd48 + 7'(recip_exp(hdr.job.layer_code[hdr.perm[energy_row[2]]])) - length;
     if (energy_valid[2]) begin
-      if (rounded[16]) begin
-        energy_mant[energy_row[2]]  <= 16'h8000;
+      if (rounded[WeightMantW]) begin
+        energy_mant[energy_row[2]]  <= {1'b1, (WeightMantW - 1)'(0)};
         energy_shift[energy_row[2]] <= 6'(shift - 1'b1);
       end else begin
-        energy_mant[energy_row[2]]  <= 16'(rounded);
+        energy_mant[energy_row[2]]  <= WeightMantW'(rounded);
         energy_shift[energy_row[2]] <= 6'(shift);
       end
     end

@@ -5,7 +5,9 @@ module ilm_order_weight
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned RowW = $clog2(Layers),
     localparam int unsigned GainW = 25,
-    localparam int unsigned RowExpW = 12
+    localparam int unsigned RowExpW = 12,
+    localparam int unsigned MseW = 33,
+    localparam int unsigned NormW = 32
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -20,10 +22,10 @@ module ilm_order_weight
     // verilator lint_on UNUSEDSIGNAL
     input logic                             singular,
     input logic                             direct,
-    input logic           [      32:0]      direct_mse,
+    input logic           [  MseW-1:0]      direct_mse,
     input logic                             norm_valid,
     input logic           [  RowW-1:0]      norm_row,
-    input logic           [      31:0]      norm_value,
+    input logic           [ NormW-1:0]      norm_value,
     input logic           [Layers-1:0][3:0] norm_shift,
     input logic                             request_enable,
 
@@ -33,26 +35,29 @@ module ilm_order_weight
     input  logic           rsqrt_rsp_valid,
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
 
-    output logic                           done,
-    output logic [Layers-1:0][  GainW-1:0] out_gain,
-    output logic [Layers-1:0][RowExpW-1:0] out_row_exp,
-    output logic [Layers-1:0][       15:0] out_weight_mant,
-    output logic [Layers-1:0][        5:0] out_weight_shift,
-    output logic [Layers-1:0]              out_dead,
-    output logic                           clamp
+    output logic                               done,
+    output logic [Layers-1:0][      GainW-1:0] out_gain,
+    output logic [Layers-1:0][    RowExpW-1:0] out_row_exp,
+    output logic [Layers-1:0][WeightMantW-1:0] out_weight_mant,
+    output logic [Layers-1:0][            5:0] out_weight_shift,
+    output logic [Layers-1:0]                  out_dead,
+    output logic                               clamp
 );
 
-  localparam int unsigned MseProdW = 32 + QrW;
-  localparam int unsigned MseW = 33;
+  localparam int unsigned MseProdW = NormW + QrW;
+  localparam int unsigned MseFracW = MseW - 1;
+  localparam int unsigned MseShiftW = 12;
+  localparam int unsigned ModConstW = 24;
+  localparam logic [MseW-1:0] MseOne = {1'b1, MseFracW'(0)};
 
   // modulation constants
 
-  function automatic logic [23:0] gain_const(logic [3:0] code);
+  function automatic logic [ModConstW-1:0] gain_const(logic [3:0] code);
     case (code)
-      ILM_MOD_QPSK: return 24'd11863283;
-      ILM_MOD_QAM16: return 24'd13263554;
-      ILM_MOD_QAM64: return 24'd13591098;
-      default: return 24'd13671758;
+      ILM_MOD_QPSK: return ModConstW'(11863283);
+      ILM_MOD_QAM16: return ModConstW'(13263554);
+      ILM_MOD_QAM64: return ModConstW'(13591098);
+      default: return ModConstW'(13671758);
     endcase
   endfunction
 
@@ -65,12 +70,12 @@ module ilm_order_weight
     endcase
   endfunction
 
-  function automatic logic [23:0] weight_const(logic [3:0] code);
+  function automatic logic [ModConstW-1:0] weight_const(logic [3:0] code);
     case (code)
-      ILM_MOD_QPSK: return 24'd8388608;
-      ILM_MOD_QAM16: return 24'd13421773;
-      ILM_MOD_QAM64: return 24'd12782641;
-      default: return 24'd12632257;
+      ILM_MOD_QPSK: return ModConstW'(8388608);
+      ILM_MOD_QAM16: return ModConstW'(13421773);
+      ILM_MOD_QAM64: return ModConstW'(12782641);
+      default: return ModConstW'(12632257);
     endcase
   endfunction
 
@@ -127,7 +132,7 @@ module ilm_order_weight
   logic                m0_valid;
   logic                m0_sigma;
   logic [    RowW-1:0] m0_row;
-  logic [        31:0] m0_a;
+  logic [   NormW-1:0] m0_a;
   logic [     QrW-1:0] m0_b;
   logic [MseProdW-1:0] mse_prod;
   logic [         1:0] m_valid;
@@ -136,7 +141,7 @@ module ilm_order_weight
 
   always_ff @(posedge clk) begin
     if (sq_start) begin
-      m0_a <= 32'(header.sigma << leading_zeros(header.sigma));
+      m0_a <= NormW'(header.sigma << leading_zeros(header.sigma));
       m0_b <= header.sigma << leading_zeros(header.sigma);
       sigma_lz <= leading_zeros(header.sigma);
     end else begin
@@ -147,7 +152,7 @@ module ilm_order_weight
   end
 
   ilm_order_mult #(
-      .AW(32),
+      .AW(NormW),
       .BW(QrW),
       .ASigned(1'b0),
       .BSigned(1'b0)
@@ -177,24 +182,25 @@ module ilm_order_weight
     m_row[1] <= m_row[0];
   end
 
-  logic signed [11:0] mse_shift;
+  logic signed [MseShiftW-1:0] mse_shift;
   logic [MseW-1:0]    mse_value;
 
   always_comb begin
-    logic signed [11:0] h;
+    logic signed [MseShiftW-1:0] h;
     logic [MseProdW+33:0] wide;
-    h = 12'($signed(header.inv_r_exp[m_row[1]])) - 12'd10 - 12'(norm_shift[m_row[1]]);
-    mse_shift = 12'(2 * sigma_lz) - 2 * h - 12'sd29;
+    h = MseShiftW'($signed(header.inv_r_exp[m_row[1]])) - MseShiftW'(10) -
+        MseShiftW'(norm_shift[m_row[1]]);
+    mse_shift = MseShiftW'(2 * sigma_lz) - 2 * h - MseShiftW'(29);
     if (header.sigma == '0) begin
       wide = '0;
     end else if (mse_shift <= 0) begin
-      wide = (MseProdW + 34)'(mse_prod) << ((mse_shift < -12'sd33) ? 6'd33 : 6'(-mse_shift));
-    end else if (mse_shift > 12'sd60) begin
+      wide = (MseProdW + 34)'(mse_prod) << ((mse_shift < -MseShiftW'(33)) ? 6'd33 : 6'(-mse_shift));
+    end else if (mse_shift > MseShiftW'(60)) begin
       wide = '0;
     end else begin
       wide = ((MseProdW + 34)'(mse_prod) + ((MseProdW + 34)'(1) << (mse_shift - 1))) >> mse_shift;
     end
-    mse_value = (wide > (MseProdW + 34)'(64'h1_0000_0000)) ? MseW'(64'h1_0000_0000) : MseW'(wide);
+    mse_value = (wide > (MseProdW + 34)'(MseOne)) ? MseOne : MseW'(wide);
   end
 
   logic [MseW-1:0] mse[Layers];
@@ -208,11 +214,11 @@ module ilm_order_weight
     end
     if (m_valid[1] && !m_sigma[1] && !direct) begin
       mse[m_row[1]] <= mse_value;
-      one_minus[m_row[1]] <= MseW'(64'h1_0000_0000) - mse_value;
+      one_minus[m_row[1]] <= MseOne - mse_value;
     end
     if (direct && norm_valid) begin
       mse[norm_row] <= direct_mse;
-      one_minus[norm_row] <= MseW'(64'h1_0000_0000) - direct_mse;
+      one_minus[norm_row] <= MseOne - direct_mse;
     end
   end
 
@@ -341,13 +347,13 @@ module ilm_order_weight
     c9_msb <= msb_index(c_product);
   end
 
-  logic [    15:0] weight_mant       [Layers];
-  logic [     5:0] weight_shift      [Layers];
-  logic            weight_write;
-  logic [    15:0] weight_mant_next;
-  logic [     5:0] weight_shift_next;
-  logic            weight_clamp;
-  logic [RowW-1:0] weight_row;
+  logic [WeightMantW-1:0] weight_mant       [Layers];
+  logic [            5:0] weight_shift      [Layers];
+  logic                   weight_write;
+  logic [WeightMantW-1:0] weight_mant_next;
+  logic [            5:0] weight_shift_next;
+  logic                   weight_clamp;
+  logic [       RowW-1:0] weight_row;
 
   assign weight_write = c_valid[9] && !c_tag[9][0];
   assign weight_row   = RowW'(c_tag[9] >> 1);
@@ -362,7 +368,7 @@ module ilm_order_weight
     amount = '0;
     rounded = '0;
     weight_clamp = 1'b0;
-    weight_mant_next = 16'hffff;
+    weight_mant_next = '1;
     weight_shift_next = '0;
     if (first_shift < 0) begin
       weight_clamp = 1'b1;
@@ -379,13 +385,13 @@ module ilm_order_weight
         amount = 7'(right);
       end
       rounded = ((MseW + QrW + 2)'(c9_product) + ((MseW + QrW + 2)'(1) << (amount - 1'b1))) >> amount;
-      if (rounded < (MseW + QrW + 2)'(1 << 16)) begin
-        weight_mant_next  = 16'(rounded);
+      if (rounded < (MseW + QrW + 2)'(1) << WeightMantW) begin
+        weight_mant_next  = WeightMantW'(rounded);
         weight_shift_next = 6'(first_shift);
       end else if (first_shift == 0) begin
         weight_clamp = 1'b1;
       end else begin
-        weight_mant_next  = 16'h8000;
+        weight_mant_next  = {1'b1, (WeightMantW - 1)'(0)};
         weight_shift_next = 6'(first_shift - 1);
       end
     end

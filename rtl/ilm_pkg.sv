@@ -87,6 +87,15 @@ package ilm_pkg;
   localparam int unsigned DeadlineW = 24;
   localparam int unsigned TimeoutW = 24;
 
+  // slot settings and layer records
+  localparam int unsigned SlotMantW = 16;
+  localparam int unsigned WeightMantW = 16;
+  localparam int unsigned LlrScaleW = 12;
+  localparam int unsigned DlScaleW = 16;
+  localparam int unsigned PowerLimitW = 16;
+  localparam int unsigned LlrTotalW = 24;
+  localparam int unsigned OmegaW = 32;
+
   // each derived size reads only some fields of the configuration
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned beats_per_vector(ilm_cfg_t cfg);
@@ -241,20 +250,20 @@ package ilm_pkg;
   typedef struct packed {
     logic [NumSymbols-1:0][1:0] symbol_map;
     logic [1:0]  group_code;
-    logic [15:0] sigma_mant;
-    logic [5:0]  sigma_exp;
-    logic [15:0] alpha_mant;
-    logic [5:0]  alpha_exp;
-    logic [11:0] llr_scale;
-    logic [15:0] dl_scale;
-    logic [15:0] power_limit;
+    logic [SlotMantW-1:0]       sigma_mant;
+    logic [5:0]             sigma_exp;
+    logic [SlotMantW-1:0]       alpha_mant;
+    logic [5:0]             alpha_exp;
+    logic [LlrScaleW-1:0]   llr_scale;
+    logic [DlScaleW-1:0]    dl_scale;
+    logic [PowerLimitW-1:0] power_limit;
   } ilm_slot_cfg_t;
 
-  localparam logic [11:0] LlrScaleReset = 12'd256;
-  localparam logic [15:0] DlScaleReset = 16'd32768;
-  localparam logic [15:0] PowerLimitReset = 16'hffff;
-  localparam logic [DeadlineW-1:0] DeadlineReset = 24'd64000;
-  localparam logic [TimeoutW-1:0] IdleTimeoutReset = 24'd368640;
+  localparam logic [LlrScaleW-1:0] LlrScaleReset = LlrScaleW'(256);
+  localparam logic [DlScaleW-1:0] DlScaleReset = DlScaleW'(32768);
+  localparam logic [PowerLimitW-1:0] PowerLimitReset = '1;
+  localparam logic [DeadlineW-1:0] DeadlineReset = DeadlineW'(64000);
+  localparam logic [TimeoutW-1:0] IdleTimeoutReset = TimeoutW'(368640);
 
   // allocation group: the co-scheduled descriptors of one PRB range
 
@@ -288,7 +297,7 @@ package ilm_pkg;
 
   typedef struct packed {
     logic [MaxUes-1:0]             active;
-    logic [MaxUes-1:0][23:0]       llr_total;
+    logic [MaxUes-1:0][LlrTotalW-1:0] llr_total;
   } ilm_ue_totals_t;
 
   // estimate path: ilm_io to a QR lane
@@ -306,7 +315,7 @@ package ilm_pkg;
     logic [3:0]                    list_size;
     logic [MaxLayers-1:0][UeW-1:0] layer_ue;
     logic [MaxLayers-1:0][3:0]     layer_code;
-    logic [15:0]                   sigma_mant;
+    logic [SlotMantW-1:0]              sigma_mant;
     logic [5:0]                    sigma_exp;
   } ilm_job_t;
 
@@ -357,7 +366,7 @@ package ilm_pkg;
     logic [MaxLayers-1:0][LayerW-1:0] perm;
     logic [4:0]                       lambda;
     logic                             singular;
-    logic [31:0]                      omega_or;
+    logic [OmegaW-1:0]                omega_or;
     logic                             bank;
   } ilm_prec_job_t;
 
@@ -395,7 +404,7 @@ package ilm_pkg;
   } ilm_ws_rsp_t;
 
   typedef struct packed {
-    logic [15:0] weight_mant;
+    logic [WeightMantW-1:0] weight_mant;
     logic [5:0]  weight_shift;
     logic [UeW-1:0] ue;
     logic [3:0]  mod_code;

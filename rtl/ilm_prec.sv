@@ -10,7 +10,7 @@ module ilm_prec
     output logic         qr_ready,
     input  ilm_qr_word_t qr_word,
 
-    input logic [15:0] power_limit,
+    input logic [PowerLimitW-1:0] power_limit,
 
     output logic          ws_write_valid,
     input  logic          ws_write_ready,

@@ -16,10 +16,10 @@ module ilm_prec_scale
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                 job_valid,
-    output logic                 job_ready,
-    input  ilm_prec_job_t        job_in,
-    input  logic          [15:0] power_limit,
+    input  logic                            job_valid,
+    output logic                            job_ready,
+    input  ilm_prec_job_t                   job_in,
+    input  logic          [PowerLimitW-1:0] power_limit,
 
     output logic                                read_bank,
     output logic [        ColW-1:0]             read_column,
@@ -49,6 +49,9 @@ module ilm_prec_scale
   localparam int unsigned MulBW = 30;
   localparam int unsigned MulPW = MulAW + MulBW;
   localparam int unsigned PowerW = 55;
+  localparam int unsigned RoundW = 41;
+  localparam int unsigned LimitLeftMax = 56;
+  localparam int unsigned LimitScaledW = PowerLimitW + LimitLeftMax;
   localparam int unsigned BetaW = 25;
   localparam int unsigned CoefScaleW = 29;
   localparam int unsigned ExpoW = 12;
@@ -85,7 +88,7 @@ module ilm_prec_scale
   scale_state_e state;
   logic [PipeDepth-1:0] pipe_valid;
   ilm_prec_job_t job;
-  logic [15:0] limit;
+  logic [PowerLimitW-1:0] limit;
 
   // job constants
 
@@ -157,9 +160,9 @@ module ilm_prec_scale
   assign pass_end = 32'(pass_layer) == Layers - 1 && 32'(pass_block) == Blocks - 1;
 
   always_comb begin
-    logic [31:0] in_flight;
-    in_flight = 32'(fifo_count);
-    for (int stage = 0; stage < PipeDepth; stage++) in_flight += 32'(pipe_valid[stage]);
+    int unsigned in_flight;
+    in_flight = int'(fifo_count);
+    for (int stage = 0; stage < PipeDepth; stage++) in_flight += int'(pipe_valid[stage]);
     case (state)
       SC_POWER: pass_issue = 1'b1;
       SC_WRITE, SC_RECORD: pass_issue = in_flight < FifoDepth;
@@ -178,7 +181,7 @@ module ilm_prec_scale
   logic [TW-1:0] column_max;
   logic scaled;
   logic [5:0] round_shift;
-  logic [40:0] power_round;
+  logic [RoundW-1:0] power_round;
   logic [SAW-1:0] scalar_a;
   logic [SBW-1:0] scalar_b;
   logic signed [SPW-1:0] scalar_p;
@@ -223,7 +226,7 @@ module ilm_prec_scale
   logic [6:0] power_length;
   logic [4:0] round_even;
   expo_t limit_shift;
-  logic [71:0] limit_scaled;
+  logic [LimitScaledW-1:0] limit_scaled;
 
   always_comb begin
     power_length = '0;
@@ -233,12 +236,12 @@ module ilm_prec_scale
     round_even  = (power_length > 7'd40) ? 5'((power_length - 7'd39) & ~7'd1) : '0;
     // floor(PL * 2^-(2D+16)), which exceeds any power once shifted left by 56 bits
     limit_shift = -(expo_t'(2) * d_expo + expo_t'(16));
-    if (limit_shift >= expo_t'(56)) begin
-      limit_scaled = (limit == '0) ? '0 : {1'b1, 71'd0};
+    if (limit_shift >= expo_t'(LimitLeftMax)) begin
+      limit_scaled = (limit == '0) ? '0 : {1'b1, (LimitScaledW - 1)'(0)};
     end else if (limit_shift >= 0) begin
-      limit_scaled = 72'(limit) << limit_shift;
-    end else if (limit_shift > -expo_t'(17)) begin
-      limit_scaled = 72'(limit) >> (-limit_shift);
+      limit_scaled = LimitScaledW'(limit) << limit_shift;
+    end else if (limit_shift > -expo_t'(PowerLimitW + 1)) begin
+      limit_scaled = LimitScaledW'(limit) >> (-limit_shift);
     end else begin
       limit_scaled = '0;
     end
@@ -289,14 +292,15 @@ module ilm_prec_scale
   always_ff @(posedge clk) begin
     case (state)
       SC_TEST: begin
-        scaled <= 72'(power_max) > limit_scaled;
+        scaled <= LimitScaledW'(power_max) > limit_scaled;
         round_shift <= 6'(round_even);
       end
       SC_ROUND: begin
         if (round_shift == '0) begin
-          power_round <= 41'(power_max);
+          power_round <= RoundW'(power_max);
         end else begin
-          power_round <= 41'((56'(power_max) + (56'(1) << (round_shift - 1'b1))) >> round_shift);
+          power_round <= RoundW'(((PowerW + 1)'(power_max) + ((PowerW + 1)'(1) << (round_shift - 1'b1)))
+              >> round_shift);
         end
       end
       SC_RSQRT: begin
