@@ -340,12 +340,12 @@ module ilm_sched
     return slot;
   endfunction
 
-  // active slot settings
+  // slot settings
 
-  // active_cfg is registered so that it leaves the unit at clock-to-q. It loads the page that is
-  // active in the next cycle, which equals page_cfg[active_page] whenever a slot is active,
-  // because an active or pending page is never written.
-  localparam ilm_slot_cfg_t ActiveCfgReset = '{
+  // Both views are registered so that they leave the unit at clock-to-q. Each loads the page that
+  // holds its slot in the next cycle, which equals page_cfg of the current page whenever the slot
+  // is valid, because a committed page is never written and the APB bus is held while COMMIT runs.
+  localparam ilm_slot_cfg_t PageCfgReset = '{
       symbol_map: '0,
       group_code: '0,
       sigma_mant: '0,
@@ -359,13 +359,13 @@ module ilm_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_cfg <= ActiveCfgReset;
+      active_cfg  <= PageCfgReset;
+      pending_cfg <= PageCfgReset;
     end else begin
-      active_cfg <= page_cfg[next_active_page];
+      active_cfg  <= page_cfg[next_active_page];
+      pending_cfg <= page_cfg[next_pending_page];
     end
   end
-
-  assign pending_cfg = page_cfg[pending_page];
   assign pending_slot = slot_view(
       pending_valid,
       pending_page,
@@ -459,6 +459,9 @@ module ilm_sched
   ilm_sched_active_cfg :
   assert property (@(posedge clk) disable iff (!rst_n)
       active_valid |-> active_cfg == page_cfg[active_page]);
+  ilm_sched_pending_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_valid |-> pending_cfg == page_cfg[pending_page]);
 `endif
 
 endmodule
