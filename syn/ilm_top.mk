@@ -28,4 +28,4 @@ synth-top:
 		MODELS="$(TOP_MODELLED:%=$(TOP_MODELS)/%.lib)" UNMODELLED="$(TOP_UNTIMED)" \
 		$(STA) -no_init -exit syn/ilm_top/timing.tcl >$(TOP_REPORT)/timing.rpt 2>&1 \
 		|| { tail -n 20 $(TOP_REPORT)/timing.rpt; exit 1; }
-	$(PYTHON) syn/report.py --top $(BUILD)/syn $(TOP_UNITS)
+	TOP_UNTIMED="$(TOP_UNTIMED)" $(PYTHON) syn/report.py --top $(BUILD)/syn $(TOP_UNITS)

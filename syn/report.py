@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 import json
+import os
 import re
 import sys
 from pathlib import Path
 
 UNIT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(ilm_\w+)\s*$", re.M)
+LATE_OUTPUT = re.compile(r"^late output (\S+) (\d+) ps ([\d.]+) of the period$", re.M)
+OUTPUT_SUMMARY = re.compile(r"^outputs timed (\d+), late (\d+), share (\d+) ps$", re.M)
 
 
 def value(path, pattern):
@@ -45,6 +48,26 @@ def multipliers(work, unit):
     return f"{products} ({constant} const)"
 
 
+def late_outputs(work, unit):
+    log = work / "models" / f"{unit}.log"
+    if not log.exists():
+        print(f"{unit}: no timing model log")
+        return False
+    text = log.read_text()
+    summary = OUTPUT_SUMMARY.search(text)
+    if not summary:
+        print(f"{unit}: no output summary in {log}")
+        return False
+    late = LATE_OUTPUT.findall(text)
+    if len(late) != int(summary.group(2)):
+        print(f"{unit}: {summary.group(2)} late outputs counted but {len(late)} listed")
+        return False
+    print(f"{unit}: {summary.group(1)} outputs, {summary.group(2)} past {summary.group(3)} ps")
+    for port, arrival, fraction in late:
+        print(f"  {port} {arrival} ps ({fraction} of the period)")
+    return True
+
+
 def row(name, cells, area, slack, products=None):
     print(
         f"{name:<12} {cells if cells is not None else 'missing':>9} {area or 'missing':>12} "
@@ -57,6 +80,8 @@ def main():
     arguments = sys.argv[2:] if top else sys.argv[1:]
     work = Path(arguments[0])
     units = arguments[1:]
+    untimed = set(os.environ.get("TOP_UNTIMED", "").split())
+    modelled = [unit for unit in units if unit not in untimed]
     failures = 0
     total_cells = 0
     total_area = 0.0
@@ -84,6 +109,12 @@ def main():
             slacks.append(float(slack))
         row("glue", cells, area, slack, multipliers(work, "ilm_top_glue"))
         row("total", total_cells, f"{total_area:.0f}", f"{min(slacks):.2f}" if slacks else None, "")
+
+        # unit outputs against the sender's 30 % share, for the units that have a model
+        print()
+        for unit in modelled:
+            if not late_outputs(work, unit):
+                failures += 1
     sys.exit(1 if failures else 0)
 
 
