@@ -456,12 +456,6 @@ module ilm_sched
   assert property (@(posedge clk) disable iff (!rst_n) ce_first_beat |-> pending_valid && !timed);
   ilm_sched_clear_one_page :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(page_clear));
-  ilm_sched_active_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      active_valid |-> active_cfg == page_cfg[active_page]);
-  ilm_sched_pending_cfg :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pending_valid |-> pending_cfg == page_cfg[pending_page]);
 `endif
 
 endmodule

@@ -498,4 +498,15 @@ module ilm_top
     count_inc.weight_sat = qr_sat_inc + order_sat_inc + prec_sat_inc;
   end
 
+`ifndef SYNTHESIS
+  // The scheduler's registered setting views equal page_cfg only because ilm_regs never writes a
+  // committed page. The check sits here because the formal bench drives page_cfg freely.
+  ilm_top_active_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      active_slot.valid |-> active_cfg == page_cfg[active_slot.page]);
+  ilm_top_pending_cfg :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      pending_slot.valid |-> pending_cfg == page_cfg[pending_slot.page]);
+`endif
+
 endmodule
