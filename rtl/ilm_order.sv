@@ -33,8 +33,10 @@ module ilm_order
   localparam int unsigned FWordW = 2 * PortsPerBeat * 2 * PhiW;
   localparam int unsigned QWordW = Layers * 2 * QrW;
   localparam int unsigned RowW = $clog2(Layers);
-  localparam int unsigned Slots = 10;
-  localparam int unsigned SlotW = 4;
+  localparam int unsigned SelectEngines = Cfg.order_select_engines;
+  localparam int unsigned SortEngines = Cfg.order_sort_engines;
+  localparam int unsigned Slots = SelectEngines + SortEngines + 5;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned Entries = Layers * (Layers + 1) / 2;
   localparam int unsigned GramW = 2 * QrW + 1 + PortW;
 
@@ -134,9 +136,9 @@ module ilm_order
 
   // Q1 rows, ten jobs in flight
 
-  // A job keeps its Q1 rows from capture until its filter pass, and up to ten jobs sit between
-  // the two in the detection modes (the job being captured, inverse, correction, three selection
-  // and two post-sort engines, stage and filter).
+  // A job keeps its Q1 rows from capture until its filter pass. In the detection modes one job
+  // can sit in each of capture, inverse, correction, stage, filter and every selection and
+  // post-sort engine, so there is one slot for each.
 
   logic              q_read;
   logic [ PortW-1:0] q_read_port;
@@ -164,12 +166,12 @@ module ilm_order
 
   // multiplier pool
 
-  // At eight layers the selection and post-sort engines keep the base groups busy for about 150
-  // of every 200 cycles in Chase mode, so the pool is doubled there and the LMMSE sections take
-  // the added groups.
-  localparam int unsigned BaseGroups = Cfg.order_macs / Layers;
-  localparam int unsigned ExtraGroups = (Layers > 4) ? BaseGroups : 0;
-  localparam int unsigned PoolGroups = BaseGroups + ExtraGroups;
+  // The detection sections place their rows on the lowest order_detect_macs lanes and the LMMSE
+  // sections take groups from the top. At eight layers the selection and post-sort engines keep
+  // 32 lanes busy for about 150 of every 200 cycles in Chase mode, so the reference configuration
+  // builds 64 lanes to leave the LMMSE sections groups of their own.
+  localparam int unsigned BaseGroups = Cfg.order_detect_macs / Layers;
+  localparam int unsigned PoolGroups = Cfg.order_macs / Layers;
   localparam int unsigned BaseLanes = BaseGroups * Layers;
   localparam int unsigned PoolLanes = PoolGroups * Layers;
   localparam int unsigned PoolAW = 32;
@@ -178,13 +180,13 @@ module ilm_order
   localparam int unsigned PoolTagW = 24;
   localparam int unsigned PoolStage = 0;
   localparam int unsigned PoolSelect = 1;
-  localparam int unsigned PoolSort = 4;
-  localparam int unsigned DetectUsers = 6;
-  localparam int unsigned PoolInverse = 6;
-  localparam int unsigned PoolCorrect = 7;
-  localparam int unsigned PoolFilter = 8;
-  localparam int unsigned PoolGram = 9;
-  localparam int unsigned PoolUsers = 10;
+  localparam int unsigned PoolSort = PoolSelect + SelectEngines;
+  localparam int unsigned DetectUsers = PoolSort + SortEngines;
+  localparam int unsigned PoolInverse = DetectUsers;
+  localparam int unsigned PoolCorrect = DetectUsers + 1;
+  localparam int unsigned PoolFilter = DetectUsers + 2;
+  localparam int unsigned PoolGram = DetectUsers + 3;
+  localparam int unsigned PoolUsers = DetectUsers + 4;
 
   // first group of each LMMSE section, from the top of the pool
   localparam int unsigned InverseGroup = PoolGroups - 1;
@@ -195,8 +197,11 @@ module ilm_order
   localparam int unsigned XiW = 32;
   localparam int unsigned MseW = 33;
 
-  if (PoolGroups < 4) begin : g_pool_size
-    $error("ilm_order needs at least four lane groups in its multiplier pool");
+  if (Cfg.order_macs % Layers != 0 || Cfg.order_detect_macs % Layers != 0) begin : g_pool_groups
+    $error("ilm_order builds its multiplier pool in whole groups of Cfg.layers lanes");
+  end
+  if (PoolGroups < 4 || BaseGroups < 1 || BaseGroups > PoolGroups) begin : g_pool_size
+    $error("ilm_order needs four lane groups, and the detection groups must fit in the pool");
   end
 
   logic [  PoolUsers-1:0]                             pool_req_valid;
@@ -340,22 +345,22 @@ module ilm_order
 
   // inverse and weights
 
-  logic                                                rsqrt_req_valid;
-  logic                                                rsqrt_req_ready;
-  ilm_rsqrt_req_t                                      rsqrt_req;
-  logic                                                rsqrt_rsp_valid;
-  ilm_rsqrt_rsp_t                                      rsqrt_rsp;
-  logic                                                inv_valid;
-  logic                                                inv_ready;
-  ilm_qr_header_t                                      inv_header;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] inv_tau;
-  logic           [Layers-1:0][RowExpW-1:0]            inv_tau_exp;
-  logic           [Layers-1:0][  GainW-1:0]            inv_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            inv_row_exp;
-  logic           [Layers-1:0]                         inv_live;
-  logic           [Layers-1:0][       15:0]            inv_weight_mant;
-  logic           [Layers-1:0][        5:0]            inv_weight_shift;
-  logic           [  IncW-1:0]                         inv_sat_inc;
+  logic                                                    rsqrt_req_valid;
+  logic                                                    rsqrt_req_ready;
+  ilm_rsqrt_req_t                                          rsqrt_req;
+  logic                                                    rsqrt_rsp_valid;
+  ilm_rsqrt_rsp_t                                          rsqrt_rsp;
+  logic                                                    inv_valid;
+  logic                                                    inv_ready;
+  ilm_qr_header_t                                          inv_header;
+  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] inv_tau;
+  logic           [Layers-1:0][    RowExpW-1:0]            inv_tau_exp;
+  logic           [Layers-1:0][      GainW-1:0]            inv_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]            inv_row_exp;
+  logic           [Layers-1:0]                             inv_live;
+  logic           [Layers-1:0][WeightMantW-1:0]            inv_weight_mant;
+  logic           [Layers-1:0][            5:0]            inv_weight_shift;
+  logic           [  IncW-1:0]                             inv_sat_inc;
 
   ilm_order_inverse #(
       .Cfg(Cfg)
@@ -395,9 +400,9 @@ module ilm_order
 
   // requesters: inverse, stage weights, noise level, then the selection and post-sort engines
   localparam int unsigned RsqrtStage = 1;
-  localparam int unsigned RsqrtSelect = 3;
-  localparam int unsigned RsqrtSort = 6;
-  localparam int unsigned RsqrtUsers = 8;
+  localparam int unsigned RsqrtSelect = RsqrtStage + 2;
+  localparam int unsigned RsqrtSort = RsqrtSelect + SelectEngines;
+  localparam int unsigned RsqrtUsers = RsqrtSort + SortEngines;
 
   logic           [RsqrtUsers-1:0] rs_req_valid;
   logic           [RsqrtUsers-1:0] rs_req_ready;
@@ -423,16 +428,16 @@ module ilm_order
 
   // orthogonality correction
 
-  logic                                                cor_valid;
-  logic                                                cor_ready;
-  ilm_qr_header_t                                      cor_header;
-  logic           [Layers-1:0][ Layers-1:0][2*QrW-1:0] cor_tau;
-  logic           [Layers-1:0][  GainW-1:0]            cor_gain;
-  logic           [Layers-1:0][RowExpW-1:0]            cor_row_exp;
-  logic           [Layers-1:0]                         cor_live;
-  logic           [Layers-1:0][       15:0]            cor_weight_mant;
-  logic           [Layers-1:0][        5:0]            cor_weight_shift;
-  logic           [  IncW-1:0]                         cor_sat_inc;
+  logic                                                    cor_valid;
+  logic                                                    cor_ready;
+  ilm_qr_header_t                                          cor_header;
+  logic           [Layers-1:0][     Layers-1:0][2*QrW-1:0] cor_tau;
+  logic           [Layers-1:0][      GainW-1:0]            cor_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]            cor_row_exp;
+  logic           [Layers-1:0]                             cor_live;
+  logic           [Layers-1:0][WeightMantW-1:0]            cor_weight_mant;
+  logic           [Layers-1:0][            5:0]            cor_weight_shift;
+  logic           [  IncW-1:0]                             cor_sat_inc;
 
   ilm_order_correct #(
       .Cfg(Cfg)
@@ -472,42 +477,40 @@ module ilm_order
       .sat_inc         (cor_sat_inc)
   );
 
-  // list-layer selection and post-sort, two engines each taking every other job
+  // list-layer selection and post-sort engines, taking jobs in turn
 
   // At eight layers a Chase job holds a selection engine for about 500 cycles and a post-sort
-  // engine for about 310, so three selection and two post-sort engines take jobs in turn to keep
-  // one job every 200 cycles.
-  localparam int unsigned SelectEngines = 3;
-  localparam int unsigned SortEngines = 2;
-  localparam int unsigned SelectPickW = $clog2(SelectEngines);
-  localparam int unsigned SortPickW = $clog2(SortEngines);
+  // engine for about 310, so both configurations build three selection and two post-sort engines
+  // to keep one job every 200 cycles.
+  localparam int unsigned SelectPickW = (SelectEngines > 1) ? $clog2(SelectEngines) : 1;
+  localparam int unsigned SortPickW = (SortEngines > 1) ? $clog2(SortEngines) : 1;
 
-  logic           [SelectEngines-1:0]                                      sel_e_in_ready;
-  logic           [SelectEngines-1:0]                                      sel_e_valid;
-  ilm_qr_header_t [SelectEngines-1:0]                                      sel_e_header;
-  logic           [SelectEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] sel_e_rows;
-  logic           [SelectEngines-1:0]                                      sel_e_select_valid;
-  logic           [SelectEngines-1:0][   RowW-1:0]                         sel_e_select;
-  logic           [SelectEngines-1:0][ Layers-1:0][  GainW-1:0]            sel_e_gain;
-  logic           [SelectEngines-1:0][ Layers-1:0][RowExpW-1:0]            sel_e_row_exp;
-  logic           [SelectEngines-1:0][ Layers-1:0]                         sel_e_live;
-  logic           [SelectEngines-1:0][ Layers-1:0][       15:0]            sel_e_weight_mant;
-  logic           [SelectEngines-1:0][ Layers-1:0][        5:0]            sel_e_weight_shift;
-  logic           [SelectEngines-1:0][   IncW-1:0]                         sel_e_sat_inc;
-  logic           [  SelectPickW-1:0]                                      sel_in_pick;
-  logic           [  SelectPickW-1:0]                                      sel_out_pick;
+  logic [SelectEngines-1:0] sel_e_in_ready;
+  logic [SelectEngines-1:0] sel_e_valid;
+  ilm_qr_header_t [SelectEngines-1:0] sel_e_header;
+  logic [SelectEngines-1:0][Layers-1:0][Layers-1:0][2*QrW-1:0] sel_e_rows;
+  logic [SelectEngines-1:0] sel_e_select_valid;
+  logic [SelectEngines-1:0][RowW-1:0] sel_e_select;
+  logic [SelectEngines-1:0][Layers-1:0][GainW-1:0] sel_e_gain;
+  logic [SelectEngines-1:0][Layers-1:0][RowExpW-1:0] sel_e_row_exp;
+  logic [SelectEngines-1:0][Layers-1:0] sel_e_live;
+  logic [SelectEngines-1:0][Layers-1:0][WeightMantW-1:0] sel_e_weight_mant;
+  logic [SelectEngines-1:0][Layers-1:0][5:0] sel_e_weight_shift;
+  logic [SelectEngines-1:0][IncW-1:0] sel_e_sat_inc;
+  logic [SelectPickW-1:0] sel_in_pick;
+  logic [SelectPickW-1:0] sel_out_pick;
 
-  logic                                                                    sel_valid;
-  logic                                                                    sel_ready;
-  ilm_qr_header_t                                                          sel_header;
-  logic           [       Layers-1:0][ Layers-1:0][  2*QrW-1:0]            sel_rows;
-  logic                                                                    sel_select_valid;
-  logic           [         RowW-1:0]                                      sel_select;
-  logic           [       Layers-1:0][  GainW-1:0]                         sel_gain;
-  logic           [       Layers-1:0][RowExpW-1:0]                         sel_row_exp;
-  logic           [       Layers-1:0]                                      sel_live;
-  logic           [       Layers-1:0][       15:0]                         sel_weight_mant;
-  logic           [       Layers-1:0][        5:0]                         sel_weight_shift;
+  logic sel_valid;
+  logic sel_ready;
+  ilm_qr_header_t sel_header;
+  logic [Layers-1:0][Layers-1:0][2*QrW-1:0] sel_rows;
+  logic sel_select_valid;
+  logic [RowW-1:0] sel_select;
+  logic [Layers-1:0][GainW-1:0] sel_gain;
+  logic [Layers-1:0][RowExpW-1:0] sel_row_exp;
+  logic [Layers-1:0] sel_live;
+  logic [Layers-1:0][WeightMantW-1:0] sel_weight_mant;
+  logic [Layers-1:0][5:0] sel_weight_shift;
 
   assign cor_ready = sel_e_in_ready[sel_in_pick];
 
@@ -569,36 +572,36 @@ module ilm_order
   assign sel_weight_mant = sel_e_weight_mant[sel_out_pick];
   assign sel_weight_shift = sel_e_weight_shift[sel_out_pick];
 
-  logic           [SortEngines-1:0]                                      srt_e_in_ready;
-  logic           [SortEngines-1:0]                                      srt_e_valid;
-  ilm_qr_header_t [SortEngines-1:0]                                      srt_e_header;
-  logic           [SortEngines-1:0]                                      srt_e_detect;
-  logic           [SortEngines-1:0]                                      srt_e_singular;
-  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*QrW-1:0] srt_e_rows;
-  logic           [SortEngines-1:0][ Layers-1:0][ Layers-1:0][2*XiW-1:0] srt_e_xi;
-  logic           [SortEngines-1:0][ Layers-1:0][   MseW-1:0]            srt_e_mse;
-  logic           [SortEngines-1:0][ Layers-1:0][  GainW-1:0]            srt_e_gain;
-  logic           [SortEngines-1:0][ Layers-1:0][RowExpW-1:0]            srt_e_row_exp;
-  logic           [SortEngines-1:0][ Layers-1:0]                         srt_e_live;
-  logic           [SortEngines-1:0][ Layers-1:0][       15:0]            srt_e_weight_mant;
-  logic           [SortEngines-1:0][ Layers-1:0][        5:0]            srt_e_weight_shift;
-  logic           [SortEngines-1:0][   IncW-1:0]                         srt_e_sat_inc;
-  logic           [  SortPickW-1:0]                                      srt_in_pick;
-  logic           [  SortPickW-1:0]                                      srt_out_pick;
+  logic           [SortEngines-1:0]                                              srt_e_in_ready;
+  logic           [SortEngines-1:0]                                              srt_e_valid;
+  ilm_qr_header_t [SortEngines-1:0]                                              srt_e_header;
+  logic           [SortEngines-1:0]                                              srt_e_detect;
+  logic           [SortEngines-1:0]                                              srt_e_singular;
+  logic           [SortEngines-1:0][     Layers-1:0][     Layers-1:0][2*QrW-1:0] srt_e_rows;
+  logic           [SortEngines-1:0][     Layers-1:0][     Layers-1:0][2*XiW-1:0] srt_e_xi;
+  logic           [SortEngines-1:0][     Layers-1:0][       MseW-1:0]            srt_e_mse;
+  logic           [SortEngines-1:0][     Layers-1:0][      GainW-1:0]            srt_e_gain;
+  logic           [SortEngines-1:0][     Layers-1:0][    RowExpW-1:0]            srt_e_row_exp;
+  logic           [SortEngines-1:0][     Layers-1:0]                             srt_e_live;
+  logic           [SortEngines-1:0][     Layers-1:0][WeightMantW-1:0]            srt_e_weight_mant;
+  logic           [SortEngines-1:0][     Layers-1:0][            5:0]            srt_e_weight_shift;
+  logic           [SortEngines-1:0][       IncW-1:0]                             srt_e_sat_inc;
+  logic           [  SortPickW-1:0]                                              srt_in_pick;
+  logic           [  SortPickW-1:0]                                              srt_out_pick;
 
-  logic                                                                  srt_valid;
-  logic                                                                  srt_ready;
-  ilm_qr_header_t                                                        srt_header;
-  logic                                                                  srt_detect;
-  logic                                                                  srt_singular;
-  logic           [     Layers-1:0][ Layers-1:0][  2*QrW-1:0]            srt_rows;
-  logic           [     Layers-1:0][ Layers-1:0][  2*XiW-1:0]            srt_xi;
-  logic           [     Layers-1:0][   MseW-1:0]                         srt_mse;
-  logic           [     Layers-1:0][  GainW-1:0]                         srt_gain;
-  logic           [     Layers-1:0][RowExpW-1:0]                         srt_row_exp;
-  logic           [     Layers-1:0]                                      srt_live;
-  logic           [     Layers-1:0][       15:0]                         srt_weight_mant;
-  logic           [     Layers-1:0][        5:0]                         srt_weight_shift;
+  logic                                                                          srt_valid;
+  logic                                                                          srt_ready;
+  ilm_qr_header_t                                                                srt_header;
+  logic                                                                          srt_detect;
+  logic                                                                          srt_singular;
+  logic           [     Layers-1:0][     Layers-1:0][      2*QrW-1:0]            srt_rows;
+  logic           [     Layers-1:0][     Layers-1:0][      2*XiW-1:0]            srt_xi;
+  logic           [     Layers-1:0][       MseW-1:0]                             srt_mse;
+  logic           [     Layers-1:0][      GainW-1:0]                             srt_gain;
+  logic           [     Layers-1:0][    RowExpW-1:0]                             srt_row_exp;
+  logic           [     Layers-1:0]                                              srt_live;
+  logic           [     Layers-1:0][WeightMantW-1:0]                             srt_weight_mant;
+  logic           [     Layers-1:0][            5:0]                             srt_weight_shift;
 
   assign sel_ready = srt_e_in_ready[srt_in_pick];
 
@@ -711,18 +714,18 @@ module ilm_order
 
   // stage weights, gains and feedback terms
 
-  logic                                                  stg_valid;
-  logic                                                  stg_ready;
-  ilm_qr_header_t                                        stg_header;
-  logic           [Layers-1:0][ Layers-1:0][  2*QrW-1:0] stg_rows;
-  logic           [Layers-1:0][  GainW-1:0]              stg_gain;
-  logic           [Layers-1:0][RowExpW-1:0]              stg_row_exp;
-  logic           [Layers-1:0]                           stg_live;
-  logic           [Layers-1:0][       15:0]              stg_weight_mant;
-  logic           [Layers-1:0][        5:0]              stg_weight_shift;
-  logic           [Layers-1:0][ Layers-1:0][2*CoefW-1:0] stg_feedback;
-  logic signed    [  ExpW-1:0]                           stg_feedback_shift;
-  logic           [  IncW-1:0]                           stg_sat_inc;
+  logic                                                      stg_valid;
+  logic                                                      stg_ready;
+  ilm_qr_header_t                                            stg_header;
+  logic           [Layers-1:0][     Layers-1:0][  2*QrW-1:0] stg_rows;
+  logic           [Layers-1:0][      GainW-1:0]              stg_gain;
+  logic           [Layers-1:0][    RowExpW-1:0]              stg_row_exp;
+  logic           [Layers-1:0]                               stg_live;
+  logic           [Layers-1:0][WeightMantW-1:0]              stg_weight_mant;
+  logic           [Layers-1:0][            5:0]              stg_weight_shift;
+  logic           [Layers-1:0][     Layers-1:0][2*CoefW-1:0] stg_feedback;
+  logic signed    [  ExpW-1:0]                               stg_feedback_shift;
+  logic           [  IncW-1:0]                               stg_sat_inc;
 
   ilm_order_stage #(
       .Cfg(Cfg)
@@ -775,22 +778,22 @@ module ilm_order
 
   // filter
 
-  logic                                                        flt_in_valid;
-  logic                                                        flt_in_ready;
-  logic                                                        f_write;
-  logic           [PairW+BlockW-1:0]                           f_write_addr;
-  logic           [      FWordW-1:0]                           f_write_data;
-  logic                                                        f_half;
-  logic                                                        flt_valid;
-  logic                                                        flt_ready;
-  ilm_qr_header_t                                              flt_header;
-  logic           [      Layers-1:0][RowExpW-1:0]              flt_row_exp;
-  logic           [      Layers-1:0][   PhiW-1:0]              flt_row_bits;
-  logic           [      Layers-1:0]                           flt_live;
-  logic           [      Layers-1:0][       15:0]              flt_weight_mant;
-  logic           [      Layers-1:0][        5:0]              flt_weight_shift;
-  logic           [      Layers-1:0][ Layers-1:0][2*CoefW-1:0] flt_feedback;
-  logic signed    [        ExpW-1:0]                           flt_feedback_shift;
+  logic                                                            flt_in_valid;
+  logic                                                            flt_in_ready;
+  logic                                                            f_write;
+  logic           [PairW+BlockW-1:0]                               f_write_addr;
+  logic           [      FWordW-1:0]                               f_write_data;
+  logic                                                            f_half;
+  logic                                                            flt_valid;
+  logic                                                            flt_ready;
+  ilm_qr_header_t                                                  flt_header;
+  logic           [      Layers-1:0][    RowExpW-1:0]              flt_row_exp;
+  logic           [      Layers-1:0][       PhiW-1:0]              flt_row_bits;
+  logic           [      Layers-1:0]                               flt_live;
+  logic           [      Layers-1:0][WeightMantW-1:0]              flt_weight_mant;
+  logic           [      Layers-1:0][            5:0]              flt_weight_shift;
+  logic           [      Layers-1:0][     Layers-1:0][2*CoefW-1:0] flt_feedback;
+  logic signed    [        ExpW-1:0]                               flt_feedback_shift;
 
   // a job enters the filter only once its Q1 rows are all written
   assign flt_in_valid = stg_valid && q_full[q_read_slot];
