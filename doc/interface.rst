@@ -132,6 +132,30 @@ Reset
 
 An upstream source is not reset with the block. After reset each data port discards beats with FRAMING until a beat with ``sos`` set, and the estimate port accepts blocks only once a slot is committed.
 
+Estimate blocks across a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A commit gives its page the tag held in ``NEXT_TAG``, which reset sets to 0. An estimator that is not reset with the block can still hold blocks of slots committed before the reset. The block does not know which blocks these are, and takes every block by its tag against the walk of the pending slot (see Channel estimates). To keep the earlier blocks out, software must write ``NEXT_TAG`` after a reset and before the first commit with the tag that follows the last tag it gave the estimator before the reset. The tags then continue across the reset as if it had not happened. A write of ``NEXT_TAG`` in the first cycle after reset is served like any other access, so the first commit gets the written tag. A read of ``NEXT_TAG`` in that cycle returns 0.
+
+With ``p`` the tag of the pending slot and ``t`` the tag of a block from before the reset, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - ``(t - p) mod 256``
+     - Outcome
+   * - 128 to 255
+     - The block is discarded up to its ``tlast`` with FRAMING (STALE).
+   * - 0
+     - The block is taken as estimates of the pending slot.
+   * - 1 to 127
+     - The walk of the pending slot ends with FRAMING (MISSING), and the block waits for a slot with its tag.
+
+When ``NEXT_TAG`` is written as above, the blocks of slots committed before the reset arrive ahead of those of the new slots, and each is older than the pending slot by 1 to 128, so it is discarded with STALE. When ``NEXT_TAG`` is left at 0, the first slot after the reset has tag 0 and the table applies as it stands: a block of an earlier slot with a tag from 1 to 127 ends the walk of slot 0, which then runs on zero estimates, and the block is later taken as the estimates of the slot that gets its tag.
+
+A block cut by the reset is continued by the estimator up to its ``tlast``. Those beats are taken as one block whose header is the ``tuser`` of the first beat taken after the reset. An estimator that holds ``tuser`` through every beat of a block therefore has the rest of a cut block handled by its own tag, like the other blocks of its slot.
+
 Slot model
 ----------
 
@@ -170,7 +194,7 @@ Writing 1 to ``CTRL.COMMIT`` commits the write page. The write is held with ``pr
 
 * No write page: OVERFLOW is raised and nothing changes.
 * A symbol map with a reserved code, an uplink symbol before a downlink symbol, or a reserved ``GROUP_SIZE`` code: MALFORMED is raised, ``MAL_INFO`` records reason SYMMAP or GROUP with index 0, and the page stays the write page with its contents.
-* Otherwise the commit succeeds. The page gets the next slot tag (``LAST_TAG`` increments, modulo 256, starting from 0 for the first commit after reset) and becomes PENDING if no page is PENDING, or QUEUED otherwise. Malformed descriptors are dropped during the commit as described below, each raising MALFORMED.
+* Otherwise the commit succeeds. The page gets the tag in ``NEXT_TAG`` as its slot tag, ``LAST_TAG`` shows that tag, ``NEXT_TAG`` increments modulo 256, and the page becomes PENDING if no page is PENDING, or QUEUED otherwise. Malformed descriptors are dropped during the commit as described below, each raising MALFORMED.
 
 Descriptors
 ~~~~~~~~~~~
@@ -449,6 +473,11 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - RO, write clears
      - 0
      - Saturations inside the list detector.
+   * - ``0x048``
+     - ``NEXT_TAG``
+     - RW
+     - 0
+     - ``[7:0]`` slot tag of the next successful commit.
    * - ``0x080``
      - ``SYMBOL_MAP``
      - RW, page
@@ -545,5 +574,7 @@ APB serves one access at a time, so a descriptor write and COMMIT never meet in 
      - Not late.
    * - Two descriptors dropped by one commit
      - ``MAL_INFO`` keeps the lower index and reason, and the mask shows both.
-   * - Page-register writes while a COMMIT is held
+   * - Page-register or ``NEXT_TAG`` writes while a COMMIT is held
      - Not possible, the bus is held.
+   * - A write of ``NEXT_TAG`` while pages are committed
+     - The tags of committed pages do not change, and the next successful commit gets the written tag. The block does not check that tags are distinct, so a tag given to two committed pages matches the blocks of both, each while its page is PENDING.
