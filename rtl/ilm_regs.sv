@@ -34,6 +34,9 @@ module ilm_regs
     output ilm_slot_cfg_t     [ NumPages-1:0]           page_cfg,
     input  ilm_page_e         [ NumPages-1:0]           page_state,
     input  logic              [ NumPages-1:0][TagW-1:0] page_tag,
+    input  logic              [     TagW-1:0]           next_tag,
+    output logic                                        tag_load,
+    output logic              [     TagW-1:0]           tag_load_value,
     // verilator lint_off UNUSEDSIGNAL
     // only valid and tag of the slots are shown in STATUS
     input  ilm_slot_t                                   pending_slot,
@@ -66,6 +69,7 @@ module ilm_regs
   localparam logic [ApbAddrW-1:0] AddrWeightSat = 12'h03C;
   localparam logic [ApbAddrW-1:0] AddrPageTags = 12'h040;
   localparam logic [ApbAddrW-1:0] AddrDetectSat = 12'h044;
+  localparam logic [ApbAddrW-1:0] AddrNextTag = 12'h048;
   localparam logic [ApbAddrW-1:0] AddrSymbolMap = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrGroupSize = 12'h084;
   localparam logic [ApbAddrW-1:0] AddrSigma = 12'h088;
@@ -157,7 +161,7 @@ module ilm_regs
       end
       AddrId, AddrConfig, AddrCtrl, AddrStatus, AddrIrqStatus, AddrIrqEnable, AddrDeadline,
           AddrIdleTimeout, AddrMalInfo, AddrLateTag, AddrLastTag, AddrFramingInfo, AddrSfaSat,
-          AddrLlrClip, AddrTxClip, AddrWeightSat, AddrPageTags, AddrDetectSat: begin
+          AddrLlrClip, AddrTxClip, AddrWeightSat, AddrPageTags, AddrDetectSat, AddrNextTag: begin
         mapped = 1'b1;
       end
       default: ;
@@ -245,6 +249,7 @@ module ilm_regs
       AddrWeightSat: read_data = weight_sat;
       AddrPageTags: read_data = ApbDataW'(page_tag);
       AddrDetectSat: read_data = detect_sat;
+      AddrNextTag: read_data = ApbDataW'(next_tag);
       AddrSymbolMap: read_data = ApbDataW'(read_cfg.symbol_map);
       AddrGroupSize: read_data = ApbDataW'(read_cfg.group_code);
       AddrSigma: read_data = ApbDataW'({read_cfg.sigma_exp, read_cfg.sigma_mant});
@@ -320,6 +325,8 @@ module ilm_regs
   assign write_irq_enable = write_en && paddr == AddrIrqEnable;
   assign write_deadline = write_en && paddr == AddrDeadline;
   assign write_idle_timeout = write_en && paddr == AddrIdleTimeout;
+  assign tag_load = write_en && paddr == AddrNextTag;
+  assign tag_load_value = pwdata[TagW-1:0];
 
   assign mal_event = sched_events.commit_done &&
       (sched_events.malformed || sched_events.commit_status == ILM_COMMIT_REFUSED);

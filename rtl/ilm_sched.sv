@@ -19,6 +19,10 @@ module ilm_sched
     input  ilm_slot_cfg_t     [ NumPages-1:0]           page_cfg,
     output ilm_page_e         [ NumPages-1:0]           page_state,
     output logic              [ NumPages-1:0][TagW-1:0] page_tag,
+    output logic              [     TagW-1:0]           next_tag,
+    // a bench without the register block leaves the tag load open
+    input  logic                                        tag_load = 1'b0,
+    input  logic              [     TagW-1:0]           tag_load_value = '0,
     input  logic              [DeadlineW-1:0]           deadline,
     output ilm_sched_events_t                           events,
 
@@ -71,7 +75,6 @@ module ilm_sched
   logic [PageW-1:0] pending_page;
   logic [QueueCountW-1:0] queue_count;
   logic [QueueDepth-1:0][PageW-1:0] queue_page;
-  logic [TagW-1:0] next_tag;
 
   ilm_sched_commit #(
       .Cfg(Cfg)
@@ -242,6 +245,8 @@ module ilm_sched
       if (commit_ok) begin
         page_tag[cm_page] <= next_tag;
         next_tag <= next_tag + 1'b1;
+      end else if (tag_load) begin
+        next_tag <= tag_load_value;
       end
 
       if (swap) begin
@@ -432,6 +437,9 @@ module ilm_sched
   assert property (@(posedge clk) disable iff (!rst_n) ce_first_beat |-> pending_valid && !timed);
   ilm_sched_clear_one_page :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(page_clear));
+  // the bus is held through a commit, so a tag load never meets one
+  ilm_sched_tag_load_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) tag_load |-> !cm_busy && !cm_done);
 `endif
 
 endmodule

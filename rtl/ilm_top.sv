@@ -76,6 +76,9 @@ module ilm_top
   ilm_slot_cfg_t     [NumPages-1:0]     page_cfg;
   ilm_page_e         [NumPages-1:0]     page_state;
   logic              [NumPages-1:0][TagW-1:0] page_tag;
+  logic [TagW-1:0]                      next_tag;
+  logic                                 tag_load;
+  logic [TagW-1:0]                      tag_load_value;
   ilm_sched_events_t                    sched_events;
   ilm_io_events_t                       io_events;
   ilm_count_inc_t                       count_inc;
@@ -124,6 +127,9 @@ module ilm_top
       .page_cfg        (page_cfg),
       .page_state      (page_state),
       .page_tag        (page_tag),
+      .next_tag        (next_tag),
+      .tag_load        (tag_load),
+      .tag_load_value  (tag_load_value),
       .pending_slot    (pending_slot),
       .active_slot     (active_slot),
       .sched_events    (sched_events),
@@ -148,6 +154,9 @@ module ilm_top
       .page_cfg           (page_cfg),
       .page_state         (page_state),
       .page_tag           (page_tag),
+      .next_tag           (next_tag),
+      .tag_load           (tag_load),
+      .tag_load_value     (tag_load_value),
       .deadline           (deadline),
       .events             (sched_events),
       .pending_slot       (pending_slot),

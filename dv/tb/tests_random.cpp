@@ -768,7 +768,7 @@ void Traffic::start_read() {
       break;
     }
     case 6: {
-      const uint32_t gaps[3][2] = {{0x048, 0x07C}, {0x09C, 0x0FC}, {0x180, 0xFFC}};
+      const uint32_t gaps[3][2] = {{0x04C, 0x07C}, {0x09C, 0x0FC}, {0x180, 0xFFC}};
       const auto& gap = gaps[h_.uniform(0, 2)];
       read_address_ = gap[0] + 4 * uint32_t(h_.uniform(0, int(gap[1] - gap[0]) / 4));
       read_expected_ = 0;

@@ -119,7 +119,7 @@ ILM_TEST(register_access) {
   expect_page_reset(h, "reset");
 
   // unlisted addresses
-  for (uint32_t address : {0x048u, 0x04Cu, 0x07Cu, 0x09Cu, 0x0A0u, 0x0FCu, 0x180u, 0x200u, 0x7FCu, 0xFFCu}) {
+  for (uint32_t address : {0x04Cu, 0x07Cu, 0x09Cu, 0x0A0u, 0x0FCu, 0x180u, 0x200u, 0x7FCu, 0xFFCu}) {
     if (h.read(address, true) != 0) h.fail("read of unlisted address returned nonzero data");
     h.write(address, 0xffffffffu, 0xf, true);
   }
