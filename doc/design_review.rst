@@ -35,8 +35,8 @@ The plan was reviewed before design work by readers who had no part in it, worki
    * - DR-05
      - With per-PRB groups the Chase pipeline holds vectors of three groups, so a group-ahead coefficient stream overwrites coefficients still in use or stalls each group.
      - major
-     - Each unit requests its own refill when it releases a cache entry, the weight store arbitrates its read port, and every stage selects its coefficients by the group marker carried with the vector.
-     - ``per_prb_line_rate`` and ``detect_per_prb_line_rate``: distinct weights in every group, bit-exact, no input wait cycle inside the slot. ``make test-chase`` runs the detector's own line-rate case with a group change every 48 cycles.
+     - Each unit requests its own refill when it releases a cache entry, from a weight-store read port of its own, and every stage selects its coefficients by the group marker carried with the vector.
+     - ``per_prb_line_rate`` and ``detect_per_prb_line_rate``: distinct weights in every group, bit-exact, no input wait cycle inside the slot. The assertion ``ilm_io_admit_next_group_cached`` checks in every top-level test that both readers hold a group's terms 48 cycles after the first vector of the group before. ``make test-chase`` runs the detector's own line-rate case with a group change every 48 cycles.
    * - DR-06
      - A dropped descriptor leaves its PRBs' estimate blocks unmatched, so positional matching shifts every later slot's estimates, and one missing block hangs the slot.
      - critical

@@ -25,7 +25,7 @@ The units see the rest of the block through ``ilm_formal_env``, which is driven 
    * - Weight-store writes
      - The pending slot's jobs in sequence order from 0, each a run of words with one ``seq`` that ends with ``last``, with gaps anywhere. Writes may start in the cycle after a swap.
    * - Refill requests
-     - Any reader, group and region, held until taken, and raised only while an active slot runs.
+     - Any group, from either reader, for a region of that reader's own store (filter or precoder for the combiner, feedback or record for the list detector), held until taken, and raised only while an active slot runs.
    * - ``active_done``
      - High after reset and low from the cycle after a swap. It rises when the active slot finishes, which is allowed only while no refill is requested or streaming, because the slot's last vector has then left the combiner.
 
@@ -41,17 +41,17 @@ The rules are those of the interface specification (Bank swap). ``ref_bank`` is 
    * - Assertion
      - Rule
    * - ``no_active_write``
-     - No bank RAM write goes to ``ref_bank``.
+     - No bank RAM write of either store goes to ``ref_bank``.
    * - ``no_pending_read``
-     - No bank RAM read goes to the bank that is not ``ref_bank``.
+     - No bank RAM read of either store goes to the bank that is not ``ref_bank``.
    * - ``response_bank``
-     - Every response word comes from ``ref_bank``, so no read stream crosses a swap.
+     - Every response word of either read port comes from ``ref_bank``, so no read stream crosses a swap.
    * - ``swap_rule``
      - ``swap`` is high exactly in the cycles in which a slot is pending, all of its jobs have retired, and no slot is active or ``active_done`` is high.
    * - ``page_roles``
      - A page is pending exactly while successful commits outnumber swaps, and a page is active from the first swap on.
    * - ``commit_order``
-     - The slot that becomes active at the n-th swap carries tag n modulo 256, so slots become active in commit order.
+     - The slot that becomes active at the n-th swap carries tag n modulo 256, so slots become active in commit order. The bench never writes ``NEXT_TAG``.
    * - ``page_freed``
      - ``page_clear`` names the old active page in a swap cycle and is zero otherwise.
    * - ``bookkeeping``

@@ -23,12 +23,12 @@ module ilm_formal_bench
     output ilm_ws_write_t write,
 
     output logic        [WsReaders-1:0] rsp_valid,
-    output ilm_ws_rsp_t                 rsp,
+    output ilm_ws_rsp_t [WsReaders-1:0] rsp,
 
-    output logic [1:0] bank_enable,
-    output logic [1:0] bank_write,
-    output logic       response_valid,
-    output logic       response_bank
+    output logic [WsReaders-1:0][1:0] bank_enable,
+    output logic [WsReaders-1:0][1:0] bank_write,
+    output logic [WsReaders-1:0]      response_valid,
+    output logic [WsReaders-1:0]      response_bank
 );
 
   // scheduler and weight store as wired in ilm_top
@@ -130,12 +130,16 @@ module ilm_formal_bench
       .rsp          (rsp)
   );
 
-  // bank ports inside the weight store
+  // bank ports inside the weight store, one set per read port
 
-  assign bank_enable = u_wstore.bank_en;
-  assign bank_write = u_wstore.bank_we;
-  assign response_valid = u_wstore.out_valid;
-  assign response_bank = u_wstore.out_bank;
+  assign bank_enable[WsReadSfa] = u_wstore.g_port[WsReadSfa].bank_en;
+  assign bank_enable[WsReadChase] = u_wstore.g_port[WsReadChase].bank_en;
+  assign bank_write[WsReadSfa] = u_wstore.g_port[WsReadSfa].bank_we;
+  assign bank_write[WsReadChase] = u_wstore.g_port[WsReadChase].bank_we;
+  assign response_valid[WsReadSfa] = u_wstore.g_port[WsReadSfa].out_valid;
+  assign response_valid[WsReadChase] = u_wstore.g_port[WsReadChase].out_valid;
+  assign response_bank[WsReadSfa] = u_wstore.g_port[WsReadSfa].out_bank;
+  assign response_bank[WsReadChase] = u_wstore.g_port[WsReadChase].out_bank;
 
 
   // internal state the lemmas relate
@@ -146,32 +150,28 @@ module ilm_formal_bench
   localparam logic [1:0] IssuerWait = 2'd1;
   localparam logic [1:0] IssuerUnused = 2'd3;
 
-  logic                                           active_valid;
-  logic                                           pending_valid;
-  logic        [                  1:0]            queue_count;
-  logic        [                  1:0][PageW-1:0] queue_page;
-  logic        [            PageW-1:0]            pending_page;
-  logic        [             TagW-1:0]            next_tag;
-  logic        [               SeqW:0]            retired;
-  logic        [         NumPages-1:0][   SeqW:0] job_count;
-  logic        [                  2:0]            engine_state;
-  logic                                           engine_overflow;
-  ilm_commit_e                                    engine_status;
-  logic        [            PageW-1:0]            engine_page;
-  logic        [                  1:0]            issuer_state;
-  logic        [               SeqW:0]            emitted;
-  logic                                           write_held;
-  logic        [                  1:0]            streams_open;
-  logic        [        WsReaders-1:0]            read_held;
-  logic                                           stage_valid;
-  logic                                           stage_last;
-  logic        [             SeqW-1:0]            stage_seq;
-  logic                                           stream_busy;
-  logic        [$clog2(WsReaders)-1:0]            stream_reader;
-  logic        [        WsReaders-1:0]            stream_readers;
-  logic                                           out_last;
-  logic        [$clog2(WsReaders)-1:0]            out_reader;
-  logic        [        WsReaders-1:0]            out_readers;
+  logic                                   active_valid;
+  logic                                   pending_valid;
+  logic        [          1:0]            queue_count;
+  logic        [          1:0][PageW-1:0] queue_page;
+  logic        [    PageW-1:0]            pending_page;
+  logic        [     TagW-1:0]            next_tag;
+  logic        [       SeqW:0]            retired;
+  logic        [ NumPages-1:0][   SeqW:0] job_count;
+  logic        [          2:0]            engine_state;
+  logic                                   engine_overflow;
+  ilm_commit_e                            engine_status;
+  logic        [    PageW-1:0]            engine_page;
+  logic        [          1:0]            issuer_state;
+  logic        [       SeqW:0]            emitted;
+  logic                                   write_held;
+  logic        [WsReaders-1:0][      1:0] streams_open;
+  logic        [WsReaders-1:0]            read_held;
+  logic                                   stage_valid;
+  logic                                   stage_last;
+  logic        [     SeqW-1:0]            stage_seq;
+  logic        [WsReaders-1:0]            stream_busy;
+  logic        [WsReaders-1:0]            out_last;
 
   assign active_valid = u_sched.active_valid;
   assign pending_valid = u_sched.pending_valid;
@@ -193,12 +193,10 @@ module ilm_formal_bench
   assign stage_valid = u_wstore.wr_valid;
   assign stage_last = u_wstore.wr_last;
   assign stage_seq = u_wstore.wr_seq;
-  assign stream_busy = u_wstore.stream_busy;
-  assign stream_reader = u_wstore.st_reader;
-  assign stream_readers = u_wstore.st_readers;
-  assign out_last = u_wstore.out_last;
-  assign out_reader = u_wstore.out_reader;
-  assign out_readers = u_wstore.out_readers;
+  assign stream_busy[WsReadSfa] = u_wstore.g_port[WsReadSfa].stream_busy;
+  assign stream_busy[WsReadChase] = u_wstore.g_port[WsReadChase].stream_busy;
+  assign out_last[WsReadSfa] = u_wstore.g_port[WsReadSfa].out_last;
+  assign out_last[WsReadChase] = u_wstore.g_port[WsReadChase].out_last;
 
   // reset at the first step
 
@@ -231,18 +229,19 @@ module ilm_formal_bench
     return count;
   endfunction
 
-  int            active_pages;
-  int            pending_pages;
-  int            queued_pages;
-  int            free_pages;
-  logic [SeqW:0] pending_jobs;
-  logic [SeqW:0] retiring;
-  logic          pages_ok;
-  logic          write_page_ok;
-  logic          engine_ok;
-  logic          writes_ok;
-  logic          reads_ok;
-  logic          tags_ok;
+  int                   active_pages;
+  int                   pending_pages;
+  int                   queued_pages;
+  int                   free_pages;
+  logic [       SeqW:0] pending_jobs;
+  logic [       SeqW:0] retiring;
+  logic                 pages_ok;
+  logic                 write_page_ok;
+  logic                 engine_ok;
+  logic                 writes_ok;
+  logic [WsReaders-1:0] port_reads_ok;
+  logic                 reads_ok;
+  logic                 tags_ok;
 
   assign pending_jobs = job_count[pending_page];
   assign retiring = retired + (SeqW + 1)'(retire);
@@ -273,11 +272,13 @@ module ilm_formal_bench
       (!retire || retire_seq == retired[SeqW-1:0]) &&
       (!stage_last || stage_seq == retiring[SeqW-1:0]);
 
-  assign reads_ok = streams_open == 2'(stream_busy) + 2'(response_valid && out_last) &&
-      (!response_valid || out_last || stream_busy) &&
-      32'(stream_reader) < WsReaders && 32'(out_reader) < WsReaders &&
-      (!stream_busy || stream_readers[stream_reader]) &&
-      (!response_valid || out_readers[out_reader]) &&
+  for (genvar port = 0; port < WsReaders; port++) begin : g_port_reads
+    assign port_reads_ok[port] = streams_open[port] == 2'(stream_busy[port]) +
+        2'(response_valid[port] && out_last[port]) &&
+        (!response_valid[port] || out_last[port] || stream_busy[port]);
+  end
+
+  assign reads_ok = &port_reads_ok &&
       (!active_done || (streams_open == '0 && read_held == '0)) &&
       (active_valid || active_done);
 

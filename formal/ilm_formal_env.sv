@@ -28,7 +28,7 @@ module ilm_formal_env
     input  logic        [WsReaders-1:0] req_ready,
     output ilm_ws_req_t [WsReaders-1:0] req,
     input  logic        [WsReaders-1:0] rsp_valid,
-    input  ilm_ws_rsp_t                 rsp
+    input  ilm_ws_rsp_t [WsReaders-1:0] rsp
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -155,13 +155,20 @@ module ilm_formal_env
     end
   end
 
-  // coefficient refills while the active slot runs
+  // coefficient refills while the active slot runs, each reader asking for its own regions
 
-  logic                        running;
-  logic        [WsReaders-1:0] read_held;
-  ilm_ws_req_t [WsReaders-1:0] held_req;
-  logic        [          1:0] streams_open;
-  logic                        finish;
+  function automatic ilm_ws_region_e port_region(int unsigned port, logic pick);
+    if (port == WsReadSfa) begin
+      return pick ? ILM_WS_PRECODER : ILM_WS_FILTER;
+    end
+    return pick ? ILM_WS_RECORD : ILM_WS_FEEDBACK;
+  endfunction
+
+  logic                             running;
+  logic        [WsReaders-1:0]      read_held;
+  ilm_ws_req_t [WsReaders-1:0]      held_req;
+  logic        [WsReaders-1:0][1:0] streams_open;
+  logic                             finish;
 
   assign running = active_slot.valid && !active_done;
 
@@ -169,7 +176,7 @@ module ilm_formal_env
     for (int r = 0; r < WsReaders; r++) begin
       req_valid[r]  = read_held[r] || (running && &stim.read[r].valid_go);
       req[r].group  = read_held[r] ? held_req[r].group : GroupW'(stim.read[r].group);
-      req[r].region = read_held[r] ? held_req[r].region : ilm_ws_region_e'(stim.read[r].region);
+      req[r].region = read_held[r] ? held_req[r].region : port_region(r, stim.read[r].region[0]);
     end
   end
 
@@ -180,8 +187,11 @@ module ilm_formal_env
       streams_open <= '0;
     end else begin
       read_held <= req_valid & ~req_ready;
-      held_req <= req;
-      streams_open <= streams_open + 2'(|(req_valid & req_ready)) - 2'(|rsp_valid && rsp.last);
+      held_req  <= req;
+      for (int r = 0; r < WsReaders; r++) begin
+        streams_open[r] <= streams_open[r] + 2'(req_valid[r] && req_ready[r])
+            - 2'(rsp_valid[r] && rsp[r].last);
+      end
     end
   end
 

@@ -13,25 +13,25 @@ module ilm_formal_handover
 
   // each proof observes only part of what the bench exposes
   // verilator lint_off UNUSEDSIGNAL
-  ilm_formal_stim_t                  stim;
-  ilm_sched_events_t                 events;
-  ilm_slot_t                         pending_slot;
-  ilm_slot_t                         active_slot;
-  logic              [ NumPages-1:0] page_clear;
-  logic                              swap;
-  logic                              active_bank;
-  logic                              active_done;
-  logic                              retire;
-  logic              [     SeqW-1:0] retire_seq;
-  logic                              write_valid;
-  logic                              write_ready;
-  ilm_ws_write_t                     write;
-  logic              [WsReaders-1:0] rsp_valid;
-  ilm_ws_rsp_t                       rsp;
-  logic              [          1:0] bank_enable;
-  logic              [          1:0] bank_write;
-  logic                              response_valid;
-  logic                              response_bank;
+  ilm_formal_stim_t                       stim;
+  ilm_sched_events_t                      events;
+  ilm_slot_t                              pending_slot;
+  ilm_slot_t                              active_slot;
+  logic              [ NumPages-1:0]      page_clear;
+  logic                                   swap;
+  logic                                   active_bank;
+  logic                                   active_done;
+  logic                                   retire;
+  logic              [     SeqW-1:0]      retire_seq;
+  logic                                   write_valid;
+  logic                                   write_ready;
+  ilm_ws_write_t                          write;
+  logic              [WsReaders-1:0]      rsp_valid;
+  ilm_ws_rsp_t       [WsReaders-1:0]      rsp;
+  logic              [WsReaders-1:0][1:0] bank_enable;
+  logic              [WsReaders-1:0][1:0] bank_write;
+  logic              [WsReaders-1:0]      response_valid;
+  logic              [WsReaders-1:0]      response_bank;
   // verilator lint_on UNUSEDSIGNAL
 
   assign stim = stim_bits[StimW-1:0];
@@ -99,6 +99,21 @@ module ilm_formal_handover
 
   // the reference counters against the scheduler's own
   logic bookkeeping_ok;
+  logic active_unwritten;
+  logic pending_unread;
+  logic responses_active;
+
+  // every read port of the weight store, reduced to one term each
+  always_comb begin
+    active_unwritten = 1'b1;
+    pending_unread   = 1'b1;
+    responses_active = 1'b1;
+    for (int port = 0; port < WsReaders; port++) begin
+      active_unwritten &= !bank_write[port][ref_bank];
+      pending_unread &= !bank_enable[port][!ref_bank] || bank_write[port][!ref_bank];
+      responses_active &= !response_valid[port] || response_bank[port] == ref_bank;
+    end
+  end
 
   assign bookkeeping_ok = ref_bank == active_bank && ever_active == active_slot.valid &&
       backlog == 2'(pending_slot.valid) + u_bench.queue_count && retired == u_bench.retired &&
@@ -112,9 +127,9 @@ module ilm_formal_handover
       activity <= '0;
     end else begin
       activity.commits <= activity.commits + 16'(commit_ok && activity.commits != '1);
-      activity.swaps   <= activity.swaps + 16'(swap && activity.swaps != '1);
+      activity.swaps <= activity.swaps + 16'(swap && activity.swaps != '1);
       activity.retires <= activity.retires + 16'(retire && activity.retires != '1);
-      activity.reads   <= activity.reads + 16'(|rsp_valid && rsp.last && activity.reads != '1);
+      activity.reads   <= activity.reads + 16'(|(rsp_valid & {rsp[1].last, rsp[0].last}) && activity.reads != '1);
     end
   end
 `endif
@@ -125,11 +140,11 @@ module ilm_formal_handover
   ilm_formal_handover_bookkeeping :
   assert property (@(posedge clk) !rst_n || bookkeeping_ok);
   ilm_formal_handover_no_active_write :
-  assert property (@(posedge clk) !rst_n || !bank_write[ref_bank]);
+  assert property (@(posedge clk) !rst_n || active_unwritten);
   ilm_formal_handover_no_pending_read :
-  assert property (@(posedge clk) !rst_n || !bank_enable[!ref_bank] || bank_write[!ref_bank]);
+  assert property (@(posedge clk) !rst_n || pending_unread);
   ilm_formal_handover_response_bank :
-  assert property (@(posedge clk) !rst_n || !response_valid || response_bank == ref_bank);
+  assert property (@(posedge clk) !rst_n || responses_active);
   ilm_formal_handover_swap_rule :
   assert property (@(posedge clk) !rst_n || swap == swap_due);
   ilm_formal_handover_page_roles :
@@ -143,12 +158,11 @@ module ilm_formal_handover
   ilm_formal_handover_bookkeeping :
   assert property (@(posedge clk) disable iff (!rst_n) bookkeeping_ok);
   ilm_formal_handover_no_active_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !bank_write[ref_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) active_unwritten);
   ilm_formal_handover_no_pending_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bank_enable[!ref_bank] |-> bank_write[!ref_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_unread);
   ilm_formal_handover_response_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) response_valid |-> response_bank == ref_bank);
+  assert property (@(posedge clk) disable iff (!rst_n) responses_active);
   ilm_formal_handover_swap_rule :
   assert property (@(posedge clk) disable iff (!rst_n) swap == swap_due);
   ilm_formal_handover_page_roles :

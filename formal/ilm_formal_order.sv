@@ -13,25 +13,25 @@ module ilm_formal_order
 
   // each proof observes only part of what the bench exposes
   // verilator lint_off UNUSEDSIGNAL
-  ilm_formal_stim_t                  stim;
-  ilm_sched_events_t                 events;
-  ilm_slot_t                         pending_slot;
-  ilm_slot_t                         active_slot;
-  logic              [ NumPages-1:0] page_clear;
-  logic                              swap;
-  logic                              active_bank;
-  logic                              active_done;
-  logic                              retire;
-  logic              [     SeqW-1:0] retire_seq;
-  logic                              write_valid;
-  logic                              write_ready;
-  ilm_ws_write_t                     write;
-  logic              [WsReaders-1:0] rsp_valid;
-  ilm_ws_rsp_t                       rsp;
-  logic              [          1:0] bank_enable;
-  logic              [          1:0] bank_write;
-  logic                              response_valid;
-  logic                              response_bank;
+  ilm_formal_stim_t                       stim;
+  ilm_sched_events_t                      events;
+  ilm_slot_t                              pending_slot;
+  ilm_slot_t                              active_slot;
+  logic              [ NumPages-1:0]      page_clear;
+  logic                                   swap;
+  logic                                   active_bank;
+  logic                                   active_done;
+  logic                                   retire;
+  logic              [     SeqW-1:0]      retire_seq;
+  logic                                   write_valid;
+  logic                                   write_ready;
+  ilm_ws_write_t                          write;
+  logic              [WsReaders-1:0]      rsp_valid;
+  ilm_ws_rsp_t       [WsReaders-1:0]      rsp;
+  logic              [WsReaders-1:0][1:0] bank_enable;
+  logic              [WsReaders-1:0][1:0] bank_write;
+  logic              [WsReaders-1:0]      response_valid;
+  logic              [WsReaders-1:0]      response_bank;
   // verilator lint_on UNUSEDSIGNAL
 
   assign stim = stim_bits[StimW-1:0];
@@ -117,7 +117,7 @@ module ilm_formal_order
           16'(events.commit_done && events.commit_status == ILM_COMMIT_OK && activity.commits != '1);
       activity.swaps <= activity.swaps + 16'(swap && activity.swaps != '1);
       activity.retires <= activity.retires + 16'(retire && activity.retires != '1);
-      activity.reads <= activity.reads + 16'(|rsp_valid && rsp.last && activity.reads != '1);
+      activity.reads <= activity.reads + 16'(|(rsp_valid & {rsp[1].last, rsp[0].last}) && activity.reads != '1);
     end
   end
 `endif

@@ -44,13 +44,15 @@ module ilm_coef_cache
     FillWait
   } fill_state_e;
 
+  // an uplink fill is one stream of the filter words and then the group record, which ilm_sfa
+  // takes as word 1 of the record region
+  localparam int unsigned GroupRecordWord = 1;
+
   fill_state_e                  fill_state;
   fill_state_e                  fill_state_step;
   fill_state_e                  fill_state_next;
   logic                         fill_entry;
   logic        [    GroupW-1:0] fill_group;
-  logic                         fill_record;
-  logic                         fill_record_next;
   logic                         fill_dl;
   logic                         fill_dl_next;
   logic                         fill_discard;
@@ -58,14 +60,13 @@ module ilm_coef_cache
 
   logic        [WordIndexW-1:0] region_words;
   logic                         region_done;
-  logic                         last_region;
+  logic                         rsp_record;
   logic                         start;
   logic                         start_entry;
 
-  assign region_words = fill_dl ? WordIndexW'(PrecoderWords)
-      : fill_record ? WordIndexW'(WsRecordWords) : WordIndexW'(FilterWords);
-  assign region_done = fill_state == FillWait && ws_rsp_valid && ws_rsp.last;
-  assign last_region = fill_record || fill_discard;
+  assign region_words = fill_dl ? WordIndexW'(PrecoderWords) : WordIndexW'(FilterWords + 1);
+  assign region_done  = fill_state == FillWait && ws_rsp_valid && ws_rsp.last;
+  assign rsp_record   = ws_rsp.word == region_words - 1'b1;
 
   // words are written out as they arrive, so the completion pulse is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,7 +90,7 @@ module ilm_coef_cache
       .word_valid       (fill_state == FillWait && ws_rsp_valid),
       .region_done      (region_done),
       .region_words     (region_words),
-      .fill_done        (region_done && last_region),
+      .fill_done        (region_done),
       .start            (start),
       .start_entry      (start_entry),
       .fill_entry       (fill_entry),
@@ -99,12 +100,11 @@ module ilm_coef_cache
       .filled           (filled)
   );
 
-  // region sequence
+  // request, then the region's words
 
   always_comb begin
-    fill_state_step  = fill_state;
-    fill_record_next = fill_record;
-    fill_dl_next     = fill_dl;
+    fill_state_step = fill_state;
+    fill_dl_next    = fill_dl;
 
     case (fill_state)
       FillRequest: begin
@@ -114,12 +114,7 @@ module ilm_coef_cache
       end
       FillWait: begin
         if (region_done) begin
-          if (!fill_record && !fill_discard) begin
-            fill_state_step  = FillRequest;
-            fill_record_next = 1'b1;
-          end else begin
-            fill_state_step = FillIdle;
-          end
+          fill_state_step = FillIdle;
         end
       end
       default: ;
@@ -128,21 +123,17 @@ module ilm_coef_cache
     fill_state_next = fill_state_step;
     if (start) begin
       fill_state_next = FillRequest;
-      // the precoder region is the only one of a downlink fill, so it is taken as the last
-      fill_record_next = FilterWords == 0 || dl;
       fill_dl_next = dl;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_state  <= FillIdle;
-      fill_record <= 1'b0;
-      fill_dl     <= 1'b0;
+      fill_state <= FillIdle;
+      fill_dl    <= 1'b0;
     end else begin
-      fill_state  <= fill_state_next;
-      fill_record <= fill_record_next;
-      fill_dl     <= fill_dl_next;
+      fill_state <= fill_state_next;
+      fill_dl    <= fill_dl_next;
     end
   end
 
@@ -150,17 +141,17 @@ module ilm_coef_cache
 
   assign ws_req_valid = fill_state == FillRequest;
   assign ws_req.group = fill_group;
-  assign ws_req.region = fill_dl ? ILM_WS_PRECODER : fill_record ? ILM_WS_RECORD : ILM_WS_FILTER;
+  assign ws_req.region = fill_dl ? ILM_WS_PRECODER : ILM_WS_FILTER;
 
   assign write_valid = fill_state == FillWait && ws_rsp_valid && !fill_discard;
   assign write_entry = fill_entry;
-  // the downlink record is the last word of the precoder region
-  assign write_record = fill_dl ? ws_rsp.word == WordIndexW'(PrecoderWords - 1) : fill_record;
-  assign write_word = ws_rsp.word;
+  // either record is the last word of its region
+  assign write_record = rsp_record;
+  assign write_word = (rsp_record && !fill_dl) ? WordIndexW'(GroupRecordWord) : ws_rsp.word;
   assign write_data = ws_rsp.data;
 
 `ifndef SYNTHESIS
-  localparam int unsigned UplinkWords = FilterWords + WsRecordWords;
+  localparam int unsigned UplinkWords = FilterWords + 1;
   localparam int unsigned EntryWords = UplinkWords > PrecoderWords ? UplinkWords : PrecoderWords;
 
   logic [Entries-1:0]                 entry_dl;
@@ -185,11 +176,7 @@ module ilm_coef_cache
         entry_dl[start_entry] <= dl;
       end
       if (write_valid) begin
-        if (fill_dl) begin
-          received[write_entry][32'(write_word)] <= 1'b1;
-        end else begin
-          received[write_entry][write_record?FilterWords+32'(write_word) : 32'(write_word)] <= 1'b1;
-        end
+        received[write_entry][32'(ws_rsp.word)] <= 1'b1;
       end
     end
   end
@@ -219,6 +206,8 @@ module ilm_coef_cache
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> fill_dl == dl);
   ilm_coef_cache_dl_words :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !dl || PrecoderWords != 0);
+  ilm_coef_cache_ul_words :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> dl || FilterWords != 0);
 `endif
 
 endmodule

@@ -210,7 +210,39 @@ module ilm_io_admit
   end
 
 `ifndef SYNTHESIS
-  logic [2:0] since_admit;
+  localparam int unsigned GroupCycles = ScPerPrb * VectorPeriod;
+  localparam int unsigned WatchW = $clog2(GroupCycles + 1);
+
+  logic [       2:0] since_admit;
+
+  // The first vector of the next group can be admitted GroupCycles after that of the group before
+  // at the earliest, so both readers must hold its terms by then. The watch runs from each
+  // admitted first vector that names a different next group.
+  logic              watch_arm;
+  logic              watch_armed;
+  logic [WatchW-1:0] watch_left;
+  logic [GroupW-1:0] watch_group;
+  logic              watch_due;
+
+  assign watch_arm = admit && tag_head.tag.first_of_group && tag_head.tag.next_valid
+      && tag_head.tag.next_group != tag_head.tag.group;
+  assign watch_due = watch_armed && watch_left == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_armed <= 1'b0;
+      watch_left  <= '0;
+      watch_group <= '0;
+    end else if (watch_arm) begin
+      watch_armed <= 1'b1;
+      watch_left  <= WatchW'(GroupCycles - 1);
+      watch_group <= tag_head.tag.next_group;
+    end else if (watch_due) begin
+      watch_armed <= 1'b0;
+    end else if (watch_armed) begin
+      watch_left <= watch_left - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,6 +268,14 @@ module ilm_io_admit
   ) && cached(
       llr_cache, tag_head.tag.group
   ));
+  ilm_io_admit_next_group_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_due |-> cached(
+      sfa_cache, watch_group
+  ) && cached(
+      llr_cache, watch_group
+  ));
+  ilm_io_admit_group_length :
+  assert property (@(posedge clk) disable iff (!rst_n) watch_arm |-> !watch_armed || watch_due);
   ilm_io_admit_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       admit |-> slot_reserved && credit_free >= CreditW'(tag_head.llrs));

@@ -324,7 +324,7 @@ module ilm_top
   logic        [WsReaders-1:0] ws_req_ready;
   ilm_ws_req_t [WsReaders-1:0] ws_req;
   logic        [WsReaders-1:0] ws_rsp_valid;
-  ilm_ws_rsp_t                 ws_rsp;
+  ilm_ws_rsp_t [WsReaders-1:0] ws_rsp;
 
   ilm_wstore #(
       .Cfg(Cfg)
@@ -378,7 +378,7 @@ module ilm_top
       .ws_req_ready(ws_req_ready[WsReadSfa]),
       .ws_req      (ws_req[WsReadSfa]),
       .ws_rsp_valid(ws_rsp_valid[WsReadSfa]),
-      .ws_rsp      (ws_rsp),
+      .ws_rsp      (ws_rsp[WsReadSfa]),
       .vec_valid   (vec_valid),
       .vec_beat    (vec_beat),
       .out_valid   (layer_valid),
@@ -408,7 +408,7 @@ module ilm_top
       .ws_req_ready(ws_req_ready[WsReadChase]),
       .ws_req      (ws_req[WsReadChase]),
       .ws_rsp_valid(ws_rsp_valid[WsReadChase]),
-      .ws_rsp      (ws_rsp),
+      .ws_rsp      (ws_rsp[WsReadChase]),
       .in_valid    (layer_valid),
       .in_vec      (layer_vec),
       .out_valid   (det_valid),

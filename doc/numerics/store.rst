@@ -25,31 +25,43 @@ Each bank holds one record of ``ws_stride`` 288-bit words per PRB group, at word
 
 An uplink job writes the filter, feedback and record regions of its group, and a downlink job writes the precoder region. A group that has both an uplink and a downlink allocation in one slot therefore keeps both sets of terms.
 
-Read port
-~~~~~~~~~
+Read ports
+~~~~~~~~~~
 
-The active bank has one read port, which the combiner (``WsReadSfa``) and the list detector (``WsReadChase``) share. A reader asks for one region of one group and receives its words in order, one per cycle, starting two cycles after the grant. Regions are streamed back to back, and the next grant is given in the cycle the previous region issues its last word. Requests are granted round robin. A reader that asks for the record region of the same group as the granted record request joins that grant, so both readers receive the two record words of one read.
+Each bank is built as two stores with a read port each, so the combiner and the list detector never wait for each other. The table above gives the word index that the writers use. The combiner store holds, per group, the filter words, then a copy of the group record (record word 1), then the precoder words, and only the combiner (``WsReadSfa``) reads it. The detector store holds, per group, the feedback words and then both record words, and only the list detector (``WsReadChase``) reads it. A write of record word 1 goes to both stores, and every other word goes to the one store that holds it.
 
-Each reader keeps the terms of two groups. When the first vector of a group reaches a reader, the reader asks for the next group's regions as soon as no vector or stage copy still reads its other entry, and at the start of a slot it asks for the slot's first group. No word is written into an entry that is still read. The combiner asks for its filter region and then its record region, and the list detector for its feedback region and then its record region. In a downlink slot the combiner reads only the precoder region.
+A reader asks for one region of one group and receives its words in order, one per cycle, starting two cycles after the grant. A port grants a request at once when it is idle, or in the cycle its previous region issues its last word, so a request waits only for the region in progress on its own port.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 22 38 20 20
 
-   * - Words per group
-     - Reference configuration
-     - Implementation configuration
-   * - Combiner (filter and record)
-     - 34
-     - 6
-   * - List detector (feedback and record)
-     - 10
-     - 6
-   * - Port busy, record read shared
-     - 42
-     - 10
+   * - Port
+     - Region
+     - Reference words
+     - Implementation words
+   * - Combiner
+     - ``ILM_WS_FILTER``: filter, then the group record
+     - 33
+     - 5
+   * - Combiner
+     - ``ILM_WS_PRECODER``: precoder, then the downlink record
+     - 33
+     - 5
+   * - List detector
+     - ``ILM_WS_FEEDBACK``
+     - 8
+     - 4
+   * - List detector
+     - ``ILM_WS_RECORD``
+     - 2
+     - 2
 
-With one-PRB groups a group lasts 48 cycles (12 vectors of 4 cycles), so the port is busy 42 of every 48 cycles in the reference configuration. At line rate the list detector's feedback stream follows the combiner's filter stream, and the two record requests meet while it is read. Without the shared read the port would be busy 44 cycles per group, and a group's terms would arrive too late for its first vector.
+The combiner asks for one region per group. The list detector asks for its feedback region and, as soon as that is granted, for its record region, so the two follow each other on its port without a gap. At most 33 of the 48 cycles of a one-PRB group (12 vectors of 4 cycles) are reads on the combiner port in the reference configuration, and 10 on the list-detector port, which leaves 15 and 38 cycles. In the implementation configuration the figures are 5 and 6. Per group the two stores take 66 and 10 words in the reference configuration and 10 and 6 in the implementation configuration.
+
+Each reader keeps the terms of two groups. When the first vector of a group reaches a reader, the reader asks for the next group's terms as soon as no vector or stage copy still reads its other entry, and at the start of a slot it asks for the slot's first group. No word is written into an entry that is still read. In a downlink slot the combiner reads only the precoder region.
+
+The first vector of a group can be admitted 48 cycles after the first vector of the group before it at the earliest, and both readers must hold its terms by then. The assertion ``ilm_io_admit_next_group_cached`` checks this in every simulation from each admitted first vector whose next group differs from its own, at the earliest admission cycle, whatever the input timing. The watch counts from the admission of the group before, so input gaps and LLR backpressure do not relax it.
 
 Detection stages
 ~~~~~~~~~~~~~~~~

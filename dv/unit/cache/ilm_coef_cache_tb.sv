@@ -53,6 +53,7 @@ module ilm_coef_cache_tb;
   int errors = 0;
   int requests = 0;
   int writes = 0;
+  int records = 0;
 
   task automatic check(input bit ok, input string what);
     if (!ok) begin
@@ -72,7 +73,8 @@ module ilm_coef_cache_tb;
     ws_req_ready <= 1'b1;
     @(posedge clk);
     ws_req_ready <= 1'b0;
-    words = request.region == ILM_WS_RECORD ? WsRecordWords : FilterWords;
+    check(request.region == ILM_WS_FILTER, "an uplink fill asks for the filter region");
+    words = FilterWords + 1;
     repeat (Latency) @(posedge clk);
     for (int w = 0; w < words; w++) begin
       ws_rsp_valid <= 1'b1;
@@ -87,8 +89,16 @@ module ilm_coef_cache_tb;
     swap <= 1'b0;
   endtask
 
+  // the last word of the filter region is the group record, handed on as record word 1
   always @(posedge clk) begin
-    if (write_valid) writes++;
+    if (write_valid) begin
+      writes++;
+      check(write_record == ws_rsp.last, "only the last word of the fill is the group record");
+      if (write_record) begin
+        check(write_word == 7'(1), "the group record is written as record word 1");
+        records++;
+      end
+    end
   end
 
   initial begin
@@ -102,16 +112,19 @@ module ilm_coef_cache_tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
-    // a prefetched group fills its filter words, then its record words
+    // a prefetched group fills its filter words and its group record in one stream
     prefetch.valid <= 1'b1;
     prefetch.group <= 9'd5;
     @(posedge clk);
     prefetch.valid <= 1'b0;
     serve(-1);
-    serve(-1);
-    repeat (4) @(posedge clk);
-    check(requests == 2, "a fill takes one filter and one record request");
-    check(writes == FilterWords + WsRecordWords, "every word of a kept fill is written");
+    repeat (40) begin
+      @(posedge clk);
+      check(!ws_req_valid, "a fill makes one weight-store request");
+    end
+    check(requests == 1, "a fill makes one request");
+    check(writes == FilterWords + 1, "every word of a kept fill is written");
+    check(records == 1, "the group record is written once");
     check(cache_state.valid[0] && cache_state.group[0] == 9'd5, "the filled entry holds group 5");
 
     // a swap inside the filter words discards the fill, and nothing is asked for afterwards
