@@ -50,6 +50,7 @@ module ilm_formal_bench
   ilm_alloc_t                               active_alloc;
   ilm_ue_totals_t                           ue_totals;
   logic                                     ce_first_beat;
+  logic           [     TagW-1:0]           sched_next_tag;
   logic           [WsReaders-1:0]           req_valid;
   logic           [WsReaders-1:0]           req_ready;
   ilm_ws_req_t    [WsReaders-1:0]           req;
@@ -70,6 +71,7 @@ module ilm_formal_bench
       .page_cfg           (page_cfg),
       .page_state         (page_state),
       .page_tag           (page_tag),
+      .next_tag           (sched_next_tag),
       .deadline           (DeadlineReset),
       .events             (events),
       .pending_slot       (pending_slot),
@@ -178,7 +180,7 @@ module ilm_formal_bench
   assign queue_count = u_sched.queue_count;
   assign queue_page = u_sched.queue_page;
   assign pending_page = u_sched.pending_page;
-  assign next_tag = u_sched.next_tag;
+  assign next_tag = sched_next_tag;
   assign retired = u_sched.retired;
   assign job_count = u_sched.job_count;
   assign engine_state = u_sched.u_commit.state;
