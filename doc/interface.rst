@@ -369,6 +369,8 @@ Throughput
 
 The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/8`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/8`` beats in every 4 cycles, one beat per cycle in the reference configuration. Weights are ready in this sense for groups as small as one PRB in every detection mode, because the combiner and the list detector fetch the next group's terms while the current group streams, each on a weight-store port of its own.
 
+After a swap the combiner and the list detector fetch the first group's terms before the slot's first vector can enter the datapath. Each data port keeps taking beats at line rate in that time, into a buffer of 51 beats on ``s_axis_rx`` and 14 on ``s_axis_dl`` in the reference configuration (8 and 7 in the implementation configuration). A source that sends faster than line rate sees ``tready`` fall once its port's buffer is full.
+
 Registers
 ---------
 

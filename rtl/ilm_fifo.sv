@@ -56,8 +56,11 @@ module ilm_fifo #(
 `ifndef SYNTHESIS
   ilm_fifo_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |=> count == CountW'(Depth) || pop);
+  // a depth of 2^n - 1 fills the range of count, which makes this check constant
+  /* verilator lint_off CMPCONST */
   ilm_fifo_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) count <= CountW'(Depth));
+  /* verilator lint_on CMPCONST */
   ilm_fifo_pop_stable :
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !pop_ready |=> pop_valid && $stable(pop_data));
 `endif

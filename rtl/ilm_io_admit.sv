@@ -7,6 +7,8 @@ module ilm_io_admit
     parameter int unsigned DataDepth = 4,
     parameter int unsigned TagDepth = 4,
     parameter int unsigned VectorBeats = beats_per_vector(Cfg),
+    // bits of each beat that the datapath reads, from bit 0
+    parameter int unsigned DataW = AxisW,
     localparam int unsigned DataCountW = $clog2(DataDepth + 1),
     localparam int unsigned TagCountW = $clog2(TagDepth + 1)
 ) (
@@ -14,7 +16,10 @@ module ilm_io_admit
     input logic rst_n,
 
     input  logic                  data_push,
+    // a downlink beat carries a symbol for every layer slot, of which only Cfg.layers are kept
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [     AxisW-1:0] data_in,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                  data_pop,
     output logic                  data_valid,
     output logic [DataCountW-1:0] data_count,
@@ -49,7 +54,7 @@ module ilm_io_admit
   localparam int unsigned HeadCountW = $clog2(HeadDepth + 1);
 
   logic                    data_push_ready;
-  logic   [     AxisW-1:0] data_head;
+  logic   [     DataW-1:0] data_head;
   logic                    tag_push_ready;
   entry_t                  tag_head;
 
@@ -60,7 +65,7 @@ module ilm_io_admit
   logic   [DataCountW-1:0] ram_count;
   logic                    ram_read;
   logic                    ram_read_q;
-  logic   [     AxisW-1:0] ram_data;
+  logic   [     DataW-1:0] ram_data;
   logic   [HeadCountW-1:0] head_count;
   logic                    head_push_ready;
 
@@ -70,12 +75,12 @@ module ilm_io_admit
 
   ilm_ram_1r1w #(
       .Words(DataDepth),
-      .Width(AxisW)
+      .Width(DataW)
   ) u_data_ram (
       .clk  (clk),
       .we   (data_push),
       .waddr(data_write),
-      .wdata(data_in),
+      .wdata(data_in[DataW-1:0]),
       .re   (ram_read),
       .raddr(data_read),
       .rdata(ram_data)
@@ -102,7 +107,7 @@ module ilm_io_admit
   end
 
   ilm_fifo #(
-      .T    (logic [AxisW-1:0]),
+      .T    (logic [DataW-1:0]),
       .Depth(HeadDepth)
   ) u_data_head (
       .clk       (clk),
@@ -205,7 +210,7 @@ module ilm_io_admit
       vec_beat.tag <= tag_now;
       vec_beat.beat <= beat_now;
       vec_beat.last_beat <= beat_now == 2'(Beats - 1);
-      vec_beat.data <= tag_now.erased ? '0 : data_head;
+      vec_beat.data <= tag_now.erased ? '0 : AxisW'(data_head);
     end
   end
 

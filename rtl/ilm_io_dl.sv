@@ -33,9 +33,10 @@ module ilm_io_dl
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
   // the first group's precoder reaches the array up to StartupCycles after the swap, and the
-  // data fifo holds every beat a source can send in that time
+  // data fifo holds every beat a line-rate source sends in that time, one per vector
   localparam int unsigned StartupCycles = ws_precoder_words(Cfg) + 8;
-  localparam int unsigned DataDepth = StartupCycles + 3;
+  localparam int unsigned DataDepth = (StartupCycles + VectorPeriod - 1) / VectorPeriod + 3;
+  localparam int unsigned SymbolW = Cfg.layers * 2 * SampleW;
   localparam int unsigned TagDepth = DataDepth + 2;
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
@@ -137,7 +138,8 @@ module ilm_io_dl
       .entry_t    (entry_t),
       .DataDepth  (DataDepth),
       .TagDepth   (TagDepth),
-      .VectorBeats(1)
+      .VectorBeats(1),
+      .DataW      (SymbolW)
   ) u_admit (
       .clk          (clk),
       .rst_n        (rst_n),

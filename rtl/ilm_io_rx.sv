@@ -39,10 +39,15 @@ module ilm_io_rx
 );
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
-  // the first group's coefficients reach both caches up to StartupCycles after the swap, and the
-  // data fifo holds every beat a source can send in that time, so the slot starts at line rate
-  localparam int unsigned StartupCycles = ws_filter_words(Cfg) + 2 * WsRecordWords + 8;
-  localparam int unsigned DataDepth = StartupCycles + 2 * Beats + 2;
+  // The first group's terms reach both caches up to StartupCycles after the swap, each reader
+  // on its own weight-store port. The data fifo holds every beat a line-rate source sends in
+  // that time, so the slot starts at line rate.
+  localparam int unsigned CombinerWords = ws_filter_words(Cfg) + 1;
+  localparam int unsigned DetectorWords = ws_feedback_words(Cfg) + WsRecordWords;
+  localparam int unsigned StartupCycles =
+      (CombinerWords > DetectorWords ? CombinerWords : DetectorWords) + 8;
+  localparam int unsigned StartupBeats = (StartupCycles * Beats + VectorPeriod - 1) / VectorPeriod;
+  localparam int unsigned DataDepth = StartupBeats + 2 * Beats + 2;
   localparam int unsigned TagDepth = (DataDepth + Beats - 1) / Beats + 2;
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
