@@ -86,7 +86,7 @@ Targets
      - Tests
      - Target
    * - Full 273-PRB slot, 8 layers, 256QAM, list size 8, per-PRB groups, no stall caused by the block
-     - ``ref_full_slot`` (no input wait inside the slot), ``ref_full_slot_backpressure``, ``detect_per_prb_line_rate``, ``per_prb_line_rate``
+     - ``ref_full_slot`` (no input wait inside the slot), ``ref_full_slot_backpressure``, ``detect_per_prb_line_rate``, ``per_prb_line_rate``, and in every top-level test the assertion ``ilm_io_admit_next_group_cached`` (both readers hold the next group's terms 48 cycles after the first vector of a group is admitted)
      - ``make test-top-ref``
    * - Uplink weights ready within 64,000 cycles of the last estimate beat
      - ``ref_weight_latency``, ``ref_weight_latency_pause``
@@ -284,4 +284,5 @@ Gaps
 * The randomized tests cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size.
 * ``random_faults_*`` checks LATE_JOB only on slots that are certainly late, because the model has no job timing, so a LATE_JOB raised on a slot in time would go unseen. DEADLINE is never written below a count in progress, which the specification does not cover.
 * ``random_faults_*`` closes a start of slot still held at the end of a batch with a recovery slot ended by the idle timeout, moves the tags by 130 empty commits after every reset, skips the cause check in batches cut by a reset or closed by a timeout it did not inject, and checks only the presence of each FRAMING cause. It never drops the ``tlast`` of a slot's last symbol, whose outcome the specification does not state.
+* ``NEXT_TAG`` and the outcome of estimate blocks from before a reset have no test yet. ``register_access`` and the randomized tests no longer probe ``0x048`` as an unlisted address.
 * No directed test starts a slot without downlink symbols while an ``s_axis_dl`` beat is offered. Only the assertion ``ilm_io_frame_take_framed`` would catch a beat taken there, and no test is known to reach that point.
