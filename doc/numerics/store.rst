@@ -61,7 +61,7 @@ The combiner asks for one region per group. The list detector asks for its feedb
 
 Each reader keeps the terms of two groups. When the first vector of a group reaches a reader, the reader asks for the next group's terms as soon as no vector or stage copy still reads its other entry, and at the start of a slot it asks for the slot's first group. No word is written into an entry that is still read. In a downlink slot the combiner reads only the precoder region.
 
-The first vector of a group can be admitted 48 cycles after the first vector of the group before it at the earliest, and both readers must hold its terms by then. The assertion ``ilm_io_admit_next_group_cached`` checks this in every simulation from each admitted first vector whose next group differs from its own, at the earliest admission cycle, whatever the input timing. The watch counts from the admission of the group before, so input gaps and LLR backpressure do not relax it.
+The first vector of a group can be admitted 48 cycles after the first vector of the group before it at the earliest, and both readers must hold its terms by then. The assertion ``ilm_io_admit_next_group_cached`` checks this in every top-level simulation from each admitted first vector whose next group differs from its own, at the earliest admission cycle, whatever the input timing. The watch counts from the admission of the group before, so input gaps and LLR backpressure do not relax it.
 
 Detection stages
 ~~~~~~~~~~~~~~~~
