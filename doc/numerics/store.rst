@@ -1,7 +1,7 @@
 Weight store layout
 -------------------
 
-Each bank holds one record of ``ws_stride`` 288-bit words per PRB group, at word ``g * ws_stride + i`` for group ``g``. A word holds eight 36-bit fields, field ``i`` at bits ``[36i+35:36i]``. A complex coefficient field has its real part in the low 18 bits and its imaginary part in the high 18 bits, both two's complement.
+The record of a PRB group is ``ws_stride`` 288-bit words, and the weight engine writes word ``i`` of group ``g`` by those two indices. How a bank stores the record is given under Read ports. A word holds eight 36-bit fields, field ``i`` at bits ``[36i+35:36i]``. A complex coefficient field has its real part in the low 18 bits and its imaginary part in the high 18 bits, both two's complement.
 
 .. list-table::
    :header-rows: 1
@@ -28,7 +28,7 @@ An uplink job writes the filter, feedback and record regions of its group, and a
 Read ports
 ~~~~~~~~~~
 
-Each bank is built as two stores with a read port each, so the combiner and the list detector never wait for each other. The table above gives the word index that the writers use. The combiner store holds, per group, the filter words, then a copy of the group record (record word 1), then the precoder words, and only the combiner (``WsReadSfa``) reads it. The detector store holds, per group, the feedback words and then both record words, and only the list detector (``WsReadChase``) reads it. A write of record word 1 goes to both stores, and every other word goes to the one store that holds it.
+Each bank is built as two stores with a read port each, so the combiner and the list detector never wait for each other. The combiner store holds, per group, the filter words, then a copy of the group record (record word 1), then the precoder words, and only the combiner (``WsReadSfa``) reads it. The detector store holds, per group, the feedback words and then both record words, and only the list detector (``WsReadChase``) reads it. A write of record word 1 goes to both stores, and every other word goes to the one store that holds it.
 
 A reader asks for one region of one group and receives its words in order, one per cycle, starting two cycles after the grant. A port grants a request at once when it is idle, or in the cycle its previous region issues its last word, so a request waits only for the region in progress on its own port.
 
