@@ -76,6 +76,9 @@ module ilm_top
   ilm_slot_cfg_t     [NumPages-1:0]     page_cfg;
   ilm_page_e         [NumPages-1:0]     page_state;
   logic              [NumPages-1:0][TagW-1:0] page_tag;
+  logic [TagW-1:0]                      next_tag;
+  logic                                 tag_load;
+  logic [TagW-1:0]                      tag_load_value;
   ilm_sched_events_t                    sched_events;
   ilm_io_events_t                       io_events;
   ilm_count_inc_t                       count_inc;
@@ -124,6 +127,9 @@ module ilm_top
       .page_cfg        (page_cfg),
       .page_state      (page_state),
       .page_tag        (page_tag),
+      .next_tag        (next_tag),
+      .tag_load        (tag_load),
+      .tag_load_value  (tag_load_value),
       .pending_slot    (pending_slot),
       .active_slot     (active_slot),
       .sched_events    (sched_events),
@@ -148,6 +154,9 @@ module ilm_top
       .page_cfg           (page_cfg),
       .page_state         (page_state),
       .page_tag           (page_tag),
+      .next_tag           (next_tag),
+      .tag_load           (tag_load),
+      .tag_load_value     (tag_load_value),
       .deadline           (deadline),
       .events             (sched_events),
       .pending_slot       (pending_slot),
@@ -315,7 +324,7 @@ module ilm_top
   logic        [WsReaders-1:0] ws_req_ready;
   ilm_ws_req_t [WsReaders-1:0] ws_req;
   logic        [WsReaders-1:0] ws_rsp_valid;
-  ilm_ws_rsp_t                 ws_rsp;
+  ilm_ws_rsp_t [WsReaders-1:0] ws_rsp;
 
   ilm_wstore #(
       .Cfg(Cfg)
@@ -369,7 +378,7 @@ module ilm_top
       .ws_req_ready(ws_req_ready[WsReadSfa]),
       .ws_req      (ws_req[WsReadSfa]),
       .ws_rsp_valid(ws_rsp_valid[WsReadSfa]),
-      .ws_rsp      (ws_rsp),
+      .ws_rsp      (ws_rsp[WsReadSfa]),
       .vec_valid   (vec_valid),
       .vec_beat    (vec_beat),
       .out_valid   (layer_valid),
@@ -399,7 +408,7 @@ module ilm_top
       .ws_req_ready(ws_req_ready[WsReadChase]),
       .ws_req      (ws_req[WsReadChase]),
       .ws_rsp_valid(ws_rsp_valid[WsReadChase]),
-      .ws_rsp      (ws_rsp),
+      .ws_rsp      (ws_rsp[WsReadChase]),
       .in_valid    (layer_valid),
       .in_vec      (layer_vec),
       .out_valid   (det_valid),
