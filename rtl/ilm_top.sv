@@ -510,15 +510,16 @@ module ilm_top
 `ifndef SYNTHESIS
   // refill streams open at the weight store
 
-  // readers that join one record read are granted together and answered by one stream
-  logic [1:0] refills_open;
+  logic [WsReaders-1:0][1:0] refills_open;
 
-  always_ff @(posedge clk or negedge rst_n_sync) begin
-    if (!rst_n_sync) begin
-      refills_open <= '0;
-    end else begin
-      refills_open <= refills_open + 2'(|(ws_req_valid & ws_req_ready))
-          - 2'(|ws_rsp_valid && ws_rsp.last);
+  for (genvar port = 0; port < WsReaders; port++) begin : g_refill_count
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        refills_open[port] <= '0;
+      end else begin
+        refills_open[port] <= refills_open[port] + 2'(ws_req_valid[port] && ws_req_ready[port])
+            - 2'(ws_rsp_valid[port] && ws_rsp[port].last);
+      end
     end
   end
 
