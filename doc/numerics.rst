@@ -56,11 +56,14 @@ Formats between units
      - 18-bit complex
      - With the group's filter shift ``s_F`` (8-bit signed), ``F_kp = f_kp * 2^(s_F-9)`` in grid units per unit of ``y``. Rows are in natural layer order and include the constellation scale ``sqrt(c_M)``.
    * - Layer output ``z``
-     - 16-bit complex, 9 fraction bits
+     - 19-bit complex, 12 fraction bits
      - Unbiased estimate of the layer's grid point.
    * - LLR weight
      - 16-bit unsigned mantissa ``w_m``, 6-bit shift ``w_s``
      - ``w = w_m * 2^-w_s`` approximates ``SINR_k / c_M``.
+   * - Pre-clip LLR
+     - 24-bit signed
+     - LLR before the 8-bit clip, in the units of the LLR.
    * - LLR
      - 8-bit signed
      - Log-likelihood ratio times ``LLR_SCALE / 256``, positive for bit value 0.
@@ -68,7 +71,9 @@ Formats between units
 Combining
 ---------
 
-For each vector and each layer ``k`` below the group's layer count, ``ilm_sfa`` forms the exact complex sum ``acc_k = sum_p f_kp * y_p`` over the ports. Since ``z`` carries 9 fraction bits and ``F_kp = f_kp * 2^(s_F-9)``, ``z_k = acc_k * 2^s_F``, so the output is ``z_k = sat_16(rnd(acc_k, -s_F))`` for ``s_F <= 0`` and ``z_k = sat_16(acc_k * 2^s_F)`` for ``s_F > 0``. A negative filter shift is the normal case. Each saturated part counts once in ``SFA_SAT``.
+For each vector and each layer ``k`` below the group's layer count, ``ilm_sfa`` forms the exact complex sum ``acc_k = sum_p f_kp * y_p`` over the ports. Since ``z`` carries 12 fraction bits and ``F_kp = f_kp * 2^(s_F-9)``, ``z_k = acc_k * 2^a`` with ``a = s_F + 3``. The output is ``z_k = sat_19(rnd(acc_k, -a))`` for ``a <= 0`` and ``z_k = sat_19(acc_k * 2^a)`` for ``a > 0``. A negative ``a`` is the normal case. Each saturated part counts once in ``SFA_SAT``.
+
+The range of ``z`` is ``[-64, 64)`` grid units. The 12 fraction bits are set by the LLRs of layers at high SINR, because a rounding error of ``z`` reaches the LLR multiplied by the layer's weight ``w``.
 
 Layers at or above the group's layer count give ``z_k = 0`` whatever their stored coefficients, and so does every layer of an erased vector. Neither counts in ``SFA_SAT``. The shift ``s_F`` and the layer count are the ``filter_shift`` and ``layers`` fields of the group's record.
 
@@ -93,7 +98,13 @@ A subcarrier whose PRB has no downlink allocation, a vector of a zero-filled sym
 LLRs in LMMSE mode
 ------------------
 
-Each part of ``z_k`` is a PAM value ``t`` with ``sqrt(M)`` levels on the odd integers. For a bit ``b`` carried by that part, ``D = min (t - s)^2 over levels s with b = 1, minus min (t - s)^2 over levels s with b = 0``, computed exactly in units of ``2^-18``. With ``S = LLR_SCALE``, the output is ``LLR = sat_8(rnd(D * w_m * S, 26 + w_s))``. A clipped LLR counts once in ``LLR_CLIP``. Erased vectors give ``LLR = 0`` for every bit and count nothing.
+Each part of ``z_k`` is a PAM value ``t`` with ``sqrt(M)`` levels on the odd integers. For a bit ``b`` carried by that part, ``D = min (t - 4096 s)^2 over levels s with b = 1, minus min (t - 4096 s)^2 over levels s with b = 0``, computed exactly in units of ``2^-24``. With ``S = LLR_SCALE``, the pre-clip LLR is
+
+``P = sat_24(rnd(D * w_m * S, 32 + w_s))``
+
+and the output is ``LLR = sat_8(P)``. An LLR with ``P`` outside the 8-bit range counts once in ``LLR_CLIP``. Erased vectors give ``LLR = 0`` for every bit and count nothing.
+
+The LLR accuracy figure of ``make accuracy`` compares ``P`` with the float64 max-log value, so a value beyond the 24-bit range counts as a miss. The largest ``|P|`` over every SNR point of its BER sweeps is 386,952 at ``LLR_SCALE`` 256, which the 24-bit word holds with a margin of more than 20, and ``make accuracy`` reports that largest value.
 
 The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weight_mant`` and ``weight_shift`` fields of its layer record. A layer at or above the group's layer count carries no bits, and neither does a layer whose code is not 1 to 4. ``LLR_SCALE`` is the value of the active slot when the vector is processed, which cannot change within a slot because it changes only at a bank swap.
 

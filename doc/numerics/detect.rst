@@ -15,7 +15,7 @@ A vector is detected with the record of its group. ``L`` is the group record's `
    * - Symbol
      - Integer and value
    * - ``z_n``
-     - Combiner output of natural layer ``n``, complex with 16-bit parts, 9 fraction bits.
+     - Combiner output of natural layer ``n``, complex with 19-bit parts, 12 fraction bits.
    * - ``fb_st``
      - Field ``t`` of feedback word ``s``, complex with 18-bit parts, for ``t < s``. Field ``s`` holds the energy weight ``v_m``, ``v_sh`` of the stage, and fields ``t > s`` are ignored.
    * - ``s_B``
@@ -32,9 +32,9 @@ Listing
 
 Stage 0 takes ``u_0 = z_(n_0)`` without cancellation. The squared distance of a point ``x`` is
 
-``δ(x) = (Re u_0 - 512 x_I)^2 + (Im u_0 - 512 x_Q)^2``
+``δ(x) = (Re u_0 - 4096 x_I)^2 + (Im u_0 - 4096 x_Q)^2``
 
-in units of ``2^-18``, exactly. The list size is ``q = 1`` in decision-feedback mode. In Chase mode ``q`` is the group record's ``list_size``, taken as 1 when it is 0 and as 8 when it is larger, and capped at the constellation size ``2^(2 p_0)`` of stage 0. The list holds the ``q`` points with the least ``δ``, nearest first. Points of equal ``δ`` are ordered by the smaller ``x_I``, then by the smaller ``x_Q``. Candidate ``k`` (0 to ``q - 1``) starts from the ``k``-th point of the list as its stage-0 decision ``x̂_(k,0)``.
+in units of ``2^-24``, exactly. The list size is ``q = 1`` in decision-feedback mode. In Chase mode ``q`` is the group record's ``list_size``, taken as 1 when it is 0 and as 8 when it is larger, and capped at the constellation size ``2^(2 p_0)`` of stage 0. The list holds the ``q`` points with the least ``δ``, nearest first. Points of equal ``δ`` are ordered by the smaller ``x_I``, then by the smaller ``x_Q``. Candidate ``k`` (0 to ``q - 1``) starts from the ``k``-th point of the list as its stage-0 decision ``x̂_(k,0)``.
 
 Cancellation and slicing
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -43,24 +43,24 @@ For ``s = 1 .. L-1``, candidate ``k`` cancels its own earlier decisions. The sum
 
 ``P = sum over t < s of fb_st * x̂_(k,t)``
 
-It is brought to the 9 fraction bits of ``z`` with ``h = 7 - s_B``: ``c = rnd(P, h)`` for ``h >= 0`` and ``c = P * 2^-h`` for ``h < 0``. Then
+It is brought to the 12 fraction bits of ``z`` with ``h = 4 - s_B``. The term is ``c = rnd(P, h)`` for ``h >= 0`` and ``c = P * 2^-h`` for ``h < 0``. Then
 
-``u_s = sat_16(z_(n_s) - c)``
+``u_s = sat_19(z_(n_s) - c)``
 
 part by part, with ``c`` exact before the subtraction. Each part of ``u_s`` is sliced to the nearest level, ties to the smaller level, and clamped to the constellation:
 
-``x̂ = min(2^p - 1, max(-(2^p - 1), 2 * ceil(v / 1024) - 1))``
+``x̂ = min(2^p - 1, max(-(2^p - 1), 2 * ceil(v / 8192) - 1))``
 
-for a part ``v`` of ``u_s``. Since ``2 * ceil(v / 1024) - 1`` is ``2 * floor((v + 1023) / 1024) - 1``, a value on a decision boundary goes to the lower level, which matches the listing rule, so a list of one point equals the sliced stage-0 decision.
+for a part ``v`` of ``u_s``. Since ``2 * ceil(v / 8192) - 1`` is ``2 * floor((v + 8191) / 8192) - 1``, a value on a decision boundary goes to the lower level, which matches the listing rule, so a list of one point equals the sliced stage-0 decision.
 
 Stage metric and cost
 ~~~~~~~~~~~~~~~~~~~~~
 
 Stage ``s`` adds to the cost of candidate ``k`` its metric
 
-``m = rnd(w_m * E, w_s + 8) - rnd(v_m * U, v_sh + 8)``
+``m = rnd(w_m * E, w_s + 14) - rnd(v_m * U, v_sh + 14)``
 
-with ``E = (Re u_s - 512 x̂_I)^2 + (Im u_s - 512 x̂_Q)^2`` and ``U = (Re u_s)^2 + (Im u_s)^2``, both exact in units of ``2^-18``. ``w_m`` and ``w_s`` are the LLR weight of layer ``n_s``, and ``v_m`` and ``v_sh`` are the stage's energy weight from field ``s`` of feedback word ``s`` (bits ``[36s+15:36s]`` and ``[36s+21:36s+16]``). At stage 0, ``E = δ(x̂_(k,0))`` and ``U`` is the energy of ``z_(n_0)``, the same for every candidate. ``m`` is the stage metric ``w |u - x̂|^2 - v |u|^2`` in units of ``2^-10``. No part of ``u - 512 x̂`` needs more than 17 bits, because ``u`` is saturated to 16.
+with ``E = (Re u_s - 4096 x̂_I)^2 + (Im u_s - 4096 x̂_Q)^2`` and ``U = (Re u_s)^2 + (Im u_s)^2``, both exact in units of ``2^-24``. ``w_m`` and ``w_s`` are the LLR weight of layer ``n_s``, and ``v_m`` and ``v_sh`` are the stage's energy weight from field ``s`` of feedback word ``s`` (bits ``[36s+15:36s]`` and ``[36s+21:36s+16]``). At stage 0, ``E = δ(x̂_(k,0))`` and ``U`` is the energy of ``z_(n_0)``, the same for every candidate. ``m`` is the stage metric ``w |u - x̂|^2 - v |u|^2`` in units of ``2^-10``. No part of ``u - 4096 x̂`` needs more than 20 bits, because ``u`` is saturated to 19.
 
 The cost is a signed 27-bit integer with 10 fraction bits, in natural-log LLR units, and may be negative. It starts at 0 before stage 0, and each stage sets ``C = max(-2^26, min(2^26 - 1, C + m))`` with ``C + m`` exact. A candidate counts once in ``DETECT_SAT`` when any part of its ``u_s`` saturated or ``C + m`` fell outside that range at any stage. Only candidates ``k < q`` of vectors that are not erased count, so a vector adds at most 8.
 
@@ -69,19 +69,19 @@ LLRs
 
 The best candidate has the least cost, and among equal costs the lowest ``k``. Each bit of natural layer ``n < L`` is taken from the stage ``s`` of the layer, the lowest ``s < L`` with ``n_s = n``. A layer with no such stage, a layer at or above ``L`` and a layer whose code is not 1 to 4 carry no bits. For bit ``i`` of the layer, ``C0`` and ``C1`` are the least costs over candidates ``k < q`` whose decision ``x̂_(k,s)`` has the bit at 0 and at 1. When both exist,
 
-``LLR = sat_8(rnd((C1 - C0) * S, 18))``
+``P = sat_24(rnd((C1 - C0) * S, 18))``
 
 which is positive for bit value 0 like the LMMSE LLRs. When one of them does not exist, the bit has no counter-hypothesis in the list and takes the fallback. Let ``x̂`` be the decision of the best candidate at stage ``s``, ``a`` its level in the bit's dimension, ``v`` the same part of the best candidate's ``u_s``, and ``β = β_j(a)``. The counter level ``a'`` is the level of the dimension with ``β_j(a') ≠ β`` that is nearest to ``v``. Replacing ``a`` by ``a'`` changes the stage metric by ``w Δ``, where
 
-``Δ = (v - 512 a')^2 - (v - 512 a)^2``
+``Δ = (v - 4096 a')^2 - (v - 4096 a)^2``
 
-exactly, in units of ``2^-18``. Both points share ``u_s``, so the energy term does not change. The counter cost is the best candidate's cost plus ``w Δ``, carried without rounding or saturation, so the LLR is ``±w Δ`` and is rounded once:
+exactly, in units of ``2^-24``. Both points share ``u_s``, so the energy term does not change. The counter cost is the best candidate's cost plus ``w Δ``, carried without rounding or saturation, so the LLR is ``±w Δ`` and is rounded once:
 
-``LLR = sat_8(rnd(σ * Δ * w_m * S, 26 + w_s))``
+``P = sat_24(rnd(σ * Δ * w_m * S, 32 + w_s))``
 
 with ``σ = 1`` for ``β = 0`` and ``σ = -1`` for ``β = 1``. ``Δ`` is never negative. For stages that slice, ``a`` is the nearest level to ``v``, so the fallback equals the LMMSE LLR of ``v`` with the weight of the layer. In decision-feedback mode every bit takes the fallback.
 
-Each LLR that saturates counts once in ``LLR_CLIP``. Bits that a layer does not carry are 0 and count nothing. An erased vector gives ``LLR = 0`` for every bit and counts nothing in ``LLR_CLIP`` or ``DETECT_SAT``.
+In both cases ``P`` is the 24-bit pre-clip LLR of the LMMSE section and the output is ``LLR = sat_8(P)``. Each LLR with ``P`` outside the 8-bit range counts once in ``LLR_CLIP``. Bits that a layer does not carry are 0 and count nothing. An erased vector gives ``LLR = 0`` for every bit and counts nothing in ``LLR_CLIP`` or ``DETECT_SAT``.
 
 Datapath
 ~~~~~~~~
@@ -97,9 +97,9 @@ Stage 0 lists the candidates once per vector. It ranks the levels of each dimens
    * - Section
      - Multipliers
    * - Stage ``s >= 1``, per candidate lane
-     - ``4s`` products of an 18-bit term by a 5-bit level, four 17-bit squares, and four 17 by 16-bit products for the two weights
+     - ``4s`` products of an 18-bit term by a 5-bit level, four 20-bit squares, and four 21 by 16-bit products for the two weights
    * - Stage 0
-     - 16 squares of 17 bits for the ranked levels and two for the energy, per lane two 17 by 16-bit products for the LLR weight, and two per vector for the energy weight
+     - 16 squares of 20 bits for the ranked levels and two for the energy, per lane two 21 by 16-bit products for the LLR weight, and two per vector for the energy weight
    * - ``ilm_llr``, per bit lane
      - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
 

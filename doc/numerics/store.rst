@@ -56,7 +56,7 @@ Detection stages
 
 In decision-feedback and Chase modes the layers are detected one stage at a time. Stage 0 is detected first. In Chase mode it is the list layer, and in decision-feedback mode it is the layer that BLAST ordering detects first. ``perm[s]`` of the group record is the natural layer of stage ``s`` for ``s < L``, and ``list_layer`` is ``perm[0]``. In LMMSE mode ``perm`` carries the sorted QR order and is not used by the datapath.
 
-The combiner output ``z_n`` of natural layer ``n`` (16-bit complex, 9 fraction bits) is the unbiased front-end output, in grid units of the layer's own constellation. For the layer at stage ``s``,
+The combiner output ``z_n`` of natural layer ``n`` (19-bit complex, 12 fraction bits) is the unbiased front-end output, in grid units of the layer's own constellation. For the layer at stage ``s``,
 
 ``z_perm[s] ≈ x_s + sum over t < s of b_st * x_t + noise``
 
