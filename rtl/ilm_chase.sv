@@ -32,7 +32,7 @@ module ilm_chase
   localparam int unsigned Layers = Cfg.layers;
   localparam int unsigned Lanes = CandLanes;
   localparam int unsigned XW = 2 * LevelW;
-  localparam int unsigned ZW = 2 * SampleW;
+  localparam int unsigned ZW = 2 * ZPartW;
   localparam int unsigned TagBits = $bits(ilm_vec_tag_t);
   localparam int unsigned HoldW = Layers * ZW + TagBits + 1;
   localparam int unsigned Stages = Layers;
@@ -113,25 +113,25 @@ module ilm_chase
 
   // stage 0: the list
 
-  logic [Stages-1:0]                                front_valid;
-  logic [Stages-1:0][      1:0]                     front_pair;
+  logic [Stages-1:0]                                        front_valid;
+  logic [Stages-1:0][              1:0]                     front_pair;
   // the last stage's marker goes unused, as the vector holder carries it to the output
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Stages-1:0]                                front_entry;
+  logic [Stages-1:0]                                        front_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Stages-1:0][Lanes-1:0]                     front_active;
-  logic [Stages-1:0][Lanes-1:0][Layers-1:0][XW-1:0] front_x;
-  logic [Stages-1:0][Lanes-1:0][ CostW-1:0]         tail_cost;
-  logic [Stages-1:0][Lanes-1:0]                     tail_sat;
-  logic [Stages-1:0][Lanes-1:0][Layers-1:0][ZW-1:0] tail_u;
-  logic [Stages-1:0][HoldW-1:0]                     hold;
+  logic [Stages-1:0][        Lanes-1:0]                     front_active;
+  logic [Stages-1:0][        Lanes-1:0][Layers-1:0][XW-1:0] front_x;
+  logic [Stages-1:0][        Lanes-1:0][ CostW-1:0]         tail_cost;
+  logic [Stages-1:0][        Lanes-1:0]                     tail_sat;
+  logic [Stages-1:0][        Lanes-1:0][Layers-1:0][ZW-1:0] tail_u;
+  logic [Stages-1:0][        HoldW-1:0]                     hold;
 
-  logic [ HoldW-1:0]                                in_hold;
-  logic [       1:0][     21:0]                     list_energy;
+  logic [ HoldW-1:0]                                        in_hold;
+  logic [       1:0][EnergyWeightW-1:0]                     list_energy;
 
   // each stage's energy weight sits in its own field of its feedback word
-  assign list_energy[0] = feedback[0][0][21:0];
-  assign list_energy[1] = feedback[1][0][21:0];
+  assign list_energy[0] = feedback[0][0][EnergyWeightW-1:0];
+  assign list_energy[1] = feedback[1][0][EnergyWeightW-1:0];
 
   always_comb begin
     in_hold = '0;
@@ -202,8 +202,8 @@ module ilm_chase
         .copy_code          (copy_layers[copy_select].mod_code),
         .copy_mant          (copy_layers[copy_select].weight_mant),
         .copy_shift         (copy_layers[copy_select].weight_shift),
-        .copy_energy_mant   (feedback[copy_entry][s][s*2*CoefW+:16]),
-        .copy_energy_shift  (feedback[copy_entry][s][s*2*CoefW+16+:6]),
+        .copy_energy_mant   (feedback[copy_entry][s][s*2*CoefW+:WeightMantW]),
+        .copy_energy_shift  (feedback[copy_entry][s][s*2*CoefW+WeightMantW+:WeightShiftW]),
         .copy_select        (copy_select),
         .copy_feedback_shift(copy_group.feedback_shift),
         .copy_live          (copy_live),

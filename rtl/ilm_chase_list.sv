@@ -2,10 +2,10 @@ module ilm_chase_list
   import ilm_pkg::*;
 #(
     parameter int unsigned Layers = MaxLayers,
-    parameter int unsigned HoldW = Layers * 2 * SampleW,
+    parameter int unsigned HoldW = Layers * 2 * ZPartW,
     localparam int unsigned Lanes = CandLanes,
     localparam int unsigned XW = 2 * LevelW,
-    localparam int unsigned ZW = 2 * SampleW
+    localparam int unsigned ZW = 2 * ZPartW
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -20,7 +20,7 @@ module ilm_chase_list
 
     // record words of both group markers, read one cycle after arrival
     input  logic [1:0][WsRecordWords-1:0][WordW-1:0] record,
-    input  logic [1:0][             21:0]            energy,
+    input  logic [1:0][EnergyWeightW-1:0]            energy,
     output logic [1:0]                               busy,
 
     output logic                                 out_valid,
@@ -40,11 +40,11 @@ module ilm_chase_list
   localparam int unsigned Points = 20;
   localparam int unsigned IndexW = $clog2(Points);
   localparam int unsigned RankW = $clog2(Points);
-  localparam int unsigned DiffW = SampleW + 1;
-  localparam int unsigned SquareW = 2 * SampleW;
+  localparam int unsigned DiffW = ZPartW + 1;
+  localparam int unsigned SquareW = 2 * ZPartW;
   localparam int unsigned DistW = SquareW + 1;
   localparam int unsigned KeyW = 1 + DistW + 2 * LevelW + IndexW;
-  localparam int unsigned MetricW = DistW + 16 - 7;
+  localparam int unsigned MetricW = DistW + WeightMantW - (2 * ZFracW - CostFracW) + 1;
   localparam int unsigned TotalW = MetricW + 2;
   localparam int unsigned TailDelay = 5;
   localparam int unsigned CountW = 5;
@@ -85,15 +85,15 @@ module ilm_chase_list
     endcase
   endfunction
 
-  function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
+  function automatic logic signed [LevelW-1:0] slice(logic signed [ZPartW-1:0] value,
                                                      logic [LevelW-1:0] top);
-    logic signed [SampleW+1:0] up;
-    logic signed [SampleW+1:0] level;
-    up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
+    logic signed [ZPartW+1:0] up;
+    logic signed [ZPartW+1:0] level;
+    up = (($signed((ZPartW + 2)'(value)) + (ZPartW + 2)'(2 ** (ZFracW + 1) - 1)) >>> (ZFracW + 1));
     level = 2 * up - 1;
-    if (level > $signed((SampleW + 2)'(top))) begin
+    if (level > $signed((ZPartW + 2)'(top))) begin
       return top;
-    end else if (level < -$signed((SampleW + 2)'(top))) begin
+    end else if (level < -$signed((ZPartW + 2)'(top))) begin
       return -top;
     end
     return LevelW'(level);
@@ -106,9 +106,9 @@ module ilm_chase_list
 
   // levels of one dimension by distance, ties to the lower level: after the nearest, the sides
   // alternate starting with the side of the value, and the longer side continues alone
-  function automatic ranked_t rank_levels(logic signed [SampleW-1:0] value, logic [LevelW-1:0] top);
+  function automatic ranked_t rank_levels(logic signed [ZPartW-1:0] value, logic [LevelW-1:0] top);
     logic signed [LevelW-1:0] nearest;
-    logic signed [SampleW+1:0] offset;
+    logic signed [ZPartW+1:0] offset;
     logic up_first;
     logic [CountW-1:0] below;
     logic [CountW-1:0] above;
@@ -119,7 +119,7 @@ module ilm_chase_list
     logic [CountW-1:0] rest_count;
     ranked_t result;
     nearest = slice(value, top);
-    offset = $signed((SampleW + 2)'(value)) - ($signed((SampleW + 2)'(nearest)) <<< 9);
+    offset = $signed((ZPartW + 2)'(value)) - ($signed((ZPartW + 2)'(nearest)) <<< ZFracW);
     up_first = offset > 0;
     below = CountW'(($signed(7'(nearest)) + $signed(7'(top))) >>> 1);
     above = CountW'(($signed(7'(top)) - $signed(7'(nearest))) >>> 1);
@@ -226,27 +226,27 @@ module ilm_chase_list
     end
   end
 
-  logic signed [SampleW-1:0] u_re_2;
-  logic signed [SampleW-1:0] u_im_2;
-  logic        [ LevelW-1:0] top_2;
-  logic        [       15:0] mant_2;
-  logic        [       15:0] energy_mant_2;
-  logic        [        5:0] energy_shift_2;
-  logic        [        5:0] shift_2;
-  logic        [        3:0] size_2;
-  logic                      live_2;
-  logic                      entry_2;
+  logic signed [      ZPartW-1:0] u_re_2;
+  logic signed [      ZPartW-1:0] u_im_2;
+  logic        [      LevelW-1:0] top_2;
+  logic        [ WeightMantW-1:0] mant_2;
+  logic        [ WeightMantW-1:0] energy_mant_2;
+  logic        [WeightShiftW-1:0] energy_shift_2;
+  logic        [WeightShiftW-1:0] shift_2;
+  logic        [             3:0] size_2;
+  logic                           live_2;
+  logic                           entry_2;
 
   always_ff @(posedge clk) begin
     logic [ZW-1:0] z;
     z = (32'(list_layer_1) < Layers) ? hold_a[list_layer_1*ZW+:ZW] : '0;
-    u_re_2 <= z[SampleW-1:0];
-    u_im_2 <= z[ZW-1:SampleW];
+    u_re_2 <= z[ZPartW-1:0];
+    u_im_2 <= z[ZW-1:ZPartW];
     top_2 <= top_level(code_1);
     mant_2 <= layer_1[list_layer_1].weight_mant;
     shift_2 <= layer_1[list_layer_1].weight_shift;
-    energy_mant_2 <= energy[entry_1][15:0];
-    energy_shift_2 <= energy[entry_1][21:16];
+    energy_mant_2 <= energy[entry_1][WeightMantW-1:0];
+    energy_shift_2 <= energy[entry_1][EnergyWeightW-1:WeightMantW];
     size_2 <= size_1;
     live_2 <= live_1 && !erased_1;
     entry_2 <= entry_1;
@@ -254,10 +254,10 @@ module ilm_chase_list
 
   // ranked levels of each dimension
 
-  ranked_t                   ranked_re_3;
-  ranked_t                   ranked_im_3;
-  logic signed [SampleW-1:0] u_re_3;
-  logic signed [SampleW-1:0] u_im_3;
+  ranked_t                  ranked_re_3;
+  ranked_t                  ranked_im_3;
+  logic signed [ZPartW-1:0] u_re_3;
+  logic signed [ZPartW-1:0] u_im_3;
 
   always_ff @(posedge clk) begin
     ranked_re_3 <= rank_levels(u_re_2, top_2);
@@ -285,8 +285,8 @@ module ilm_chase_list
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Ranks; i++) begin
-      diff_re_4[i]   <= DiffW'(u_re_3) - (DiffW'($signed(ranked_re_3.level[i])) <<< 9);
-      diff_im_4[i]   <= DiffW'(u_im_3) - (DiffW'($signed(ranked_im_3.level[i])) <<< 9);
+      diff_re_4[i]   <= DiffW'(u_re_3) - (DiffW'($signed(ranked_re_3.level[i])) <<< ZFracW);
+      diff_im_4[i]   <= DiffW'(u_im_3) - (DiffW'($signed(ranked_im_3.level[i])) <<< ZFracW);
       square_re_5[i] <= square(diff_re_4[i]);
       square_im_5[i] <= square(diff_im_4[i]);
     end
@@ -367,25 +367,25 @@ module ilm_chase_list
 
   // list, held for the four pairs
 
-  logic [Ranks-1:0][   XW-1:0] list_x;
-  logic [Ranks-1:0][DistW-1:0] list_dist;
-  logic [      3:0]            list_size;
-  logic                        list_live;
-  logic                        list_entry;
-  logic [     15:0]            list_mant;
-  logic [      5:0]            list_shift;
-  logic [     15:0]            list_energy_mant;
-  logic [      5:0]            list_energy_shift;
-  logic [   ZW-1:0]            list_u;
+  logic [       Ranks-1:0][   XW-1:0] list_x;
+  logic [       Ranks-1:0][DistW-1:0] list_dist;
+  logic [             3:0]            list_size;
+  logic                               list_live;
+  logic                               list_entry;
+  logic [ WeightMantW-1:0]            list_mant;
+  logic [WeightShiftW-1:0]            list_shift;
+  logic [ WeightMantW-1:0]            list_energy_mant;
+  logic [WeightShiftW-1:0]            list_energy_shift;
+  logic [          ZW-1:0]            list_u;
 
-  logic [      3:0]            size_d            [6];
-  logic [      5:0]            live_d;
-  logic [      5:0]            entry_d2;
-  logic [     15:0]            mant_d            [6];
-  logic [      5:0]            shift_d           [6];
-  logic [     15:0]            energy_mant_d     [6];
-  logic [      5:0]            energy_shift_d    [6];
-  logic [   ZW-1:0]            u_d               [6];
+  logic [             3:0]            size_d            [6];
+  logic [             5:0]            live_d;
+  logic [             5:0]            entry_d2;
+  logic [ WeightMantW-1:0]            mant_d            [6];
+  logic [WeightShiftW-1:0]            shift_d           [6];
+  logic [ WeightMantW-1:0]            energy_mant_d     [6];
+  logic [WeightShiftW-1:0]            energy_shift_d    [6];
+  logic [          ZW-1:0]            u_d               [6];
 
   always_ff @(posedge clk) begin
     size_d[0]         <= size_2;
@@ -465,12 +465,12 @@ module ilm_chase_list
 
   assign pick = arrive_d[8] ? 2'd0 : emit_pair;
 
-  logic                 live_e;
-  logic signed [ZW-1:0] u_e;
-  logic        [  15:0] mant_0;
-  logic        [   5:0] shift_0;
-  logic        [  15:0] energy_mant_0;
-  logic        [   5:0] energy_shift_0;
+  logic                           live_e;
+  logic signed [          ZW-1:0] u_e;
+  logic        [ WeightMantW-1:0] mant_0;
+  logic        [WeightShiftW-1:0] shift_0;
+  logic        [ WeightMantW-1:0] energy_mant_0;
+  logic        [WeightShiftW-1:0] energy_shift_0;
 
   always_ff @(posedge clk) begin
     out_entry <= list_entry;
@@ -500,16 +500,16 @@ module ilm_chase_list
   logic [SquareW-1:0] energy_re_1;
   logic [SquareW-1:0] energy_im_1;
   logic [DistW-1:0] energy_2;
-  logic [15:0] energy_mant_2d;
-  logic [5:0] energy_shift_2d;
-  logic [15:0] energy_mant_1;
-  logic [5:0] energy_shift_1;
+  logic [WeightMantW-1:0] energy_mant_2d;
+  logic [WeightShiftW-1:0] energy_shift_2d;
+  logic [WeightMantW-1:0] energy_mant_1;
+  logic [WeightShiftW-1:0] energy_shift_1;
 
   always_ff @(posedge clk) begin
     live_0 <= {live_0[3:0], live_e};
     u_0 <= {u_0[3:0], u_e};
-    energy_re_1 <= square(DiffW'($signed(u_e[SampleW-1:0])));
-    energy_im_1 <= square(DiffW'($signed(u_e[ZW-1:SampleW])));
+    energy_re_1 <= square(DiffW'($signed(u_e[ZPartW-1:0])));
+    energy_im_1 <= square(DiffW'($signed(u_e[ZW-1:ZPartW])));
     energy_mant_1 <= energy_mant_0;
     energy_shift_1 <= energy_shift_0;
     energy_2 <= DistW'(energy_re_1) + DistW'(energy_im_1);

@@ -1,10 +1,11 @@
 module ilm_chase_metric
   import ilm_pkg::*;
 #(
-    localparam int unsigned DistW   = 33,
-    localparam int unsigned MantW   = 16,
-    localparam int unsigned ShiftW  = 6,
-    localparam int unsigned MetricW = DistW + MantW - 7
+    localparam int unsigned DistW     = 2 * ZPartW + 1,
+    localparam int unsigned MantW     = WeightMantW,
+    localparam int unsigned ShiftW    = WeightShiftW,
+    localparam int unsigned FracShift = 2 * ZFracW - CostFracW,
+    localparam int unsigned MetricW   = DistW + MantW - FracShift + 1
 ) (
     input logic clk,
 
@@ -15,12 +16,11 @@ module ilm_chase_metric
     output logic [MetricW-1:0] metric
 );
 
-  localparam int unsigned LowW = 17;
+  localparam int unsigned LowW = (DistW + 1) / 2;
   localparam int unsigned HighW = DistW - LowW;
   localparam int unsigned PartW = LowW + MantW;
   localparam int unsigned ProductW = DistW + MantW;
   localparam int unsigned AmountW = 7;
-  localparam int unsigned FracShift = 8;
 
   // distance in two parts to keep each multiply near 16 x 16
 
@@ -42,7 +42,7 @@ module ilm_chase_metric
     amount_2 <= amount_1;
   end
 
-  // round half up; the shift is at least 8, so the quotient fits MetricW
+  // round half up; the shift is at least FracShift, so the quotient fits MetricW
 
   logic [ ProductW:0] half;
   logic [ ProductW:0] rounded;

@@ -3,10 +3,10 @@ module ilm_chase_stage
 #(
     parameter int unsigned Stage = 1,
     parameter int unsigned Layers = MaxLayers,
-    parameter int unsigned HoldW = Layers * 2 * SampleW,
+    parameter int unsigned HoldW = Layers * 2 * ZPartW,
     localparam int unsigned Lanes = CandLanes,
     localparam int unsigned XW = 2 * LevelW,
-    localparam int unsigned ZW = 2 * SampleW
+    localparam int unsigned ZW = 2 * ZPartW
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -15,17 +15,17 @@ module ilm_chase_stage
     // verilator lint_on SYNCASYNCNET
 
     // terms of this stage, copied into the buffer of one group marker
-    input logic                                  copy_valid,
-    input logic                                  copy_entry,
-    input logic        [Layers-1:0][2*CoefW-1:0] copy_feedback,
-    input logic        [       3:0]              copy_code,
-    input logic        [      15:0]              copy_mant,
-    input logic        [      15:0]              copy_energy_mant,
-    input logic        [       5:0]              copy_energy_shift,
-    input logic        [       5:0]              copy_shift,
-    input logic        [LayerW-1:0]              copy_select,
-    input logic signed [  ExpW-1:0]              copy_feedback_shift,
-    input logic                                  copy_live,
+    input logic                                        copy_valid,
+    input logic                                        copy_entry,
+    input logic        [      Layers-1:0][2*CoefW-1:0] copy_feedback,
+    input logic        [             3:0]              copy_code,
+    input logic        [ WeightMantW-1:0]              copy_mant,
+    input logic        [ WeightMantW-1:0]              copy_energy_mant,
+    input logic        [WeightShiftW-1:0]              copy_energy_shift,
+    input logic        [WeightShiftW-1:0]              copy_shift,
+    input logic        [      LayerW-1:0]              copy_select,
+    input logic signed [        ExpW-1:0]              copy_feedback_shift,
+    input logic                                        copy_live,
 
     // decisions, one pair of candidates per cycle
     input  logic                                 in_valid,
@@ -55,14 +55,15 @@ module ilm_chase_stage
   localparam int unsigned ProdW = CoefW + LevelW;
   localparam int unsigned TermW = ProdW + 1;
   localparam int unsigned SumW = TermW + $clog2(MaxLayers) + 1;
-  localparam int unsigned RightMax = 27;
-  localparam int unsigned LeftMax = SampleW + 1;
-  localparam int unsigned CancelW = SampleW + 3;
+  localparam int unsigned RightMax = SumW - 1;
+  localparam int unsigned LeftMax = ZPartW + 1;
+  localparam int unsigned CancelW = ZPartW + 3;
   localparam int unsigned AmountW = 6;
-  localparam int unsigned ErrW = SampleW + 1;
-  localparam int unsigned SquareW = 2 * SampleW;
+  localparam int unsigned FeedbackFracW = 16;
+  localparam int unsigned ErrW = ZPartW + 1;
+  localparam int unsigned SquareW = 2 * ZPartW;
   localparam int unsigned DistW = SquareW + 1;
-  localparam int unsigned MetricW = DistW + 16 - 7;
+  localparam int unsigned MetricW = DistW + WeightMantW - (2 * ZFracW - CostFracW) + 1;
   localparam int unsigned TotalW = MetricW + 2;
   localparam int unsigned TailDelay = 3;
   localparam int unsigned UDelay = 6;
@@ -78,10 +79,10 @@ module ilm_chase_stage
   typedef struct packed {
     logic [Layers-1:0][2*CoefW-1:0] feedback;
     logic [3:0]                     code;
-    logic [15:0]                    mant;
-    logic [5:0]                     shift;
-    logic [15:0]                    energy_mant;
-    logic [5:0]                     energy_shift;
+    logic [WeightMantW-1:0]         mant;
+    logic [WeightShiftW-1:0]        shift;
+    logic [WeightMantW-1:0]         energy_mant;
+    logic [WeightShiftW-1:0]        energy_shift;
     logic [LayerW-1:0]              select;
     logic signed [ExpW-1:0]         feedback_shift;
     logic                           live;
@@ -97,15 +98,15 @@ module ilm_chase_stage
   endfunction
 
   // nearest level, ties to the lower one, clamped to the constellation
-  function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
+  function automatic logic signed [LevelW-1:0] slice(logic signed [ZPartW-1:0] value,
                                                      logic [LevelW-1:0] top);
-    logic signed [SampleW+1:0] up;
-    logic signed [SampleW+1:0] level;
-    up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
+    logic signed [ZPartW+1:0] up;
+    logic signed [ZPartW+1:0] level;
+    up = (($signed((ZPartW + 2)'(value)) + (ZPartW + 2)'(2 ** (ZFracW + 1) - 1)) >>> (ZFracW + 1));
     level = 2 * up - 1;
-    if (level > $signed((SampleW + 2)'(top))) begin
+    if (level > $signed((ZPartW + 2)'(top))) begin
       return top;
-    end else if (level < -$signed((SampleW + 2)'(top))) begin
+    end else if (level < -$signed((ZPartW + 2)'(top))) begin
       return -top;
     end
     return LevelW'(level);
@@ -135,23 +136,23 @@ module ilm_chase_stage
 
   // products of the feedback terms and the earlier decisions
 
-  logic                                          valid_1;
-  logic        [        1:0]                     pair_1;
-  logic                                          entry_1;
-  logic        [  Lanes-1:0]                     active_1;
-  logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_1;
-  logic signed [  TermW-1:0]                     prod_re        [Lanes][Terms];
-  logic signed [  TermW-1:0]                     prod_im        [Lanes][Terms];
-  logic signed [   SumW-1:0]                     half_1;
-  logic        [AmountW-1:0]                     right_1;
-  logic        [AmountW-1:0]                     left_1;
-  logic        [ LayerW-1:0]                     select_1;
-  logic        [ LevelW-1:0]                     top_1;
-  logic        [       15:0]                     mant_1;
-  logic        [       15:0]                     energy_mant_1;
-  logic        [        5:0]                     energy_shift_1;
-  logic        [        5:0]                     shift_1;
-  logic                                          live_1;
+  logic                                               valid_1;
+  logic        [             1:0]                     pair_1;
+  logic                                               entry_1;
+  logic        [       Lanes-1:0]                     active_1;
+  logic        [       Lanes-1:0][Layers-1:0][XW-1:0] x_1;
+  logic signed [       TermW-1:0]                     prod_re        [Lanes][Terms];
+  logic signed [       TermW-1:0]                     prod_im        [Lanes][Terms];
+  logic signed [        SumW-1:0]                     half_1;
+  logic        [     AmountW-1:0]                     right_1;
+  logic        [     AmountW-1:0]                     left_1;
+  logic        [      LayerW-1:0]                     select_1;
+  logic        [      LevelW-1:0]                     top_1;
+  logic        [ WeightMantW-1:0]                     mant_1;
+  logic        [ WeightMantW-1:0]                     energy_mant_1;
+  logic        [WeightShiftW-1:0]                     energy_shift_1;
+  logic        [WeightShiftW-1:0]                     shift_1;
+  logic                                               live_1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,8 +183,8 @@ module ilm_chase_stage
       end
     end
 
-    // the cancellation is rnd(P, 7 - s_B), a left shift when that is negative
-    amount = (ExpW + 1)'(7) - (ExpW + 1)'(use_row.feedback_shift);
+    // the cancellation is rnd(P, 4 - s_B), a left shift when that is negative
+    amount = (ExpW + 1)'(FeedbackFracW - ZFracW) - (ExpW + 1)'(use_row.feedback_shift);
     half_1  <= '0;
     right_1 <= '0;
     left_1  <= '0;
@@ -210,22 +211,22 @@ module ilm_chase_stage
 
   // two partial sums, one of them with the rounding half
 
-  logic                                          valid_2;
-  logic        [        1:0]                     pair_2;
-  logic                                          entry_2;
-  logic        [  Lanes-1:0]                     active_2;
-  logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_2;
-  logic signed [   SumW-1:0]                     part_re_2      [Lanes][2];
-  logic signed [   SumW-1:0]                     part_im_2      [Lanes][2];
-  logic        [AmountW-1:0]                     right_2;
-  logic        [AmountW-1:0]                     left_2;
-  logic        [ LayerW-1:0]                     select_2;
-  logic        [ LevelW-1:0]                     top_2;
-  logic        [       15:0]                     mant_2;
-  logic        [       15:0]                     energy_mant_2;
-  logic        [        5:0]                     energy_shift_2;
-  logic        [        5:0]                     shift_2;
-  logic                                          live_2;
+  logic                                               valid_2;
+  logic        [             1:0]                     pair_2;
+  logic                                               entry_2;
+  logic        [       Lanes-1:0]                     active_2;
+  logic        [       Lanes-1:0][Layers-1:0][XW-1:0] x_2;
+  logic signed [        SumW-1:0]                     part_re_2      [Lanes][2];
+  logic signed [        SumW-1:0]                     part_im_2      [Lanes][2];
+  logic        [     AmountW-1:0]                     right_2;
+  logic        [     AmountW-1:0]                     left_2;
+  logic        [      LayerW-1:0]                     select_2;
+  logic        [      LevelW-1:0]                     top_2;
+  logic        [ WeightMantW-1:0]                     mant_2;
+  logic        [ WeightMantW-1:0]                     energy_mant_2;
+  logic        [WeightShiftW-1:0]                     energy_shift_2;
+  logic        [WeightShiftW-1:0]                     shift_2;
+  logic                                               live_2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,32 +291,32 @@ module ilm_chase_stage
     return CancelW'(wide);
   endfunction
 
-  function automatic logic [SampleW:0] subtract(logic signed [SampleW-1:0] z,
-                                                logic signed [CancelW-1:0] cancel);
+  function automatic logic [ZPartW:0] subtract(logic signed [ZPartW-1:0] z,
+                                               logic signed [CancelW-1:0] cancel);
     logic signed [CancelW:0] diff;
     diff = $signed((CancelW + 1)'(z)) - $signed((CancelW + 1)'(cancel));
-    if (diff > $signed((CancelW + 1)'(2 ** (SampleW - 1) - 1))) begin
-      return {1'b1, 1'b0, {(SampleW - 1) {1'b1}}};
-    end else if (diff < -$signed((CancelW + 1)'(2 ** (SampleW - 1)))) begin
-      return {1'b1, 1'b1, {(SampleW - 1) {1'b0}}};
+    if (diff > $signed((CancelW + 1)'(2 ** (ZPartW - 1) - 1))) begin
+      return {1'b1, 1'b0, {(ZPartW - 1) {1'b1}}};
+    end else if (diff < -$signed((CancelW + 1)'(2 ** (ZPartW - 1)))) begin
+      return {1'b1, 1'b1, {(ZPartW - 1) {1'b0}}};
     end
-    return {1'b0, diff[SampleW-1:0]};
+    return {1'b0, diff[ZPartW-1:0]};
   endfunction
 
-  logic                                          valid_3;
-  logic        [        1:0]                     pair_3;
-  logic                                          entry_3;
-  logic        [  Lanes-1:0]                     active_3;
-  logic        [  Lanes-1:0][Layers-1:0][XW-1:0] x_3;
-  logic signed [CancelW-1:0]                     cancel_re_3    [Lanes];
-  logic signed [CancelW-1:0]                     cancel_im_3    [Lanes];
-  logic        [     ZW-1:0]                     z_3;
-  logic        [ LevelW-1:0]                     top_3;
-  logic        [       15:0]                     mant_3;
-  logic        [       15:0]                     energy_mant_3;
-  logic        [        5:0]                     energy_shift_3;
-  logic        [        5:0]                     shift_3;
-  logic                                          live_3;
+  logic                                               valid_3;
+  logic        [             1:0]                     pair_3;
+  logic                                               entry_3;
+  logic        [       Lanes-1:0]                     active_3;
+  logic        [       Lanes-1:0][Layers-1:0][XW-1:0] x_3;
+  logic signed [     CancelW-1:0]                     cancel_re_3    [Lanes];
+  logic signed [     CancelW-1:0]                     cancel_im_3    [Lanes];
+  logic        [          ZW-1:0]                     z_3;
+  logic        [      LevelW-1:0]                     top_3;
+  logic        [ WeightMantW-1:0]                     mant_3;
+  logic        [ WeightMantW-1:0]                     energy_mant_3;
+  logic        [WeightShiftW-1:0]                     energy_shift_3;
+  logic        [WeightShiftW-1:0]                     shift_3;
+  logic                                               live_3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,11 +346,11 @@ module ilm_chase_stage
 
   // u and slicing
 
-  logic signed [ LevelW-1:0] x_re_4  [Lanes];
-  logic signed [ LevelW-1:0] x_im_4  [Lanes];
-  logic signed [SampleW-1:0] u_re_4  [Lanes];
-  logic signed [SampleW-1:0] u_im_4  [Lanes];
-  logic        [  Lanes-1:0] u_sat_4;
+  logic signed [LevelW-1:0] x_re_4  [Lanes];
+  logic signed [LevelW-1:0] x_im_4  [Lanes];
+  logic signed [ZPartW-1:0] u_re_4  [Lanes];
+  logic signed [ZPartW-1:0] u_im_4  [Lanes];
+  logic        [ Lanes-1:0] u_sat_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,17 +365,17 @@ module ilm_chase_stage
     out_entry  <= entry_3;
     out_active <= active_3;
     for (int m = 0; m < Lanes; m++) begin
-      logic [SampleW:0] u_re;
-      logic [SampleW:0] u_im;
+      logic [ZPartW:0] u_re;
+      logic [ZPartW:0] u_im;
       logic signed [LevelW-1:0] re;
       logic signed [LevelW-1:0] im;
-      u_re = subtract(z_3[SampleW-1:0], cancel_re_3[m]);
-      u_im = subtract(z_3[ZW-1:SampleW], cancel_im_3[m]);
-      re   = live_3 ? slice(u_re[SampleW-1:0], top_3) : '0;
-      im   = live_3 ? slice(u_im[SampleW-1:0], top_3) : '0;
-      u_re_4[m]  <= u_re[SampleW-1:0];
-      u_im_4[m]  <= u_im[SampleW-1:0];
-      u_sat_4[m] <= u_re[SampleW] || u_im[SampleW];
+      u_re = subtract(z_3[ZPartW-1:0], cancel_re_3[m]);
+      u_im = subtract(z_3[ZW-1:ZPartW], cancel_im_3[m]);
+      re   = live_3 ? slice(u_re[ZPartW-1:0], top_3) : '0;
+      im   = live_3 ? slice(u_im[ZPartW-1:0], top_3) : '0;
+      u_re_4[m]  <= u_re[ZPartW-1:0];
+      u_im_4[m]  <= u_im[ZPartW-1:0];
+      u_sat_4[m] <= u_re[ZPartW] || u_im[ZPartW];
       x_re_4[m]  <= re;
       x_im_4[m]  <= im;
       for (int t = 0; t < Layers; t++) begin
@@ -391,25 +392,25 @@ module ilm_chase_stage
     return SquareW'(wide * wide);
   endfunction
 
-  logic signed [   ErrW-1:0] err_re_5      [Lanes];
-  logic signed [   ErrW-1:0] err_im_5      [Lanes];
-  logic signed [   ErrW-1:0] own_re_5      [Lanes];
-  logic signed [   ErrW-1:0] own_im_5      [Lanes];
-  logic        [SquareW-1:0] square_re_6   [Lanes];
-  logic        [SquareW-1:0] square_im_6   [Lanes];
-  logic        [SquareW-1:0] energy_re_6   [Lanes];
-  logic        [SquareW-1:0] energy_im_6   [Lanes];
-  logic        [  DistW-1:0] dist_7        [Lanes];
-  logic        [  DistW-1:0] energy_7      [Lanes];
-  logic        [       15:0] mant_d        [    4];
-  logic        [        5:0] shift_d       [    4];
-  logic        [       15:0] energy_mant_d [    4];
-  logic        [        5:0] energy_shift_d[    4];
+  logic signed [        ErrW-1:0] err_re_5      [Lanes];
+  logic signed [        ErrW-1:0] err_im_5      [Lanes];
+  logic signed [        ErrW-1:0] own_re_5      [Lanes];
+  logic signed [        ErrW-1:0] own_im_5      [Lanes];
+  logic        [     SquareW-1:0] square_re_6   [Lanes];
+  logic        [     SquareW-1:0] square_im_6   [Lanes];
+  logic        [     SquareW-1:0] energy_re_6   [Lanes];
+  logic        [     SquareW-1:0] energy_im_6   [Lanes];
+  logic        [       DistW-1:0] dist_7        [Lanes];
+  logic        [       DistW-1:0] energy_7      [Lanes];
+  logic        [ WeightMantW-1:0] mant_d        [    4];
+  logic        [WeightShiftW-1:0] shift_d       [    4];
+  logic        [ WeightMantW-1:0] energy_mant_d [    4];
+  logic        [WeightShiftW-1:0] energy_shift_d[    4];
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < Lanes; m++) begin
-      err_re_5[m] <= ErrW'(u_re_4[m]) - (ErrW'(x_re_4[m]) <<< 9);
-      err_im_5[m] <= ErrW'(u_im_4[m]) - (ErrW'(x_im_4[m]) <<< 9);
+      err_re_5[m] <= ErrW'(u_re_4[m]) - (ErrW'(x_re_4[m]) <<< ZFracW);
+      err_im_5[m] <= ErrW'(u_im_4[m]) - (ErrW'(x_im_4[m]) <<< ZFracW);
       own_re_5[m] <= ErrW'(u_re_4[m]);
       own_im_5[m] <= ErrW'(u_im_4[m]);
       square_re_6[m] <= square(err_re_5[m]);

@@ -2,7 +2,7 @@ module ilm_llr
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    localparam int unsigned ScaleW = 12
+    localparam int unsigned ScaleW = LlrScaleW
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -30,15 +30,15 @@ module ilm_llr
   localparam int unsigned RankW = $clog2(Cands);
   localparam int unsigned Folds = MaxBitsPerSymbol / 2;
   localparam int unsigned DimBitsW = $clog2(Folds + 1);
-  localparam int unsigned MantW = 16;
+  localparam int unsigned MantW = WeightMantW;
   localparam int unsigned WeightW = MantW + ScaleW;
   localparam int unsigned AmountW = 6;
-  localparam int unsigned RecordShift = 14;
+  localparam int unsigned RecordShift = ZFracW + 5;
   localparam int unsigned AmountMax = 63;
   localparam int unsigned CostShift = 17;
   localparam int unsigned TermW = CostW;
   localparam int unsigned XW = 2 * LevelW;
-  localparam int unsigned ZW = 2 * SampleW;
+  localparam int unsigned ZW = 2 * ZPartW;
   localparam int unsigned Delay = 6;
   localparam int unsigned InfoDepth = 6;
   localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
@@ -60,15 +60,15 @@ module ilm_llr
     endcase
   endfunction
 
-  function automatic logic signed [LevelW-1:0] slice(logic signed [SampleW-1:0] value,
+  function automatic logic signed [LevelW-1:0] slice(logic signed [ZPartW-1:0] value,
                                                      logic [LevelW-1:0] top);
-    logic signed [SampleW+1:0] up;
-    logic signed [SampleW+1:0] level;
-    up = (($signed((SampleW + 2)'(value)) + (SampleW + 2)'(1023)) >>> 10);
+    logic signed [ZPartW+1:0] up;
+    logic signed [ZPartW+1:0] level;
+    up = (($signed((ZPartW + 2)'(value)) + (ZPartW + 2)'(2 ** (ZFracW + 1) - 1)) >>> (ZFracW + 1));
     level = 2 * up - 1;
-    if (level > $signed((SampleW + 2)'(top))) begin
+    if (level > $signed((ZPartW + 2)'(top))) begin
       return top;
-    end else if (level < -$signed((SampleW + 2)'(top))) begin
+    end else if (level < -$signed((ZPartW + 2)'(top))) begin
       return -top;
     end
     return LevelW'(level);
@@ -256,19 +256,19 @@ module ilm_llr
     end
 
     // the best candidate's list level may not be the nearest one, which the fallback corrects by
-    // ((n - a) / 2) (v - 256 (n + a)), with n the nearest level, a the decision and v the value
+    // ((n - a) / 2) (v - 2048 (n + a)), with n the nearest level, a the decision and v the value
     for (int d = 0; d < 2; d++) begin
-      logic signed [SampleW-1:0] value;
+      logic signed [ZPartW-1:0] value;
       logic signed [LevelW-1:0] nearest;
       logic signed [LevelW-1:0] decision;
-      logic signed [LevelW:0] half_gap;
-      logic signed [SampleW+1:0] middle;
-      logic signed [TermW-1:0] product;
-      value = held_u[0][d*SampleW+:SampleW];
+      logic signed [  LevelW:0] half_gap;
+      logic signed [ZPartW+1:0] middle;
+      logic signed [ TermW-1:0] product;
+      value = held_u[0][d*ZPartW+:ZPartW];
       decision = held_x0[d*LevelW+:LevelW];
       nearest = slice(value, top_level(held_rec.layer[held_rec.perm[0]].mod_code));
       half_gap = ((LevelW + 1)'(nearest) - (LevelW + 1)'(decision)) >>> 1;
-      middle = (SampleW + 2)'(value) - (((SampleW + 2)'(nearest) + (SampleW + 2)'(decision)) <<< 8);
+      middle = (ZPartW + 2)'(value) - (((ZPartW + 2)'(nearest) + (ZPartW + 2)'(decision)) <<< (ZFracW - 1));
       product = TermW'(half_gap) * TermW'(middle);
       ranked_offset[d] <= (held_rec.mode == ILM_MODE_CHASE) ? TermW'(product) : '0;
     end
@@ -426,36 +426,36 @@ module ilm_llr
   logic        [Delay-1:0][Lanes-1:0][UeW-1:0] lane_ue_d;
 
   for (genvar m = 0; m < Lanes; m++) begin : g_lane
-    logic           [     LayerIndexW-1:0]                                    layer;
-    logic           [          LayerW-1:0]                                    index;
-    logic                                                                     present;
+    logic           [     LayerIndexW-1:0]                                   layer;
+    logic           [          LayerW-1:0]                                   index;
+    logic                                                                    present;
     // the reserved bits of the layer record go unused
     /* verilator lint_off UNUSEDSIGNAL */
-    ilm_layer_rec_t                                                           rec;
+    ilm_layer_rec_t                                                          rec;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic           [           MantW-1:0]                                    mant;
-    logic           [         AmountW-1:0]                                    shift;
-    logic           [       2*SampleW-1:0]                                    z;
-    logic           [        DimBitsW-1:0]                                    bits;
-    logic           [         WeightW-1:0]                                    weight_1;
-    logic           [         WeightW-1:0]                                    weight_2;
-    logic           [         AmountW-1:0]                                    amount_1;
-    logic           [         AmountW-1:0]                                    amount_2;
+    logic           [           MantW-1:0]                                   mant;
+    logic           [         AmountW-1:0]                                   shift;
+    logic           [        2*ZPartW-1:0]                                   z;
+    logic           [        DimBitsW-1:0]                                   bits;
+    logic           [         WeightW-1:0]                                   weight_1;
+    logic           [         WeightW-1:0]                                   weight_2;
+    logic           [         AmountW-1:0]                                   amount_1;
+    logic           [         AmountW-1:0]                                   amount_2;
 
-    logic           [                 1:0][           Folds-1:0][  Folds-1:0] mag;
-    logic           [                 1:0][           Folds-1:0][SampleW-1:0] distance;
-    logic           [                 1:0][           Folds-1:0]              negative;
-    logic           [                 1:0]                                    fold_valid;
+    logic           [                 1:0][           Folds-1:0][ Folds-1:0] mag;
+    logic           [                 1:0][           Folds-1:0][ZPartW-1:0] distance;
+    logic           [                 1:0][           Folds-1:0]             negative;
+    logic           [                 1:0]                                   fold_valid;
 
     // counter-hypothesis of each bit: the first candidate in rank order whose bit differs
-    logic           [MaxBitsPerSymbol-1:0]                                    counter_found;
-    logic           [MaxBitsPerSymbol-1:0][           TermW-1:0]              counter_term;
-    logic           [MaxBitsPerSymbol-1:0]                                    best_bit;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0]              direct_d;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0][  TermW-1:0] term_d;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0]              sign_d;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0]              list_d;
-    logic           [                 1:0][                 1:0][  TermW-1:0] offset_d;
+    logic           [MaxBitsPerSymbol-1:0]                                   counter_found;
+    logic           [MaxBitsPerSymbol-1:0][           TermW-1:0]             counter_term;
+    logic           [MaxBitsPerSymbol-1:0]                                   best_bit;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0]             direct_d;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0][ TermW-1:0] term_d;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0]             sign_d;
+    logic           [                 1:0][MaxBitsPerSymbol-1:0]             list_d;
+    logic           [                 1:0][                 1:0][ TermW-1:0] offset_d;
 
     assign layer = LayerIndexW'(issue_phase) * LayerIndexW'(Lanes) + LayerIndexW'(m);
     assign index = layer[LayerW-1:0];
@@ -532,7 +532,7 @@ module ilm_llr
           .clk      (clk),
           .rst_n    (rst_n),
           .valid_in (issue_valid),
-          .value    (z[d*SampleW+:SampleW]),
+          .value    (z[d*ZPartW+:ZPartW]),
           .dim_bits (bits),
           .mag      (mag[d]),
           .distance (distance[d]),

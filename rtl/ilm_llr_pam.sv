@@ -4,13 +4,13 @@ module ilm_llr_pam
     localparam int unsigned Folds = MaxBitsPerSymbol / 2,
     localparam int unsigned DimBitsW = $clog2(Folds + 1),
     localparam int unsigned MagW = Folds,
-    localparam int unsigned DistW = SampleW
+    localparam int unsigned DistW = ZPartW
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic                       valid_in,
-    input logic signed [ SampleW-1:0] value,
+    input logic signed [  ZPartW-1:0] value,
     input logic        [DimBitsW-1:0] dim_bits,
 
     output logic [Folds-1:0][ MagW-1:0] mag,
@@ -19,8 +19,8 @@ module ilm_llr_pam
     output logic                        valid_out
 );
 
-  localparam int unsigned FoldW = SampleW + 1;
-  localparam int unsigned FracW = 9;
+  localparam int unsigned FoldW = ZPartW + 1;
+  localparam int unsigned FracW = ZFracW;
   localparam int unsigned SpanW = FoldW - FracW - 1;
   localparam int unsigned WorkW = FoldW + 1;
 
@@ -142,7 +142,7 @@ module ilm_llr_pam
     ilm_llr_pam_range :
     assert property (@(posedge clk) disable iff (!rst_n) valid_q && 32'(bits_q) > i |->
         result[i].mag != '0 && 32'(result[i].mag) <= 2 ** (Folds - 1) &&
-        32'(result[i].distance) <= 2 ** (SampleW - 1));
+        32'(result[i].distance) <= 2 ** (ZPartW - 1));
   end
 `endif
 

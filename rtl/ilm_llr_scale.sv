@@ -2,9 +2,9 @@ module ilm_llr_scale
   import ilm_pkg::*;
 #(
     localparam int unsigned MagW = MaxBitsPerSymbol / 2,
-    localparam int unsigned DistW = SampleW,
+    localparam int unsigned DistW = ZPartW,
     localparam int unsigned TermW = CostW,
-    localparam int unsigned WeightW = 28,
+    localparam int unsigned WeightW = WeightMantW + LlrScaleW,
     localparam int unsigned AmountW = 6
 ) (
     input logic clk,

@@ -61,6 +61,13 @@ package ilm_pkg;
   localparam int unsigned CoefW = 18;
   localparam int unsigned QrW = 24;
   localparam int unsigned LlrW = 8;
+  localparam int unsigned LlrScaleW = 12;
+  localparam int unsigned DlScaleW = 16;
+  localparam int unsigned ZPartW = 19;
+  localparam int unsigned ZFracW = 12;
+  localparam int unsigned WeightMantW = 16;
+  localparam int unsigned WeightShiftW = 6;
+  localparam int unsigned EnergyWeightW = WeightMantW + WeightShiftW;
   localparam int unsigned ExpW = 8;
   localparam int unsigned CeExpW = 6;
   localparam int unsigned AxisW = 256;
@@ -386,8 +393,8 @@ package ilm_pkg;
   } ilm_ws_rsp_t;
 
   typedef struct packed {
-    logic [15:0] weight_mant;
-    logic [5:0]  weight_shift;
+    logic [WeightMantW-1:0]  weight_mant;
+    logic [WeightShiftW-1:0] weight_shift;
     logic [UeW-1:0] ue;
     logic [3:0]  mod_code;
     logic [5:0]  rsvd;
@@ -439,7 +446,7 @@ package ilm_pkg;
 
   typedef struct packed {
     ilm_vec_tag_t                        tag;
-    logic [MaxLayers-1:0][2*SampleW-1:0] z;
+    logic [MaxLayers-1:0][2*ZPartW-1:0]  z;
   } ilm_layer_vec_t;
 
   typedef struct packed {
@@ -453,6 +460,7 @@ package ilm_pkg;
 
   localparam int unsigned LevelW = 5;
   localparam int unsigned CostW = 27;
+  localparam int unsigned CostFracW = 10;
   localparam int unsigned MaxCands = 8;
   localparam int unsigned CandLanes = 2;
 
@@ -461,7 +469,7 @@ package ilm_pkg;
     logic                                sat;
     logic [CostW-1:0]                    cost;
     logic [MaxLayers-1:0][2*LevelW-1:0]  x;
-    logic [MaxLayers-1:0][2*SampleW-1:0] u;
+    logic [MaxLayers-1:0][2*ZPartW-1:0]  u;
   } ilm_cand_t;
 
   // group terms that ilm_llr needs, handed over with each vector
@@ -474,7 +482,7 @@ package ilm_pkg;
 
   typedef struct packed {
     ilm_vec_tag_t                        tag;
-    logic [MaxLayers-1:0][2*SampleW-1:0] z;
+    logic [MaxLayers-1:0][2*ZPartW-1:0]  z;
     ilm_det_rec_t                        rec;
   } ilm_det_vec_t;
 

@@ -9,11 +9,11 @@ module ilm_sfa
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                    flush,
-    input  logic                    dl_mode,
-    input  logic             [15:0] dl_scale,
-    input  ilm_prefetch_t           prefetch,
-    output ilm_cache_state_t        cache_state,
+    input  logic                            flush,
+    input  logic                            dl_mode,
+    input  logic             [DlScaleW-1:0] dl_scale,
+    input  ilm_prefetch_t                   prefetch,
+    output ilm_cache_state_t                cache_state,
 
     output logic        ws_req_valid,
     input  logic        ws_req_ready,
@@ -48,7 +48,9 @@ module ilm_sfa
   localparam int unsigned AccW = SumW + $clog2(MaxPorts / PortsPerBeat);
   localparam int unsigned RightMax = AccW;
   localparam int unsigned LeftMax = SampleW;
-  localparam int unsigned WideW = AccW + 1 + LeftMax;
+  localparam int unsigned UplinkLeftMax = ZPartW;
+  localparam int unsigned WideW = AccW + 1 + UplinkLeftMax;
+  localparam int unsigned FilterFracW = 9;
   // downlink products are scaled by DL_SCALE to this width before rounding
   localparam int unsigned DlProductW = TermW + $clog2(MaxLayers) + 17;
   localparam int unsigned DlRightMax = DlProductW;
@@ -59,8 +61,8 @@ module ilm_sfa
 
   localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
   localparam int unsigned Parts = 2 * MaxLayers;
-  localparam logic signed [ExpW-1:0] ShiftMin = -ExpW'(RightMax);
-  localparam logic signed [ExpW-1:0] ShiftMax = ExpW'(LeftMax);
+  localparam logic signed [ExpW+1:0] ShiftMin = -(ExpW + 2)'(RightMax);
+  localparam logic signed [ExpW+1:0] ShiftMax = (ExpW + 2)'(UplinkLeftMax);
 
   typedef struct packed {
     ilm_vec_tag_t         tag;
@@ -365,8 +367,10 @@ module ilm_sfa
   always_comb begin
     logic signed [ExpW-1:0] shift;
     logic signed [ExpW+1:0] dl_right;
+    logic signed [ExpW+1:0] uplink_shift;
     shift = entry_shift[in_entry];
     dl_right = (ExpW + 2)'(DlExponent) - (ExpW + 2)'(shift);
+    uplink_shift = (ExpW + 2)'(shift) + (ExpW + 2)'(ZFracW - FilterFracW);
     info_in = '0;
     info_in.tag = in_tag;
     info_in.layers = entry_layers[in_entry];
@@ -376,10 +380,10 @@ module ilm_sfa
       end else begin
         info_in.left = (-dl_right > (ExpW + 2)'(LeftMax)) ? AmountW'(LeftMax) : AmountW'(-dl_right);
       end
-    end else if (shift <= 0) begin
-      info_in.right = (shift < ShiftMin) ? AmountW'(RightMax) : AmountW'(-shift);
+    end else if (uplink_shift <= 0) begin
+      info_in.right = (uplink_shift < ShiftMin) ? AmountW'(RightMax) : AmountW'(-uplink_shift);
     end else begin
-      info_in.left = (shift > ShiftMax) ? AmountW'(LeftMax) : AmountW'(shift);
+      info_in.left = (uplink_shift > ShiftMax) ? AmountW'(UplinkLeftMax) : AmountW'(uplink_shift);
     end
   end
 
@@ -422,7 +426,7 @@ module ilm_sfa
 
   always_ff @(posedge clk) begin
     if (acc_done) begin
-      round_amount <= AmountW'(LeftMax) + info.right - info.left;
+      round_amount <= AmountW'(UplinkLeftMax) + info.right - info.left;
       for (int k = 0; k < Layers; k++) begin
         round_re[k] <= (AccW + 1)'(acc_re[k]) + $signed(half);
         round_im[k] <= (AccW + 1)'(acc_im[k]) + $signed(half);
@@ -432,23 +436,23 @@ module ilm_sfa
 
   // shift, saturate and mask
 
-  logic signed [SampleW-1:0] shifted_z   [Parts];
-  logic        [  Parts-1:0] shifted_sat;
+  logic signed [ZPartW-1:0] shifted_z   [Parts];
+  logic        [ Parts-1:0] shifted_sat;
 
-  function automatic logic signed [SampleW:0] shift_part(logic signed [AccW:0] value,
-                                                         logic [AmountW-1:0] amount);
+  function automatic logic signed [ZPartW:0] shift_part(logic signed [AccW:0] value,
+                                                        logic [AmountW-1:0] amount);
     logic signed [WideW-1:0] wide;
     logic sat_high;
     logic sat_low;
-    wide = $signed({value, {LeftMax{1'b0}}}) >>> amount;
-    sat_high = !wide[WideW-1] && wide[WideW-2:SampleW-1] != '0;
-    sat_low = wide[WideW-1] && wide[WideW-2:SampleW-1] != '1;
+    wide = $signed({value, {UplinkLeftMax{1'b0}}}) >>> amount;
+    sat_high = !wide[WideW-1] && wide[WideW-2:ZPartW-1] != '0;
+    sat_low = wide[WideW-1] && wide[WideW-2:ZPartW-1] != '1;
     if (sat_high) begin
-      return {1'b1, 1'b0, {(SampleW - 1) {1'b1}}};
+      return {1'b1, 1'b0, {(ZPartW - 1) {1'b1}}};
     end else if (sat_low) begin
-      return {1'b1, 1'b1, {(SampleW - 1) {1'b0}}};
+      return {1'b1, 1'b1, {(ZPartW - 1) {1'b0}}};
     end
-    return {1'b0, wide[SampleW-1:0]};
+    return {1'b0, wide[ZPartW-1:0]};
   endfunction
 
   always_comb begin

@@ -6,7 +6,7 @@ module ilm_sfa_dl
     localparam int unsigned Lanes = sfa_macs(Cfg) / PortsPerBeat,
     localparam int unsigned PhaseW = $clog2(VectorPeriod),
     localparam int unsigned TermW = SampleW + CoefW + 1,
-    localparam int unsigned ScaleW = 16
+    localparam int unsigned ScaleW = DlScaleW
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET

@@ -97,9 +97,9 @@ Stage 0 lists the candidates once per vector. It ranks the levels of each dimens
    * - Section
      - Multipliers
    * - Stage ``s >= 1``, per candidate lane
-     - ``4s`` products of an 18-bit term by a 5-bit level, four 20-bit squares, and four 21 by 16-bit products for the two weights
+     - ``4s`` products of an 18-bit term by a 5-bit level, four 20-bit squares, and four products of up to 20 by 16 bits for the two weights
    * - Stage 0
-     - 16 squares of 20 bits for the ranked levels and two for the energy, per lane two 21 by 16-bit products for the LLR weight, and two per vector for the energy weight
+     - 16 squares of 20 bits for the ranked levels and two for the energy, per lane two products of up to 20 by 16 bits for the LLR weight, and two per vector for the energy weight
    * - ``ilm_llr``, per bit lane
      - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
 
