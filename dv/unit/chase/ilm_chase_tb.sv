@@ -30,14 +30,14 @@ module ilm_chase_tb
 
     input logic [11:0] llr_scale,
 
-    input logic                           in_valid,
-    input logic [             GroupW-1:0] in_group,
-    input logic                           in_next_valid,
-    input logic [             GroupW-1:0] in_next_group,
-    input logic                           in_first,
-    input logic                           in_erased,
-    input logic [                ScW-1:0] in_sc,
-    input logic [MaxLayers*2*SampleW-1:0] in_z,
+    input logic                          in_valid,
+    input logic [            GroupW-1:0] in_group,
+    input logic                          in_next_valid,
+    input logic [            GroupW-1:0] in_next_group,
+    input logic                          in_first,
+    input logic                          in_erased,
+    input logic [               ScW-1:0] in_sc,
+    input logic [MaxLayers*2*ZPartW-1:0] in_z,
 
     output logic                                       out_valid,
     output logic [                            ScW-1:0] out_sc,

@@ -31,6 +31,11 @@ const char* const kConfigName = "ref";
 // the combiner's reads of one group on the shared port: filter and record words
 constexpr int kCombinerWords = kLayers * kPorts / 8 + 2;
 
+// combiner output parts: 19 bits with 12 fraction bits, so a level step is 2 * 4096
+constexpr int kZPart = 19;
+constexpr int kZFrac = 12;
+constexpr int64_t kZOne = int64_t(1) << kZFrac;
+
 constexpr int kDataWords = 9;
 constexpr int kVectorsPerGroup = 12;
 constexpr int kRegionFeedback = 1;
@@ -181,7 +186,7 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
   const int64_t cost_max = (int64_t(1) << 26) - 1;
   const int64_t cost_min = -(int64_t(1) << 26);
   auto energy = [&](int s, int64_t re, int64_t im) {
-    return rnd128(__int128(terms.v_m[s]) * (re * re + im * im), terms.v_sh[s] + 8);
+    return rnd128(__int128(terms.v_m[s]) * (re * re + im * im), terms.v_sh[s] + 14);
   };
   auto add = [&](int64_t& cost, bool& hit, __int128 metric) {
     __int128 total = __int128(cost) + metric;
@@ -203,7 +208,7 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
   std::vector<Point> points;
   for (int xr = -top0; xr <= top0; xr += 2)
     for (int xi = -top0; xi <= top0; xi += 2)
-      points.push_back({(ur - 512 * xr) * (ur - 512 * xr) + (ui - 512 * xi) * (ui - 512 * xi), xr, xi});
+      points.push_back({(ur - kZOne * xr) * (ur - kZOne * xr) + (ui - kZOne * xi) * (ui - kZOne * xi), xr, xi});
   std::sort(points.begin(), points.end(), [](const Point& a, const Point& b) {
     if (a.d != b.d) return a.d < b.d;
     if (a.xr != b.xr) return a.xr < b.xr;
@@ -219,7 +224,7 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
   struct Cand { int xr[8], xi[8]; int64_t ur[8], ui[8]; int64_t cost; bool sat; };
   std::vector<Cand> cands(static_cast<size_t>(q));
   auto metric = [&](int n, int64_t e2) {
-    __int128 m = rnd128(__int128(terms.w_m[n]) * e2, terms.w_s[n] + 8);
+    __int128 m = rnd128(__int128(terms.w_m[n]) * e2, terms.w_s[n] + 14);
     return m;
   };
   for (int k = 0; k < q; ++k) {
@@ -239,17 +244,18 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
         pr += __int128(terms.feedback[s][t].real()) * c.xr[t] - __int128(terms.feedback[s][t].imag()) * c.xi[t];
         pi += __int128(terms.feedback[s][t].real()) * c.xi[t] + __int128(terms.feedback[s][t].imag()) * c.xr[t];
       }
-      int h = 7 - terms.feedback_shift;
+      int h = 4 - terms.feedback_shift;
       __int128 cr = h >= 0 ? rnd128(pr, h) : pr * (__int128(1) << std::min(-h, 40));
       __int128 ci = h >= 0 ? rnd128(pi, h) : pi * (__int128(1) << std::min(-h, 40));
       __int128 vr = __int128(z[n].real()) - cr, vi = __int128(z[n].imag()) - ci;
       bool hit = false;
-      int64_t vr64 = vr > 40000 ? 40000 : vr < -40000 ? -40000 : int64_t(vr);
-      int64_t vi64 = vi > 40000 ? 40000 : vi < -40000 ? -40000 : int64_t(vi);
-      int u_r = sat(vr64, 16, &hit), u_i = sat(vi64, 16, &hit);
+      const int64_t far = int64_t(1) << (kZPart + 1);
+      int64_t vr64 = vr > far ? far : vr < -far ? -far : int64_t(vr);
+      int64_t vi64 = vi > far ? far : vi < -far ? -far : int64_t(vi);
+      int u_r = sat(vr64, kZPart, &hit), u_i = sat(vi64, kZPart, &hit);
       int top = (1 << pbits(n)) - 1;
       auto slice = [&](int v) {
-        int64_t up = (int64_t(v) + 1023) >> 10;
+        int64_t up = (int64_t(v) + 2 * kZOne - 1) >> (kZFrac + 1);
         int64_t x = 2 * up - 1;
         return int(std::max<int64_t>(-top, std::min<int64_t>(top, x)));
       };
@@ -257,7 +263,7 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
       c.xi[s] = slice(u_i);
       c.ur[s] = u_r;
       c.ui[s] = u_i;
-      int64_t er = u_r - 512 * c.xr[s], ei = u_i - 512 * c.xi[s];
+      int64_t er = u_r - kZOne * c.xr[s], ei = u_i - kZOne * c.xi[s];
       if (hit) {
         c.sat = true;
         coverage.u_saturated++;
@@ -312,12 +318,12 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
         int64_t nearest = -1;
         for (int lv = -top; lv <= top; lv += 2) {
           if (bit_of_level(lv, p, j) == beta) continue;
-          int64_t dist = (v - 512 * lv) * (v - 512 * lv);
+          int64_t dist = (v - kZOne * lv) * (v - kZOne * lv);
           if (nearest < 0 || dist < nearest) nearest = dist;
         }
-        int64_t delta = nearest - (v - 512 * a) * (v - 512 * a);
+        int64_t delta = nearest - (v - kZOne * a) * (v - kZOne * a);
         value = __int128(beta ? -delta : delta) * terms.w_m[n] * scale;
-        shift = 26 + terms.w_s[n];
+        shift = 32 + terms.w_s[n];
       }
       __int128 r = rnd128(value, shift);
       bool hit = false;
@@ -441,15 +447,15 @@ Terms random_terms(Random& random, int forced_mode, bool energy) {
 int random_part(Random& random) {
   switch (random.range(0, 5)) {
     case 0:
-      return random.range(-32768, 32767);
+      return random.range(-(1 << (kZPart - 1)), (1 << (kZPart - 1)) - 1);
     case 1:
-      return 512 * (2 * random.range(-8, 7) + 1);
+      return int(kZOne) * (2 * random.range(-8, 7) + 1);
     case 2:
-      return 1024 * random.range(-8, 8);
+      return 2 * int(kZOne) * random.range(-8, 8);
     case 3:
-      return (random.chance(0.5) ? 1 : -1) * random.range(7680, 32767);
+      return (random.chance(0.5) ? 1 : -1) * random.range(15 * int(kZOne), (1 << (kZPart - 1)) - 1);
     default:
-      return random.range(-9000, 9000);
+      return random.range(-72000, 72000);
   }
 }
 
@@ -609,8 +615,8 @@ class Bench {
           top_->in_erased = p.erased;
           top_->in_sc = uint32_t(sequence_number_ & 0xfff);
           for (int n = 0; n < 8; ++n) {
-            uint32_t part = (uint32_t(p.z[n].imag() & 0xffff) << 16) | uint32_t(p.z[n].real() & 0xffff);
-            top_->in_z[n] = part;
+            put_bits(top_->in_z.data(), 2 * kZPart * n, kZPart, uint64_t(int64_t(p.z[n].real())));
+            put_bits(top_->in_z.data(), 2 * kZPart * n + kZPart, kZPart, uint64_t(int64_t(p.z[n].imag())));
           }
           Expected e = expect(slot.terms[p.group], p.z, p.erased, llr_scale_);
           if (std::getenv("CHASE_TRACE") && sequence_number_ < 2) {
