@@ -913,6 +913,21 @@ const SlotInfo* Model::slot(int tag) const {
   return found == state_->history.end() ? nullptr : &found->second->info;
 }
 
+// Each job still in the weight engine after the last estimate beat takes at most 200 cycles of the
+// two QR lanes (400 per job and lane) and 200 of the order unit or the precoder. The last job adds
+// the fill of its lane's two buffers, the ten jobs that the order unit holds between capture and
+// filter, and one job interval for its store write.
+uint64_t retire_bound(const SlotInfo& slot) {
+  constexpr uint64_t kLaneJobLimit = 400;
+  constexpr uint64_t kLanes = 2;
+  constexpr uint64_t kJobLimit = 200;
+  constexpr uint64_t kLaneBuffers = 2;
+  constexpr uint64_t kOrderJobsHeld = 10;
+  const uint64_t jobs = slot.jobs.size();
+  return jobs * (kLaneJobLimit / kLanes + kJobLimit) + kLaneBuffers * kLaneJobLimit +
+         (kOrderJobsHeld + 1) * kJobLimit;
+}
+
 const GroupWeights* Model::weights(int tag, int group, int dir) const {
   auto found = state_->history.find(tag & 0xff);
   if (found == state_->history.end()) return nullptr;

@@ -186,6 +186,10 @@ struct SlotInfo {
   std::array<long, 16> llr_total{};  // LLRs each UE receives in the slot
 };
 
+// The model has no job timing. This bounds, from the specification's job limits, the cycles from a
+// slot's last accepted estimate beat to the retirement of its last job.
+uint64_t retire_bound(const SlotInfo& slot);
+
 struct OrderResult;
 struct OrderFloat;
 

@@ -327,6 +327,7 @@ void Harness::tick() {
   if (ce_fire) {
     ce_accepted(ce_beat);
     ce.complete(rng_);
+    if (ce_monitor) ce_monitor();
   }
   // s_axis_dl ahead of s_axis_rx, so that the model's last framing cause of a cycle in which
   // both ports raise one is the receive port's, as FRAMING_INFO keeps it

@@ -83,6 +83,7 @@ class Harness {
   void expect_bits(int tag, int ue, std::vector<uint8_t> bits, double max_ber);
   size_t outstanding_beats();
   std::function<void(const ilm::LlrBeat&)> llr_monitor;
+  std::function<void()> ce_monitor;  // after each accepted estimate beat, within the cycle
   uint64_t llr_beats() const { return llr_beats_; }
   uint64_t tx_beats() const { return tx_beats_; }
   void drain(uint64_t limit);

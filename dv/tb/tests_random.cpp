@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdlib>
+#include <deque>
 #include <fstream>
 #include <functional>
 #include <iterator>
@@ -19,9 +20,14 @@ constexpr const char* kTestName = "random_traffic";
 constexpr const char* kFaultsName = "random_faults";
 constexpr int kDefaultSlots = 8;
 
-// Every job is taken to need more than this many cycles from its first estimate beat to retirement,
-// so a tight DEADLINE makes every slot with estimates late. The interface gives no minimum.
+// Each QR step waits for the reciprocal square root, which answers 10 cycles after its request, so no
+// job retires within 10 cycles of its last estimate beat and a DEADLINE this tight makes every slot
+// with estimates late.
 constexpr int kTightDeadline = 8;
+
+// cycles kept between the deadline count and either side of a slot's retirement window
+constexpr uint64_t kLateMargin = 8;
+
 constexpr uint64_t kWatchdog = 100000;
 
 // The faults mode moves tags this far ahead at the start and after every reset, so the rest of an
@@ -77,7 +83,7 @@ const char* kind_name(Kind kind) {
 
 struct Style {
   bool tight = false;
-  bool middle = false;
+  bool timed = false;
   uint32_t deadline = ILM_DEADLINE_MASK;
   uint32_t idle_timeout = ILM_IDLE_TIMEOUT_RESET;
   uint32_t irq_enable = ILM_IRQ_ALL;
@@ -87,6 +93,27 @@ struct Style {
 };
 
 enum class Fault { Short, Long, Swap, RepeatedSos, Gap };
+
+// estimate timing of one slot, in push order
+struct Timed {
+  int tag = -1;
+  size_t beats = 0;
+  size_t taken = 0;
+  uint64_t bound = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t earliest = 0;
+  bool late = false;
+  bool held = false;
+  bool settled = false;
+  uint64_t release = 0;
+};
+
+struct DeadlineWrite {
+  uint64_t start;
+  uint64_t end;
+  uint32_t value;
+};
 
 struct Planned {
   Slot ul;
@@ -100,7 +127,12 @@ struct Planned {
 
 class Traffic {
  public:
-  Traffic(Harness& h, bool faults) : h_(h), faults_(faults), deadline_rng_(h.seed() ^ 0x5dead11eull) {}
+  Traffic(Harness& h, bool faults) : h_(h), faults_(faults), deadline_rng_(h.seed() ^ 0x5dead11eull) {
+    h_.ce_monitor = [this] { follow_estimates(); };
+  }
+  ~Traffic() { h_.ce_monitor = nullptr; }
+  Traffic(const Traffic&) = delete;
+  Traffic& operator=(const Traffic&) = delete;
   void run(int slots);
 
  private:
@@ -128,9 +160,19 @@ class Traffic {
   bool reset_allowed();
   void reset_now();
   void pause_data();
-  void move_deadline();
-  void check_late(const std::string& what, uint32_t& irq_mask);
   int deadline_draw(int low, int high) { return std::uniform_int_distribution<int>(low, high)(deadline_rng_); }
+
+  // deadline steering
+  int add_timed(size_t beats);
+  void follow_estimates();
+  void steer_deadline();
+  void write_deadline(uint32_t value, bool restore);
+  void restart_deadline_log();
+  bool deadline_settled() const;
+  void deadline_range(uint64_t cycle, uint32_t& low, uint32_t& high) const;
+  bool certainly_late(const Timed& slot) const;
+  bool certainly_on_time(const Timed& slot, uint64_t next) const;
+  void expect_late(const std::string& what);
 
   // checks at quiet points
   size_t drain_batch();
@@ -150,11 +192,9 @@ class Traffic {
   bool gap_injected_ = false;
   std::vector<int> expected_causes_;
 
-  // The intermediate deadlines draw from their own stream, so that the faults mode draws the
-  // rest of a seed as it did before they were added.
+  // The deadline steering draws from its own stream, so that a seed draws its slots as it did
+  // before the steering was added.
   std::mt19937_64 deadline_rng_;
-  uint32_t deadline_max_ = 0;
-  int lead_tag_ = -1;
   std::vector<size_t> block_sizes_;
   size_t gap_at_[2] = {SIZE_MAX, SIZE_MAX};
   uint64_t gap_cycles_[2] = {};
@@ -163,7 +203,6 @@ class Traffic {
   // batch
   size_t batch_ce_beats_ = 0;
   size_t batch_data_beats_ = 0;
-  std::vector<std::pair<int, size_t>> batch_slots_;  // tag and estimate beats, in push order
   bool reset_armed_ = false;
   size_t reset_after_ = 0;
   bool cut_ = false;
@@ -189,6 +228,20 @@ class Traffic {
   uint32_t late_tag_ = 0;
   uint32_t mal_info_ = 0;
   uint64_t counter_base_[5] = {};
+
+  // DEADLINE is kept clear of each slot's retirement window, from the slot's first estimate beat
+  // to the model's bound after its last one
+  std::vector<Timed> timed_;
+  std::deque<int> ce_owner_;  // index into timed_ of each queued estimate beat, -1 for none
+  size_t ce_seen_ = 0;
+  bool foreign_ = false;
+  uint64_t foreign_at_ = 0;
+  uint32_t deadline_high_ = ILM_DEADLINE_MASK;
+  uint32_t deadline_base_ = ILM_DEADLINE_MASK;
+  std::vector<DeadlineWrite> deadline_log_;
+  bool deadline_busy_ = false;
+  bool restore_busy_ = false;
+  bool late_hold_ = false;
 };
 
 // globals
@@ -446,15 +499,20 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
   const int predicted = status.last_tag_valid ? (status.last_tag + 1) & 0xff : 0;
   const bool early = timing < 2;
   const uint64_t delay = timing >= 2 && timing < 4 ? uint64_t(h_.uniform(100, 5000)) : 0;
+  int owner = -1;
   auto push_blocks = [&] {
     for (const auto& block : downlink_blocks(h_, p.dl)) p.blocks.push_back(block);
     for (const auto& block : estimate_blocks(h_, p.ul)) p.blocks.push_back(block);
     const uint64_t release = h_.cycle() + delay;
+    size_t beats = 0;
+    for (const auto& block : p.blocks) beats += block.size();
+    if (beats > 0) owner = add_timed(beats);
     for (auto& block : p.blocks) {
       block_sizes_.push_back(block.size());
       for (Beat& beat : block) {
         beat.not_before = release;
         h_.ce.push(beat);
+        ce_owner_.push_back(owner);
         ++p.ce_beats;
       }
     }
@@ -485,6 +543,10 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
   page_read_allowed_ = false;
   if (p.malformed) mal_info_ = p.mal_info;
   if (!early) push_blocks();
+  if (owner >= 0) {
+    timed_[size_t(owner)].tag = p.ul.tag;
+    timed_[size_t(owner)].bound = ilm::retire_bound(*h_.model().slot(p.ul.tag));
+  }
 
   // the pause falls between two blocks of this slot
   if (pause_at_ == SIZE_MAX && p.blocks.size() >= 2 && h_.unit() < style_.pause_chance) {
@@ -495,7 +557,6 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
     pause_cycles_ = uint64_t(h_.uniform(100, 6000));
   }
   batch_ce_beats_ += p.ce_beats;
-  batch_slots_.push_back({p.ul.tag, p.ce_beats});
 
   // data of both directions, sometimes long after the commit
   const uint64_t data_delay = h_.unit() < 0.25 ? uint64_t(h_.uniform(100, 6000)) : 0;
@@ -557,16 +618,16 @@ void Traffic::setup(Kind kind, uint32_t symbol_map, bool downlink, bool uplink, 
 
 // one batch of slots committed back to back, then drained and checked
 int Traffic::batch(int count, int first) {
+  follow_estimates();
   h_.clear_accepts();
+  ce_seen_ = 0;
   batch_ce_beats_ = 0;
   batch_data_beats_ = 0;
-  batch_slots_.clear();
   pause_at_ = SIZE_MAX;
   cut_ = false;
   expected_causes_.clear();
   block_sizes_.clear();
   gap_injected_ = false;
-  deadline_max_ = style_.deadline;
   for (int port = 0; port < 2; ++port) {
     gap_at_[port] = SIZE_MAX;
     offered_[port] = false;
@@ -662,9 +723,9 @@ void Traffic::step() {
     pause_at_ = SIZE_MAX;
     h_.log("s_axis_ce paused for " + std::to_string(pause_cycles_) + " cycles");
   }
-  if (h_.ce.paused && h_.cycle() >= resume_at_) h_.ce.paused = false;
+  if (h_.ce.paused && !late_hold_ && h_.cycle() >= resume_at_) h_.ce.paused = false;
   if (faults_) pause_data();
-  if (style_.middle && !reading_ && !h_.apb_busy() && deadline_draw(0, 19999) == 0) move_deadline();
+  steer_deadline();
   if (!h_.model().errors().empty()) h_.fail("model reported: " + h_.model().errors().front());
   if (reading_ && !h_.apb_busy()) finish_read();
   if (reset_allowed()) reset_now();
@@ -702,7 +763,11 @@ void Traffic::wait_for(const std::function<bool()>& done, uint64_t limit, const 
   }
 }
 
+// A DEADLINE write that waits for the bus goes ahead of the read, because a slot held for its
+// deadline stops the swap that a loop of reads may be waiting for.
 uint32_t Traffic::read(uint32_t address, bool expect_error) {
+  wait_for([&] { return !reading_ && !h_.apb_busy(); }, 1000, "the bus");
+  steer_deadline();
   wait_for([&] { return !reading_ && !h_.apb_busy(); }, 1000, "the bus");
   h_.apb_start(address, 0, false, 0, expect_error);
   wait_for([&] { return !h_.apb_busy(); }, 1000, "a register read");
@@ -941,10 +1006,16 @@ void Traffic::reset_now() {
                           "with a start of slot at s_axis_dl"};
   h_.log(std::string("reset ") + kinds[int(reset_kind_)] + ", " + std::to_string(h_.rx.queued()) +
          " s_axis_rx and " + std::to_string(h_.dl.queued()) + " s_axis_dl beats queued");
+  follow_estimates();
   h_.assert_reset();
   keep_current_packet(h_.rx);
   keep_current_packet(h_.dl);
   keep_current_packet(h_.ce);
+  ce_owner_.assign(h_.ce.queued(), -1);
+  timed_.clear();
+  foreign_ = false;
+  late_hold_ = false;
+  if (style_.timed) style_.deadline = deadline_high_;
   h_.ce.paused = false;
   pause_at_ = SIZE_MAX;
   for (int port = 0; port < 2; ++port) gap_at_[port] = SIZE_MAX;
@@ -954,6 +1025,7 @@ void Traffic::reset_now() {
   h_.release_reset();
   h_.run(2);
   program_globals();
+  restart_deadline_log();
   framing_mark_ = 0;
   framing_info_ = 0;
   overflow_ = false;
@@ -961,53 +1033,200 @@ void Traffic::reset_now() {
   late_tag_ = 0;
   mal_info_ = 0;
   for (auto& base : counter_base_) base = 0;
-  batch_slots_.clear();
   page_read_allowed_ = false;
   if (faults_) lead_tags();
 }
 
-// DEADLINE moved while slots are timed, always above the longest count running, so that every
-// count still meets the value in force
-void Traffic::move_deadline() {
-  const uint64_t running = h_.ce_accepts().empty() ? 0 : h_.cycle() - h_.ce_accepts().front();
-  const uint64_t value = std::min<uint64_t>(running + uint64_t(deadline_draw(200, 1500)), ILM_DEADLINE_MASK);
-  style_.deadline = uint32_t(value);
-  deadline_max_ = std::max(deadline_max_, style_.deadline);
-  h_.apb_start(ILM_REG_DEADLINE, style_.deadline, true, 0xf, false);
-  h_.log("DEADLINE written to " + std::to_string(style_.deadline) + " with counts of up to " +
-         std::to_string(running) + " running");
+// deadline steering
+
+int Traffic::add_timed(size_t beats) {
+  Timed slot;
+  slot.beats = beats;
+  slot.late = style_.timed && deadline_draw(0, 1) == 1;
+  timed_.push_back(slot);
+  return int(timed_.size()) - 1;
 }
 
-// A slot is known to be late when its last estimate beat came DEADLINE cycles or more after its
-// first, for the largest DEADLINE of the batch, because its jobs retire after that beat. Whether the
-// other slots are late depends on job timing the model does not give, so their LATE_JOB is open.
-void Traffic::check_late(const std::string& what, uint32_t& irq_mask) {
-  irq_mask &= ~ILM_IRQ_LATE_JOB;
-  std::vector<int> candidates = {int(late_tag_)};
-  if (lead_tag_ >= 0) candidates.push_back(lead_tag_);
-  bool known = false;
-  size_t offset = 0;
+// A discarded block taken while a slot is pending may start its count, so the slot's count is also
+// taken from the first such beat since the previous slot for the on-time side. The port is held
+// from the first beat of a slot meant to be late, in the cycle it is taken.
+void Traffic::follow_estimates() {
   const std::vector<uint64_t>& accepts = h_.ce_accepts();
-  for (const auto& [tag, beats] : batch_slots_) {
-    if (beats == 0) continue;
-    candidates.push_back(tag);
-    if (!cut_ && offset + beats <= accepts.size()) {
-      const uint64_t span = accepts[offset + beats - 1] - accepts[offset];
-      if (span >= deadline_max_) {
-        known = true;
-        h_.log("slot with tag " + std::to_string(tag) + " is late: estimates over " + std::to_string(span) +
-               " cycles, DEADLINE at most " + std::to_string(deadline_max_));
+  for (; ce_seen_ < accepts.size(); ++ce_seen_) {
+    int owner = -1;
+    if (!ce_owner_.empty()) {
+      owner = ce_owner_.front();
+      ce_owner_.pop_front();
+    }
+    const uint64_t at = accepts[ce_seen_];
+    if (owner < 0) {
+      if (!foreign_) foreign_at_ = at;
+      foreign_ = true;
+      continue;
+    }
+    Timed& slot = timed_[size_t(owner)];
+    if (slot.taken == 0) {
+      slot.first = at;
+      slot.earliest = foreign_ ? foreign_at_ : at;
+      foreign_ = false;
+      if (slot.late && slot.beats >= 2) {
+        late_hold_ = true;
+        h_.ce.paused = true;
+      } else {
+        slot.late = false;
       }
     }
-    offset += beats;
+    slot.last = at;
+    ++slot.taken;
   }
-  const uint32_t seen = h_.read(ILM_REG_IRQ_STATUS);
-  if (known && !(seen & ILM_IRQ_LATE_JOB)) h_.fail(what + ": IRQ_STATUS " + hex(seen) + ", LATE_JOB not raised");
-  const uint32_t tag = h_.read(ILM_REG_LATE_TAG);
-  if (!cut_ && std::find(candidates.begin(), candidates.end(), int(tag)) == candidates.end())
-    h_.fail(what + ": LATE_TAG " + std::to_string(tag) + " names no slot that can be late");
-  late_tag_ = tag;
-  late_ = seen & ILM_IRQ_LATE_JOB;
+}
+
+void Traffic::write_deadline(uint32_t value, bool restore) {
+  h_.apb_start(ILM_REG_DEADLINE, value, true, 0xf, false);
+  deadline_log_.push_back({h_.cycle(), UINT64_MAX, value});
+  style_.deadline = value;
+  deadline_busy_ = true;
+  restore_busy_ = restore;
+}
+
+void Traffic::restart_deadline_log() {
+  deadline_log_.clear();
+  deadline_base_ = style_.deadline;
+  deadline_busy_ = false;
+  restore_busy_ = false;
+}
+
+// A slot meant to be late gets a DEADLINE a little above its running count, and the estimate port
+// stays held until the count has passed it, so that its last estimate beat comes after the deadline.
+// Every other slot gets a DEADLINE beyond the model's bound once its last beat is taken. Each value
+// is written above the running count.
+void Traffic::steer_deadline() {
+  follow_estimates();
+  if (deadline_busy_ && !h_.apb_busy()) {
+    deadline_busy_ = false;
+    deadline_log_.back().end = h_.cycle();
+    if (restore_busy_) {
+      late_hold_ = false;
+      if (h_.cycle() >= resume_at_) h_.ce.paused = false;
+    }
+  }
+  if (!style_.timed) return;
+  for (Timed& slot : timed_) {
+    if (slot.taken == 0 || slot.settled) continue;
+    const bool free = !reading_ && !h_.apb_busy();
+    const uint64_t count = h_.cycle() - slot.first;
+    if (slot.held) {
+      if (free && h_.cycle() >= slot.release) {
+        write_deadline(deadline_high_, true);
+        slot.settled = true;
+      }
+      return;
+    }
+    const size_t left = slot.beats - slot.taken;
+    if (slot.late && free) {
+      const uint32_t value = uint32_t(count) + uint32_t(deadline_draw(20, 3000));
+      write_deadline(value, false);
+      slot.held = true;
+      slot.release = slot.first + value + kLateMargin + uint64_t(deadline_draw(50, 800));
+      h_.log("DEADLINE written to " + std::to_string(value) + " at count " + std::to_string(count) +
+             " of the slot with tag " + std::to_string(slot.tag) + ", estimates held for it");
+      return;
+    }
+    if (!slot.late && left == 0 && free) {
+      const uint64_t value = (slot.last - slot.earliest) + slot.bound + kLateMargin + uint64_t(deadline_draw(0, 3000));
+      write_deadline(uint32_t(std::min<uint64_t>(value, deadline_high_)), false);
+      slot.settled = true;
+    }
+    return;
+  }
+}
+
+bool Traffic::deadline_settled() const {
+  if (deadline_busy_ || late_hold_) return false;
+  if (!style_.timed) return true;
+  for (const Timed& slot : timed_)
+    if (!slot.settled) return false;
+  return true;
+}
+
+// While a write is under way either value may be in force.
+void Traffic::deadline_range(uint64_t cycle, uint32_t& low, uint32_t& high) const {
+  uint32_t value = deadline_base_;
+  low = high = value;
+  for (const DeadlineWrite& write : deadline_log_) {
+    if (cycle < write.start) break;
+    if (cycle <= write.end) {
+      low = std::min(value, write.value);
+      high = std::max(value, write.value);
+      return;
+    }
+    value = write.value;
+    low = high = value;
+  }
+}
+
+// The last job retires after the last estimate beat, so a count above DEADLINE before that beat
+// makes the slot late. Checked at the last cycle of each stretch of one DEADLINE range.
+bool Traffic::certainly_late(const Timed& slot) const {
+  if (slot.last < slot.first + kLateMargin) return false;
+  const uint64_t end = slot.last - kLateMargin;
+  std::vector<uint64_t> points = {end};
+  for (const DeadlineWrite& write : deadline_log_) {
+    if (write.start > slot.first && write.start - 1 <= end) points.push_back(write.start - 1);
+    if (write.end >= slot.first && write.end <= end) points.push_back(write.end);
+  }
+  for (uint64_t cycle : points) {
+    uint32_t low = 0;
+    uint32_t high = 0;
+    deadline_range(cycle, low, high);
+    if (cycle - slot.first >= uint64_t(high) + kLateMargin) return true;
+  }
+  return false;
+}
+
+// The next slot takes estimates only once this one's jobs have retired, which ends the window early.
+bool Traffic::certainly_on_time(const Timed& slot, uint64_t next) const {
+  const uint64_t end = std::min(slot.last + slot.bound, next - 1);
+  std::vector<uint64_t> points = {end};
+  for (const DeadlineWrite& write : deadline_log_) {
+    if (write.start > slot.earliest && write.start - 1 <= end) points.push_back(write.start - 1);
+    if (write.end >= slot.earliest && write.end <= end) points.push_back(write.end);
+  }
+  for (uint64_t cycle : points) {
+    uint32_t low = 0;
+    uint32_t high = 0;
+    deadline_range(cycle, low, high);
+    if (cycle - slot.earliest + kLateMargin > uint64_t(low)) return false;
+  }
+  return true;
+}
+
+// Every slot with estimates is either late for certain or on time for certain, and the block must
+// agree on each. LATE_TAG then names the last late slot.
+void Traffic::expect_late(const std::string& what) {
+  wait_for([&] { return deadline_settled() && !reading_ && !h_.apb_busy(); }, 400000, "the DEADLINE writes");
+  follow_estimates();
+  if (!ce_owner_.empty()) h_.fail("test error: " + what + " with estimate beats still queued");
+  for (size_t i = 0; i < timed_.size(); ++i) {
+    const Timed& slot = timed_[i];
+    if (slot.taken == 0) continue;
+    const uint64_t next = i + 1 < timed_.size() && timed_[i + 1].taken > 0 ? timed_[i + 1].earliest : UINT64_MAX;
+    if (slot.taken != slot.beats) h_.fail("test error: slot with tag " + std::to_string(slot.tag) + " lost estimate beats");
+    const bool late = style_.tight || certainly_late(slot);
+    if (late) {
+      late_ = true;
+      late_tag_ = uint32_t(slot.tag);
+    } else if (!certainly_on_time(slot, next)) {
+      h_.fail("test error: slot with tag " + std::to_string(slot.tag) +
+              " is neither certainly late nor certainly on time (estimates from cycle " + std::to_string(slot.first) +
+              " to " + std::to_string(slot.last) + ", bound " + std::to_string(slot.bound) + ")");
+    }
+    if (style_.timed)
+      h_.log("slot with tag " + std::to_string(slot.tag) + (late ? " late" : " on time") + ": estimates over " +
+             std::to_string(slot.last - slot.first) + " cycles, retirement bound " + std::to_string(slot.bound));
+  }
+  timed_.clear();
+  restart_deadline_log();
 }
 
 // checks
@@ -1071,14 +1290,18 @@ void Traffic::lead_tags() {
   wait_write_page();
   program_slot(h_, first);
   commit_slot(h_, first);
-  for (auto& block : estimate_blocks(h_, first))
-    for (const Beat& beat : block) h_.ce.push(beat);
+  const std::vector<std::vector<Beat>> blocks = estimate_blocks(h_, first);
+  size_t beats = 0;
+  for (const auto& block : blocks) beats += block.size();
+  const int owner = add_timed(beats);
+  timed_[size_t(owner)].tag = first.tag;
+  timed_[size_t(owner)].bound = ilm::retire_bound(*h_.model().slot(first.tag));
+  for (const auto& block : blocks)
+    for (const Beat& beat : block) {
+      h_.ce.push(beat);
+      ce_owner_.push_back(owner);
+    }
   wait_for([&] { return h_.ce.idle(); }, 200000, "the rest of the cut estimate block");
-  if (style_.tight) {
-    late_ = true;
-    late_tag_ = uint32_t(first.tag);
-  }
-  lead_tag_ = first.tag;
   for (int n = 1; n < kTagLead; ++n) {
     wait_write_page();
     if (h_.commit().status != ilm::kCommitOk) h_.fail("model: empty commit to move the tag on was not taken");
@@ -1157,24 +1380,14 @@ void Traffic::check_registers(const std::string& what) {
   h_.expect_register(ILM_REG_LAST_TAG, s.last_tag_valid ? uint32_t(s.last_tag) | ILM_LAST_TAG_VALID : 0,
                      what + ", LAST_TAG");
 
-  // in the tight style every slot whose estimates started is late
-  if (style_.tight)
-    for (const auto& [tag, beats] : batch_slots_)
-      if (beats > 0) {
-        late_ = true;
-        late_tag_ = uint32_t(tag);
-      }
-  uint32_t irq_mask = ILM_IRQ_ALL;
-  if (style_.middle) check_late(what, irq_mask);
-  batch_slots_.clear();
+  expect_late(what);
   const auto& framing = h_.model().framing();
   uint32_t irq = 0;
   if (late_) irq |= ILM_IRQ_LATE_JOB;
   if (overflow_) irq |= ILM_IRQ_OVERFLOW;
   if (framing.size() > framing_mark_) irq |= ILM_IRQ_FRAMING;
   const uint32_t irq_seen = h_.read(ILM_REG_IRQ_STATUS);
-  if ((irq_seen & irq_mask) != (irq & irq_mask))
-    h_.fail(what + ": IRQ_STATUS " + hex(irq_seen) + ", expected " + hex(irq) + " in the bits " + hex(irq_mask));
+  if (irq_seen != irq) h_.fail(what + ": IRQ_STATUS " + hex(irq_seen) + ", expected " + hex(irq));
   check_framing_info(what);
   h_.expect_register(ILM_REG_LATE_TAG, late_tag_, what + ", LATE_TAG");
   h_.expect_register(ILM_REG_MAL_INFO, mal_info_, what + ", MAL_INFO");
@@ -1208,11 +1421,12 @@ void Traffic::run(int slots) {
 
   // The idle timeout lies above the longest data delay, so that mainly the injected gaps reach it.
   // It is never off in this mode, because it closes the recovery slots.
+  if (!style_.tight && deadline_draw(0, 1) == 1) {
+    style_.timed = true;
+    deadline_high_ = uint32_t(deadline_draw(400000, int(ILM_DEADLINE_MASK)));
+    style_.deadline = deadline_high_;
+  }
   if (faults_) {
-    if (!style_.tight && deadline_draw(0, 1) == 1) {
-      style_.middle = true;
-      style_.deadline = uint32_t(deadline_draw(50, 4000));
-    }
     style_.idle_timeout = uint32_t(h_.uniform(7000, 20000));
     style_.reset_chance = 0.35;
   }
@@ -1221,6 +1435,7 @@ void Traffic::run(int slots) {
   h_.log("DEADLINE " + std::to_string(style_.deadline) + ", IDLE_TIMEOUT " + std::to_string(style_.idle_timeout) +
          ", IRQ_ENABLE " + hex(style_.irq_enable) + ", " + std::to_string(slots) + " slots");
   program_globals();
+  restart_deadline_log();
   if (faults_) lead_tags();
 
   int done = 0;
