@@ -27,6 +27,7 @@ extern "C" {
 #define ILM_REG_WEIGHT_SAT    0x03Cu
 #define ILM_REG_PAGE_TAGS     0x040u
 #define ILM_REG_DETECT_SAT    0x044u
+#define ILM_REG_NEXT_TAG      0x048u
 
 /* page registers, always the write page */
 
@@ -59,6 +60,7 @@ extern "C" {
 #define ILM_FRAMING_INFO_RESET    0x00000000u
 #define ILM_COUNTER_RESET         0x00000000u
 #define ILM_PAGE_TAGS_RESET       0x00000000u
+#define ILM_NEXT_TAG_RESET        0x00000000u
 #define ILM_SYMBOL_MAP_RESET      0x00000000u
 #define ILM_GROUP_SIZE_RESET      0x00000000u
 #define ILM_SIGMA_RESET           0x00000000u
@@ -142,13 +144,14 @@ extern "C" {
 #define ILM_MAL_SYMMAP     14u
 #define ILM_MAL_GROUP      15u
 
-/* LATE_TAG, LAST_TAG and PAGE_TAGS */
+/* LATE_TAG, LAST_TAG, PAGE_TAGS and NEXT_TAG */
 
 #define ILM_LATE_TAG_MASK        0x000000FFu
 #define ILM_LAST_TAG_TAG_MASK    0x000000FFu
 #define ILM_LAST_TAG_VALID       0x00000100u
 #define ILM_PAGE_TAGS_SHIFT(p)   (8 * (p))
 #define ILM_PAGE_TAGS_MASK(p)    (0xFFu << (8 * (p)))
+#define ILM_NEXT_TAG_MASK        0x000000FFu
 
 /* FRAMING_INFO */
 

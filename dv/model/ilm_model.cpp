@@ -50,6 +50,7 @@ struct Model::State {
   int write_page = 0;
   int last_tag = 0;
   bool last_tag_valid = false;
+  int next_tag = 0;
   int pending = -1;
   int active = -1;
   std::deque<int> queued;
@@ -99,6 +100,7 @@ struct Model::State {
     write_page = 0;
     last_tag = 0;
     last_tag_valid = false;
+    next_tag = 0;
     pending = -1;
     active = -1;
     queued.clear();
@@ -259,7 +261,8 @@ CommitResult Model::State::commit(const Page& page) {
   }
 
   // tag and page states
-  int tag = last_tag_valid ? (last_tag + 1) & 0xff : 0;
+  int tag = next_tag;
+  next_tag = (next_tag + 1) & 0xff;
   last_tag = tag;
   last_tag_valid = true;
   result.tag = tag;
@@ -849,6 +852,8 @@ Model::~Model() = default;
 
 CommitResult Model::commit(const Page& page) { return state_->commit(page); }
 void Model::ce_block(const CeBlock& block) { state_->ce_block(block); }
+void Model::set_next_tag(int tag) { state_->next_tag = tag & 0xff; }
+int Model::next_tag() const { return state_->next_tag; }
 void Model::rx_beat(const RxBeat& beat) { state_->rx_beat(beat); }
 
 bool Model::rx_idle_timeout() {

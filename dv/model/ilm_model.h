@@ -242,6 +242,8 @@ class Model {
   Model& operator=(const Model&) = delete;
 
   CommitResult commit(const Page& page);
+  void set_next_tag(int tag);  // NEXT_TAG written
+  int next_tag() const;
   void ce_block(const CeBlock& block);
   void rx_beat(const RxBeat& beat);
   bool rx_idle_timeout();

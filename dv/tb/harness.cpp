@@ -460,6 +460,9 @@ void Harness::apb_complete(bool error, uint32_t data) {
       irq_enable_ = apb_wdata_ & ILM_IRQ_ALL;
       irq_enable_written_ = cycle_;
       break;
+    case ILM_REG_NEXT_TAG:
+      model_->set_next_tag(int(apb_wdata_ & ILM_NEXT_TAG_MASK));
+      break;
     case ILM_REG_IDLE_TIMEOUT:
       idle_timeout_ = apb_wdata_ & ILM_IDLE_TIMEOUT_MASK;
       idle_count_ = 0;
