@@ -28,9 +28,9 @@ constexpr double kSelfCheckDb = 1e-3;
 // below this the order unit zeroes the row by rule, with a margin for rounding either side
 const double kDeadSinr = 1.1 * std::ldexp(1.0, -8) / (1 - std::ldexp(1.0, -8));
 
-// rounding of y to integers and of z to 9 fraction bits, per complex sample
+// rounding of y to integers and of z to its fraction bits, per complex sample
 const double kSampleVar = 1.0 / 6.0;
-const double kOutputVar = std::ldexp(1.0, -18) / 6.0;
+const double kOutputVar = std::ldexp(1.0, -2 * kZFraction) / 6.0;
 
 struct Sweep {
   double sigma_phi;
@@ -187,10 +187,11 @@ ChannelResult run_channel(const Draw& draw, bool simulate, uint64_t vector_seed)
     std::array<cdouble, 8> z_float = combine_float(ref.filter, layers, ports, y.data());
     for (int k = 0; k < layers; ++k) {
       cdouble s(grid[k].real(), grid[k].imag());
-      error_fixed[k] += std::norm(cdouble(z[k].real(), z[k].imag()) / 512.0 - s);
+      error_fixed[k] += std::norm(std::ldexp(cdouble(z[k].real(), z[k].imag()), -kZFraction) - s);
       error_float[k] += std::norm(z_float[k] - s);
+      const int32_t z_top = (1 << (kZBits - 1)) - 1;
       for (int part : {z[k].real(), z[k].imag()})
-        if (part == 32767 || part == -32768) result.layers[k].z_clipped = true;
+        if (part == z_top || part == -z_top - 1) result.layers[k].z_clipped = true;
     }
   }
   result.saturations += saturations;
@@ -364,6 +365,7 @@ struct BerPoint {
   long llrs_in_range = 0;
   long llrs_in_range_close = 0;
   long reordered = 0;
+  double largest_llr = 0;  // largest pre-clip magnitude
 };
 
 int hard_bits(int code, cint point) { return int(qam_bits(code, point)); }
@@ -440,6 +442,7 @@ BerPoint run_ber_point(const BerSweep& sweep, double snr_db, uint64_t seed) {
         point.bits += count;
         for (int i = 0; i < count; ++i) {
           ++point.llrs;
+          point.largest_llr = std::max(point.largest_llr, std::abs(trace_fixed.llr[k][i]));
           bool near = std::abs(trace_fixed.llr[k][i] - same_list.llr[k][i]) <= kLlrLsb;
           point.llrs_close += near;
           if (std::abs(same_list.llr[k][i]) <= 127.5) {
@@ -530,6 +533,7 @@ bool run_ber(const std::vector<BerSweep>& sweeps) {
   long close = 0;
   long llrs_all = 0;
   long close_all = 0;
+  double largest_llr = 0;
   for (size_t i = 0; i < sweeps.size(); ++i) {
     const BerSweep& sweep = sweeps[i];
     double snr_fixed = 0;
@@ -546,6 +550,7 @@ bool run_ber(const std::vector<BerSweep>& sweeps) {
       }
       llrs_all += point.llrs;
       close_all += point.llrs_close;
+      largest_llr = std::max(largest_llr, point.largest_llr);
       reordered += point.reordered;
     }
     llrs += sweep_llrs;
@@ -583,6 +588,8 @@ bool run_ber(const std::vector<BerSweep>& sweeps) {
   std::printf("%.4f of %ld (specification limit %.2f)\n", share, llrs, kLlrShare);
   std::printf("information only, at every SNR point of the sweeps: %.4f of %ld\n",
               double(close_all) / double(std::max(1L, llrs_all)), llrs_all);
+  std::printf("largest pre-clip LLR magnitude at every SNR point of the sweeps: %.0f (24-bit word up to %d)\n",
+              largest_llr, (1 << (kPreClipBits - 1)) - 1);
   bool llr_pass = llrs > 0 && share >= kLlrShare;
   if (!llr_pass && known_issue("llr_pre_clip")) {
     std::printf("LLR accuracy: FAIL, listed as a known issue and not counted\n");

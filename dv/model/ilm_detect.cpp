@@ -14,15 +14,18 @@ int part_bits(int code) { return code >= 1 && code <= 4 ? code : 1; }
 
 int bit_of_level(int code, int level, int j) { return (qam_bits(code, cint(level, level)) >> (2 * j)) & 1; }
 
+// one grid unit of z
+constexpr wide kGrid = wide(1) << kZFraction;
+
 int slice(wide v, int p) {
   wide top = (wide(1) << p) - 1;
-  wide level = 2 * floor_shift(v + 1023, 10) - 1;
+  wide level = 2 * floor_shift(v + 2 * kGrid - 1, kZFraction + 1) - 1;
   return int(std::clamp(level, -top, top));
 }
 
 wide distance(cint u, cint x) {
-  wide re = wide(u.real()) - 512 * wide(x.real());
-  wide im = wide(u.imag()) - 512 * wide(x.imag());
+  wide re = wide(u.real()) - kGrid * x.real();
+  wide im = wide(u.imag()) - kGrid * x.imag();
   return re * re + im * im;
 }
 
@@ -78,13 +81,13 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
           sum_re += wide(fb.real()) * x.real() - wide(fb.imag()) * x.imag();
           sum_im += wide(fb.real()) * x.imag() + wide(fb.imag()) * x.real();
         }
-        int h = 7 - w.feedback_shift;
+        int h = 4 - w.feedback_shift;
         wide cancel[2] = {h >= 0 ? rnd(sum_re, h) : shl(sum_re, -h), h >= 0 ? rnd(sum_im, h) : shl(sum_im, -h)};
         cint zs = z[w.perm[s] & 7];
         wide parts[2] = {wide(zs.real()) - cancel[0], wide(zs.imag()) - cancel[1]};
         wide result[2];
         for (int i = 0; i < 2; ++i) {
-          result[i] = sat(parts[i], 16);
+          result[i] = sat(parts[i], kZBits);
           if (result[i] != parts[i]) c.saturated = true;
         }
         u = cint(int32_t(result[0]), int32_t(result[1]));
@@ -93,8 +96,8 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
       c.u[s] = u;
       int n = w.perm[s] & 7;
       wide energy = wide(u.real()) * u.real() + wide(u.imag()) * u.imag();
-      wide metric = rnd(wide(w.w_m[n]) * distance(u, c.point[s]), w.w_s[n] + 8) -
-                    rnd(wide(w.v_m[s]) * energy, w.v_sh[s] + 8);
+      wide metric = rnd(wide(w.w_m[n]) * distance(u, c.point[s]), w.w_s[n] + 14) -
+                    rnd(wide(w.v_m[s]) * energy, w.v_sh[s] + 14);
       wide sum = c.cost + metric;
       if (sum > kCostHigh || sum < kCostLow) c.saturated = true;
       c.cost = std::clamp(sum, kCostLow, kCostHigh);
@@ -124,7 +127,7 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
       }
       carried[n][i] = true;
       if (found[0] && found[1]) {
-        llr[n][i] = rnd((least[1] - least[0]) * scale, 18);
+        llr[n][i] = sat(rnd((least[1] - least[0]) * scale, 18), kPreClipBits);
         continue;
       }
       int a = i % 2 == 0 ? cand[best].point[s].real() : cand[best].point[s].imag();
@@ -134,12 +137,12 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
       int levels = (1 << p[s]) - 1;
       for (int other = -levels; other <= levels; other += 2) {
         if (bit_of_level(code[s], other, j) == own) continue;
-        wide d = (v - 512 * wide(other)) * (v - 512 * wide(other));
+        wide d = (v - kGrid * other) * (v - kGrid * other);
         if (counter < 0 || d < counter) counter = d;
       }
-      wide delta = counter - (v - 512 * wide(a)) * (v - 512 * wide(a));
+      wide delta = counter - (v - kGrid * a) * (v - kGrid * a);
       wide signed_delta = own == 0 ? delta : -delta;
-      llr[n][i] = rnd(signed_delta * w.w_m[n] * scale, 26 + w.w_s[n]);
+      llr[n][i] = sat(rnd(signed_delta * w.w_m[n] * scale, 32 + w.w_s[n]), kPreClipBits);
     }
   }
 
@@ -192,7 +195,7 @@ void detect_trace(const OrderResult& w, const int layer_code[8], const cint z[8]
       for (int i = 0; i < mod_bits(code); ++i) {
         int32_t t = i % 2 == 0 ? z[n].real() : z[n].imag();
         wide product = wide(pam_distance(t, code, i / 2)) * w.w_m[n] * (llr_scale & 0xfff);
-        trace->llr[n][i] = double(rnd(product, 26 + w.w_s[n]));
+        trace->llr[n][i] = double(sat(rnd(product, 32 + w.w_s[n]), kPreClipBits));
       }
       trace->decision[n] = cint(slice(z[n].real(), code), slice(z[n].imag(), code));
     }

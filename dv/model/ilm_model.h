@@ -34,6 +34,11 @@ constexpr int kPortsPerBeat = 8;
 constexpr int kLlrPerBeat = 16;
 constexpr int kMaxLayers = 8;
 
+// combiner output z and the LLR before its 8-bit clip
+constexpr int kZBits = 19;
+constexpr int kZFraction = 12;
+constexpr int kPreClipBits = 24;
+
 // field codes, as in ilm_pkg
 enum Dir { kDirUl = 0, kDirDl = 1 };
 enum Mod { kModNone = 0, kModQpsk = 1, kModQam16 = 2, kModQam64 = 3, kModQam256 = 4 };
@@ -410,7 +415,7 @@ struct DetectTrace {
   int candidates = 0;
   cint point[8][8] = {};  // [candidate][stage], grid points
   double cost[8] = {};
-  double llr[8][8] = {};  // natural layer, bit; LLR_SCALE applied, before rounding and clipping
+  double llr[8][8] = {};  // natural layer, bit; the 24-bit pre-clip LLR, or before rounding in float64
   cint decision[8] = {};  // natural layer, grid point of the least-cost candidate
 };
 

@@ -129,7 +129,7 @@ int64_t pam_distance(int32_t t, int mod_code, int bit_of_part) {
   int per_part = mod_bits(mod_code) / 2;
   int64_t best[2] = {std::numeric_limits<int64_t>::max(), std::numeric_limits<int64_t>::max()};
   for (unsigned word = 0; word < (1u << per_part); ++word) {
-    int64_t level = int64_t(pam_level_of_word(word, per_part)) << 9;
+    int64_t level = int64_t(pam_level_of_word(word, per_part)) << 12;
     int64_t diff = int64_t(t) - level;
     int bit = (word >> bit_of_part) & 1;
     best[bit] = std::min(best[bit], diff * diff);
@@ -144,9 +144,9 @@ void layer_llrs(cint z, int mod_code, uint16_t w_m, int w_s, uint16_t llr_scale,
     int32_t t = (i % 2 == 0) ? z.real() : z.imag();
     int64_t distance = pam_distance(t, mod_code, i / 2);
     wide product = wide(distance) * w_m * (llr_scale & 0xfff);
-    wide value = rnd(product, 26 + w_s);
-    wide clipped = sat(value, 8);
-    if (clipped != value && clips) ++*clips;
+    wide pre_clip = sat(rnd(product, 32 + w_s), 24);
+    wide clipped = sat(pre_clip, 8);
+    if (clipped != pre_clip && clips) ++*clips;
     out[i] = int8_t(clipped);
   }
 }
@@ -189,12 +189,11 @@ std::array<cint, 8> combine(const std::vector<cint>& filter, int filter_shift, i
     }
     wide part[2] = {acc_re, acc_im};
     int32_t out[2];
-    // z carries 9 fraction bits and F = f * 2^(s_F - 9), so z = acc * 2^s_F: a negative
-    // filter shift rounds right by -s_F. The combining text of the numerics specification
-    // states the opposite sign, which contradicts its own format table and the order unit.
+    // z carries 12 fraction bits and F = f * 2^(s_F - 9)
+    const int align = filter_shift + 3;
     for (int j = 0; j < 2; ++j) {
-      wide value = filter_shift <= 0 ? rnd(part[j], -filter_shift) : shl(part[j], filter_shift);
-      wide clipped = sat(value, 16);
+      wide value = align <= 0 ? rnd(part[j], -align) : shl(part[j], align);
+      wide clipped = sat(value, kZBits);
       if (clipped != value && saturations) ++*saturations;
       out[j] = int32_t(clipped);
     }

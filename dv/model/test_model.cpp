@@ -63,26 +63,38 @@ void test_rounding() {
 }
 
 void test_llr_arith() {
-  // QPSK at +1.0: bit 0 favours 0 by (2^10)^2 units
-  ILM_CHECK(pam_distance(512, kModQpsk, 0) == int64_t(1024) * 1024);
-  ILM_CHECK(pam_distance(-512, kModQpsk, 0) == -int64_t(1024) * 1024);
+  // QPSK at +1.0: bit 0 favours 0 by (2^13)^2 units
+  ILM_CHECK(pam_distance(4096, kModQpsk, 0) == int64_t(8192) * 8192);
+  ILM_CHECK(pam_distance(-4096, kModQpsk, 0) == -int64_t(8192) * 8192);
   ILM_CHECK(pam_distance(0, kModQam16, 0) == 0);
 
   int8_t out[8];
   int clips = 0;
-  // D = 2^20, w = 1, scale 1.0: LLR = 2^20 * 2^8 / 2^26 = 4
-  layer_llrs(cint(512, -512), kModQpsk, 1, 0, 256, out, &clips);
+  // D = 2^26, w = 1, scale 1.0: LLR = 2^26 * 2^8 / 2^32 = 4
+  layer_llrs(cint(4096, -4096), kModQpsk, 1, 0, 256, out, &clips);
   ILM_CHECK(out[0] == 4 && out[1] == -4 && clips == 0);
-  layer_llrs(cint(512, 0), kModQpsk, 0xffff, 0, 4095, out, &clips);
+  layer_llrs(cint(4096, 0), kModQpsk, 0xffff, 0, 4095, out, &clips);
   ILM_CHECK(out[0] == 127 && out[1] == 0 && clips == 1);
 
-  // combining: z = acc * 2^s_F, so a negative shift rounds right
+  // the pre-clip word saturates at 24 bits: D = 2^32 at the top of z, w_m S about 2^28
+  OrderResult lmmse{};
+  lmmse.mode = 0;
+  lmmse.layers = 1;
+  lmmse.w_m[0] = 0xffff;
+  lmmse.w_s[0] = 0;
+  int qpsk[8] = {kModQpsk};
+  cint top[8] = {cint((1 << 18) - 1, 4096)};
+  DetectTrace trace;
+  detect_trace(lmmse, qpsk, top, 4095, &trace);
+  ILM_CHECK(trace.llr[0][0] == double((1 << 23) - 1) && trace.llr[0][1] == 4193216.0);
+
+  // combining: z = acc * 2^(s_F + 3), so a shift below -3 rounds right
   std::vector<cint> filter = {cint(3, 0), cint(0, 1)};
   cint y[2] = {cint(1, 0), cint(0, 1)};
   int saturations = 0;
-  ILM_CHECK(combine(filter, -1, 1, 2, y, &saturations)[0] == cint(1, 0));
-  ILM_CHECK(combine(filter, 2, 1, 2, y, &saturations)[0] == cint(8, 0) && saturations == 0);
-  ILM_CHECK(combine(filter, 14, 1, 2, y, &saturations)[0] == cint(32767, 0) && saturations == 1);
+  ILM_CHECK(combine(filter, -4, 1, 2, y, &saturations)[0] == cint(1, 0));
+  ILM_CHECK(combine(filter, -1, 1, 2, y, &saturations)[0] == cint(8, 0) && saturations == 0);
+  ILM_CHECK(combine(filter, 17, 1, 2, y, &saturations)[0] == cint((1 << 18) - 1, 0) && saturations == 1);
 
   double soft[8];
   layer_llrs_float(cdouble(1.0, -1.0), kModQpsk, 1.0, 256, soft);

@@ -22,6 +22,13 @@ LIST_GAIN = {
 # least 1 - MSE of the unbiasing factor
 UNBIAS_FLOOR = 2.0 ** -8
 
+# combiner output z: 19-bit parts with 12 fraction bits, so one grid unit is 4096; 24-bit pre-clip LLRs
+Z_HIGH = (1 << 18) - 1
+Z_LOW = -(1 << 18)
+GRID = 4096
+PRE_CLIP_HIGH = (1 << 23) - 1
+PRE_CLIP_LOW = -(1 << 23)
+
 # own tolerances: float64 against float64, and the bit-accurate weights against a float solve
 REL = 1e-7
 TIE = 1e-9
@@ -279,8 +286,16 @@ def rnd(x, n):
     return (x + (1 << (n - 1))) >> n if n > 0 else x << -n
 
 
+def pre_clip(x):
+    return min(PRE_CLIP_HIGH, max(PRE_CLIP_LOW, x))
+
+
+def fixed_fallback(code, point, u, wm, ws):
+    return fallback(code, point, u, lambda d: pre_clip(rnd(d * wm * 256, 32 + ws)), GRID)
+
+
 def df_fixed(case, vector):
-    # the same on integers: cancellation, 16-bit saturation, slicing and the fallback LLR
+    # the same on integers: cancellation, 19-bit saturation, slicing and the fallback LLR
     layers, perm, codes = case["layers"], case["perm"], case["codes"]
     z = [(int(round(v.real)), int(round(v.imag))) for v in vector["z"]]
     decisions = [0j] * layers
@@ -295,14 +310,13 @@ def df_fixed(case, vector):
             xr, xi = points[t]
             acc[0] += fr * xr - fi * xi
             acc[1] += fr * xi + fi * xr
-        h = 7 - case["sb"]
-        u = [min(32767, max(-32768, zs[i] - (rnd(acc[i], h) if h >= 0 else acc[i] << -h))) for i in range(2)]
+        h = 4 - case["sb"]
+        u = [min(Z_HIGH, max(Z_LOW, zs[i] - (rnd(acc[i], h) if h >= 0 else acc[i] << -h))) for i in range(2)]
         top = (1 << code) - 1
-        point = tuple(min(top, max(-top, 2 * ((v + 1023) >> 10) - 1)) for v in u)
+        point = tuple(min(top, max(-top, 2 * ((v + 2 * GRID - 1) >> 13) - 1)) for v in u)
         points.append(point)
         decisions[perm[s]] = complex(*point)
-        wm, ws = case["wm"][s], case["ws"][s]
-        llrs[perm[s]] = fallback(code, complex(*point), u, lambda d: rnd(d * wm * 256, 26 + ws), 512)
+        llrs[perm[s]] = fixed_fallback(code, complex(*point), u, case["wm"][s], case["ws"][s])
     return decisions, [v for n in range(layers) for v in llrs[n]]
 
 
@@ -313,7 +327,7 @@ def list_reference(case, vector):
     q = min(min(max(case["list"], 1), 8), 4 ** codes[perm[0]]) if case["mode"] == 2 else 1
     if fixed:
         z = [(int(round(v.real)), int(round(v.imag))) for v in vector["z"]]
-        unit = 512
+        unit = GRID
     else:
         z = [(v.real, v.imag) for v in vector["z"]]
         unit = 1
@@ -340,10 +354,11 @@ def list_reference(case, vector):
                         fr, fi = case["fb"][s][t]
                         acc[0] += fr * points[t][0] - fi * points[t][1]
                         acc[1] += fr * points[t][1] + fi * points[t][0]
-                    h = 7 - case["sb"]
-                    u = tuple(min(32767, max(-32768, zs[i] - (rnd(acc[i], h) if h >= 0 else acc[i] << -h)))
+                    h = 4 - case["sb"]
+                    u = tuple(min(Z_HIGH, max(Z_LOW, zs[i] - (rnd(acc[i], h) if h >= 0 else acc[i] << -h)))
                               for i in range(2))
-                    point = tuple(min((1 << code) - 1, max(-(1 << code) + 1, 2 * ((v + 1023) >> 10) - 1)) for v in u)
+                    point = tuple(min((1 << code) - 1, max(-(1 << code) + 1, 2 * ((v + 2 * GRID - 1) >> 13) - 1))
+                                  for v in u)
                 else:
                     value = complex(*zs) - sum(case["feedback"][s, t] * complex(*points[t]) for t in range(s))
                     u = (value.real, value.imag)
@@ -351,8 +366,8 @@ def list_reference(case, vector):
             distance = (u[0] - unit * point[0]) ** 2 + (u[1] - unit * point[1]) ** 2
             energy = u[0] ** 2 + u[1] ** 2
             if fixed:
-                metric = rnd(case["wm"][s] * distance, case["ws"][s] + 8) - rnd(case["vm"][s] * energy,
-                                                                                case["vsh"][s] + 8)
+                metric = rnd(case["wm"][s] * distance, case["ws"][s] + 14) - rnd(case["vm"][s] * energy,
+                                                                                 case["vsh"][s] + 14)
                 cost = max(-(1 << 26), min((1 << 26) - 1, cost + metric))
             else:
                 cost += case["weight"][perm[s]] * distance - case["energy"][s] * energy
@@ -371,13 +386,12 @@ def list_reference(case, vector):
                 if least[bit] is None or cost < least[bit]:
                     least[bit] = cost
             if least[0] is not None and least[1] is not None:
-                values.append(rnd((least[1] - least[0]) * 256, 18) if fixed else least[1] - least[0])
+                values.append(pre_clip(rnd((least[1] - least[0]) * 256, 18)) if fixed else least[1] - least[0])
             else:
                 point = complex(*candidates[best][1][s])
                 u = candidates[best][2][s]
                 if fixed:
-                    wm, ws = case["wm"][s], case["ws"][s]
-                    values.append(fallback(code, point, u, lambda d: rnd(d * wm * 256, 26 + ws), 512)[i])
+                    values.append(fixed_fallback(code, point, u, case["wm"][s], case["ws"][s])[i])
                 else:
                     values.append(fallback(code, point, u, case["weight"][perm[s]], 1)[i])
         llrs[perm[s]] = values
