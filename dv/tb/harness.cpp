@@ -327,6 +327,7 @@ void Harness::tick() {
   if (ce_fire) {
     ce_accepted(ce_beat);
     ce.complete(rng_);
+    if (ce_monitor) ce_monitor();
   }
   // s_axis_dl ahead of s_axis_rx, so that the model's last framing cause of a cycle in which
   // both ports raise one is the receive port's, as FRAMING_INFO keeps it
@@ -458,6 +459,9 @@ void Harness::apb_complete(bool error, uint32_t data) {
     case ILM_REG_IRQ_ENABLE:
       irq_enable_ = apb_wdata_ & ILM_IRQ_ALL;
       irq_enable_written_ = cycle_;
+      break;
+    case ILM_REG_NEXT_TAG:
+      model_->set_next_tag(int(apb_wdata_ & ILM_NEXT_TAG_MASK));
       break;
     case ILM_REG_IDLE_TIMEOUT:
       idle_timeout_ = apb_wdata_ & ILM_IDLE_TIMEOUT_MASK;
