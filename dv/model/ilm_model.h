@@ -34,6 +34,11 @@ constexpr int kPortsPerBeat = 8;
 constexpr int kLlrPerBeat = 16;
 constexpr int kMaxLayers = 8;
 
+// combiner output z and the LLR before its 8-bit clip
+constexpr int kZBits = 19;
+constexpr int kZFraction = 12;
+constexpr int kPreClipBits = 24;
+
 // field codes, as in ilm_pkg
 enum Dir { kDirUl = 0, kDirDl = 1 };
 enum Mod { kModNone = 0, kModQpsk = 1, kModQam16 = 2, kModQam64 = 3, kModQam256 = 4 };
@@ -186,6 +191,10 @@ struct SlotInfo {
   std::array<long, 16> llr_total{};  // LLRs each UE receives in the slot
 };
 
+// The model has no job timing. This bounds, from the specification's job limits, the cycles from a
+// slot's last accepted estimate beat to the retirement of its last job.
+uint64_t retire_bound(const SlotInfo& slot);
+
 struct OrderResult;
 struct OrderFloat;
 
@@ -246,6 +255,8 @@ class Model {
   Model& operator=(const Model&) = delete;
 
   CommitResult commit(const Page& page);
+  void set_next_tag(int tag);  // NEXT_TAG written
+  int next_tag() const;
   void ce_block(const CeBlock& block);
   void rx_beat(const RxBeat& beat);
   bool rx_idle_timeout();
@@ -416,7 +427,7 @@ struct DetectTrace {
   int candidates = 0;
   cint point[8][8] = {};  // [candidate][stage], grid points
   double cost[8] = {};
-  double llr[8][8] = {};  // natural layer, bit; LLR_SCALE applied, before rounding and clipping
+  double llr[8][8] = {};  // natural layer, bit; the 24-bit pre-clip LLR, or before rounding in float64
   cint decision[8] = {};  // natural layer, grid point of the least-cost candidate
 };
 
