@@ -550,6 +550,16 @@ void test_reset() {
   ILM_CHECK(count_cause(model, kFrmRxNoSos) == 1);
   CommitResult r = model.commit(traffic_page());
   ILM_CHECK(r.tag == 0);
+
+  // NEXT_TAG carries the tags on, and reset sets it back to 0
+  model.set_next_tag(255);
+  ILM_CHECK(model.commit(traffic_page()).tag == 255 && model.next_tag() == 0);
+  st = model.status();
+  ILM_CHECK(st.last_tag_valid && st.last_tag == 255);
+  model.reset();
+  ILM_CHECK(model.next_tag() == 0);
+  model.set_next_tag(0x1c7);
+  ILM_CHECK(model.commit(traffic_page()).tag == 0xc7 && model.next_tag() == 0xc8);
 }
 
 // reciprocal square root: stated error bound, normalized mantissa
