@@ -192,6 +192,9 @@ The block has one clock domain and one reset, so every reset test resets the who
    * - APB COMMIT held
      - While a slot streams, the next slot's page is written and COMMIT is started. Reset lands with ``pready`` low in its access phase.
      - ``reset_ports_*``, ``reset_during_commit``
+   * - ``s_axis_ce`` with the blocks of two committed slots still at the estimator
+     - Reset one beat into the third block of the pending slot. In ``reset_estimates_next_tag`` software writes NEXT_TAG in the first cycle after reset with the tag that follows the last one given, every earlier block (the rest of the cut block as one) must be STALE, and the next slot is decoded from its own estimates, which queue behind them. In ``reset_estimates_tag_zero`` NEXT_TAG stays 0, so the cut slot's tag 1 ends the walk of slot 0, whose LLRs must all be zero, and its blocks become the estimates of slot 1.
+     - ``reset_estimates_next_tag``, ``reset_estimates_tag_zero``
    * - Access in the first cycle after the quiet cycles
      - An APB write whose setup phase falls in that cycle. The next slot's estimate blocks and a stale data beat are offered from the release, and the tests log the cycle of each port's first transfer.
      - ``reset_ports_*``, ``reset_apb_access_phase``, ``dl_first_cycle_after_reset``, ``reset_traffic``, ``pages_and_commit``
@@ -269,7 +272,24 @@ Randomized traffic
 
 Every output beat is compared with the model, and the model's own errors end the test in the cycle they occur. After each batch has drained, STATUS, PAGE_TAGS, LAST_TAG, IRQ_STATUS, FRAMING_INFO, LATE_TAG, MAL_INFO and the five counters are compared with the model and cleared. The slot count is part of the case name, and ``+slots=N`` overrides it in local runs.
 
-``random_faults_N_label`` adds faults to the same traffic from a seed stream of its own. Resets land in the middle of an estimate block and while a start-of-slot beat is held at ``s_axis_rx`` or ``s_axis_dl``. The data ports see early and missing ``tlast``, symbols out of order, a repeated ``sos`` and idle gaps longer than a nonzero IDLE_TIMEOUT, and the test requires the FRAMING cause of each injected fault among the model's events besides the beat-for-beat comparison. DEADLINE takes values from 50 to 4,000 cycles and is written while slots are timed, and a slot whose estimates span more than the largest DEADLINE of its batch must raise LATE_JOB. COMMIT with no free page is also tried while the pending slot's estimates are held back.
+``random_faults_N_label`` adds faults to the same traffic from a seed stream of its own. Resets land in the middle of an estimate block and while a start-of-slot beat is held at ``s_axis_rx`` or ``s_axis_dl``. The data ports see early and missing ``tlast``, symbols out of order, a repeated ``sos`` and idle gaps longer than a nonzero IDLE_TIMEOUT, and the test requires the FRAMING cause of each injected fault among the model's events besides the beat-for-beat comparison. COMMIT with no free page is also tried while the pending slot's estimates are held back.
+
+Both tests check LATE_JOB and LATE_TAG for every slot with estimates. The model has no job timing, so it bounds instead the cycles from a slot's last accepted estimate beat to the retirement of its last job (``ilm::retire_bound``), from the specification's limits. Every job of the slot takes at most 200 cycles of the two QR lanes (400 per job and lane) and 200 of the order unit or the precoder. The last job adds 800 cycles for the two load buffers of its lane, 2,000 for the ten jobs that the order unit holds between capture and filter, and 200 for its store write. A slot of ``J`` jobs therefore retires within ``400 J + 3,000`` cycles of its last estimate beat, and never before that beat. Each seed runs one of three DEADLINE styles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Style
+     - DEADLINE and expected LATE_JOB
+   * - Tight (30 % of seeds)
+     - 1 to 8 cycles. Every slot with estimates is late, because no job retires within the 10-cycle latency of the reciprocal square root after its last estimate beat.
+   * - Largest
+     - ``0xFFFFFF``. No slot is late.
+   * - Timed (half of the other seeds)
+     - Each slot is drawn late or on time. A late slot has the estimate port held from its first estimate beat, gets a DEADLINE 20 to 3,000 cycles above its running count, and has its last beat released only 58 to 808 cycles after the count passed that value. Once the count has passed, DEADLINE is raised to a value drawn once per seed between 400,000 and ``0xFFFFFF``, which is also its value at the start. An on-time slot gets, after its last estimate beat, a DEADLINE of its estimate span plus the bound plus 8 to 3,008 cycles. Every value is written above the running count.
+
+At each check the test classifies every slot from the accept cycles of its estimate beats and the cycles of the DEADLINE writes, taking either value as possible while a write is under way and keeping a margin of 8 cycles. A slot is late for certain when its count passed DEADLINE before its last estimate beat, and on time for certain when DEADLINE stays above the count from its first beat to the end of its window. The window ends at the bound or at the next slot's first estimate beat, which the block takes only after the swap. A slot that is neither fails the test as a test error. IRQ_STATUS.LATE_JOB must then be set exactly when a slot since the last check was late, and LATE_TAG must name the last late slot. The DEADLINE draws come from a stream of their own, so a seed that does not take the timed style runs as it did before the style was added. A local sweep of 300 seeds (150 of ``random_traffic_8`` and 150 of ``random_faults_8``) passed with this check. 105 of them took the timed style, with 339 slots late and 439 on time.
 
 The cases in ``dv/tests/cases/top_impl.txt`` are seeds from a local sweep of 400 seeds (300 of 8 slots, 100 of 16). The sweep found two faults of ``s_axis_rx`` between slots, both fixed: a start-of-slot beat lost when a slot with no uplink symbols became active, and an early start-of-slot beat of a mixed slot that the model took as data. ``random_traffic_2_held_sos``, ``random_traffic_3_shifted_llr`` and ``random_traffic_1_mixed_early_rx`` keep their shortest seeds.
 
@@ -282,6 +302,6 @@ Gaps
 * The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.
 * The reset tests and the corner tests added for the downlink and the post-sort run at the implementation configuration only.
 * The randomized tests cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size.
-* ``random_faults_*`` checks LATE_JOB only on slots that are certainly late, because the model has no job timing, so a LATE_JOB raised on a slot in time would go unseen. DEADLINE is never written below a count in progress, which the specification does not cover.
+* The randomized tests keep DEADLINE clear of every slot's retirement window, so they do not show the cycle in which LATE_JOB is raised, which only ``event_retire_at_deadline`` and ``late_job`` check. The upper end of the window is a bound from the specification's job limits, so a weight engine slower than those limits could raise LATE_JOB on a slot that the tests take as on time and fail them. DEADLINE is never written below a count in progress, which the specification does not cover.
 * ``random_faults_*`` closes a start of slot still held at the end of a batch with a recovery slot ended by the idle timeout, moves the tags by 130 empty commits after every reset, skips the cause check in batches cut by a reset or closed by a timeout it did not inject, and checks only the presence of each FRAMING cause. It never drops the ``tlast`` of a slot's last symbol, whose outcome the specification does not state.
 * No directed test starts a slot without downlink symbols while an ``s_axis_dl`` beat is offered. Only the assertion ``ilm_io_frame_take_framed`` would catch a beat taken there, and no test is known to reach that point.
