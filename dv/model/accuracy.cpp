@@ -187,7 +187,7 @@ ChannelResult run_channel(const Draw& draw, bool simulate, uint64_t vector_seed)
     std::array<cdouble, 8> z_float = combine_float(ref.filter, layers, ports, y.data());
     for (int k = 0; k < layers; ++k) {
       cdouble s(grid[k].real(), grid[k].imag());
-      error_fixed[k] += std::norm(std::ldexp(cdouble(z[k].real(), z[k].imag()), -kZFraction) - s);
+      error_fixed[k] += std::norm(cdouble(z[k].real(), z[k].imag()) * std::ldexp(1.0, -kZFraction) - s);
       error_float[k] += std::norm(z_float[k] - s);
       const int32_t z_top = (1 << (kZBits - 1)) - 1;
       for (int part : {z[k].real(), z[k].imag()})
