@@ -19,8 +19,19 @@ VERILATOR_JOBS ?= 0
 # left out (see the test plan).
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 COVERAGE_DIR := $(abspath $(BUILD))/coverage
+
+# MUTANT=1 builds a mutant's copy without coverage and without module inlining. Every module then
+# has C++ files of its own, so ccache compiles only the mutated one again. Such a build shares
+# no objects with make test and runs about 1.7 times as long.
+MUTANT ?=
+ifneq ($(MUTANT),)
+COVERAGE_FLAGS :=
+endif
+INLINE_FLAGS := $(if $(MUTANT),-fno-inline)
 ifneq ($(strip $(COVERAGE_FLAGS)),)
 export ILM_COVERAGE_DIR := $(COVERAGE_DIR)
+else
+export ILM_COVERAGE_DIR :=
 endif
 
 # Verilator's generated make compiles through ccache where it is installed, which lets a mutant

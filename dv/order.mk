@@ -6,7 +6,7 @@ ORDER_DEPS := $(ORDER_TB) $(ORDER_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
 
 # -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
-ORDER_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
+ORDER_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) $(INLINE_FLAGS) \
 	--top-module ilm_order_tb -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

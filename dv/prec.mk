@@ -7,7 +7,7 @@ MERGE_TB := dv/unit/prec/ilm_ws_merge_tb.sv
 
 # -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
-PREC_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
+PREC_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) $(INLINE_FLAGS) \
 	--top-module ilm_prec_tb -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
@@ -30,7 +30,7 @@ $(PREC_BUILD)/impl/Vilm_prec_tb: $(PREC_DEPS)
 
 $(PREC_BUILD)/merge/Vilm_ws_merge_tb: $(MERGE_TB) rtl/ilm_pkg.sv rtl/ilm_ws_merge.sv
 	@mkdir -p $(PREC_BUILD)/merge
-	$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) -Wno-fatal --top-module ilm_ws_merge_tb \
+	$(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) $(INLINE_FLAGS) -Wno-fatal --top-module ilm_ws_merge_tb \
 		-CFLAGS -O2 rtl/ilm_pkg.sv rtl/ilm_ws_merge.sv $(MERGE_TB) \
 		--Mdir $(PREC_BUILD)/merge/obj -o ../Vilm_ws_merge_tb >$(PREC_BUILD)/merge/build.log 2>&1 \
 		|| { tail -n 40 $(PREC_BUILD)/merge/build.log; exit 1; }

@@ -2,7 +2,7 @@ SFA_BUILD := $(BUILD)/sfa_tb
 SFA_TB := dv/unit/sfa/ilm_sfa_tb.sv
 SFA_DEPS := $(SFA_TB) $(wildcard rtl/*.sv rtl/*.f)
 
-SFA_VERILATOR_FLAGS := --binary --timing -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
+SFA_VERILATOR_FLAGS := --binary --timing -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) $(INLINE_FLAGS) \
 	--top-module ilm_sfa_tb -Wno-fatal \
 	-CFLAGS "-O2" -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O2 OPT_GLOBAL=-O2"
 

@@ -17,7 +17,7 @@ TEST_SHARED += $(TB_LIB_OBJS)
 # -O1 for the generated C++ and -O0 for its run-once code, never -march=native. That compiles in
 # half the CPU time of -O2 and runs test-top about 15 % slower, which pays because every test-top
 # mutant rebuilds the model. -CFLAGS carries no -O level, which would override OPT_FAST.
-TB_VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) \
+TB_VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) $(INLINE_FLAGS) \
 	--top-module ilm_top --prefix Vilm_top -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"

@@ -6,17 +6,19 @@ cd "$(dirname "$self")/../.."
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 controls=dv/mutants/controls.tsv
 out=build/mutants
-# half the cores run mutants side by side, and each build compiles on two
-jobs=${MUTANT_JOBS:-$(( $(nproc) > 1 ? $(nproc) / 2 : 1 ))}
+# Two mutants run side by side on two cores, each compiling on one, and half the cores run
+# mutants on a larger machine, each compiling on two. Verilation and the test run take one core.
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$(( cores > 2 ? cores / 2 : 2 ))}
+compile_jobs=$(( cores > 2 ? 2 : 1 ))
 limit=${MUTANT_TIMEOUT:-1800}
 root=$(pwd)
 # The top-level harness objects do not depend on the RTL, so every mutant links the unchanged
 # tree's. An equivalence row proves the copy against the unchanged tree. A mutant's test stops
 # at its first failing run.
-shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root FIRST_FAIL=1 VERILATOR_JOBS=${VERILATOR_JOBS:-2}"
+shared="TB_LIB_DIR=$root/build/tb/lib MUTANT_GOLD=$root FIRST_FAIL=1 MUTANT=1 VERILATOR_JOBS=$compile_jobs"
 
-# every copy compiles through the unchanged tree's ccache, so only the files a mutant changes
-# are compiled again
+# every copy compiles through one ccache, so only the module a mutant changes is compiled again
 if command -v ccache >/dev/null; then
   export OBJCACHE=ccache CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache} CCACHE_BASEDIR=$root
 fi
