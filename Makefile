@@ -20,14 +20,14 @@ VERILATOR_JOBS ?= 0
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 COVERAGE_DIR := $(abspath $(BUILD))/coverage
 
-# MUTANT=1 builds a mutant's copy without coverage and without module inlining. Every module then
-# has C++ files of its own, so ccache compiles only the mutated one again. Such a build shares
-# no objects with make test and runs about 1.7 times as long.
+# MUTANT=1 builds a mutant's copy without coverage, module inlining or grouped C++ files. Every
+# module then has C++ files of its own, so ccache compiles only the mutated one again. Such a
+# build shares no objects with make test and runs about 1.7 times as long.
 MUTANT ?=
 ifneq ($(MUTANT),)
 COVERAGE_FLAGS :=
 endif
-INLINE_FLAGS := $(if $(MUTANT),-fno-inline)
+INLINE_FLAGS := $(if $(MUTANT),-fno-inline --output-groups 0)
 ifneq ($(strip $(COVERAGE_FLAGS)),)
 export ILM_COVERAGE_DIR := $(COVERAGE_DIR)
 else
