@@ -295,6 +295,67 @@ A point counts once per source location, so it is hit when any instance in any c
 
 The report is ``build/coverage/report/report.md``. The points not hit are listed per group in ``build/coverage/report/GROUP.txt``, and ``build/coverage/report/annotated`` holds the annotated sources.
 
+The figures of one run of ``make coverage`` on the full suite, with no exclusions, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 20 25
+
+   * - Group
+     - Line and branch points
+     - Hit
+     - Hit (%)
+   * - ``common``
+     - 121
+     - 121
+     - 100.0
+   * - ``ilm_chase``
+     - 293
+     - 276
+     - 94.2
+   * - ``ilm_io``
+     - 425
+     - 415
+     - 97.6
+   * - ``ilm_llr``
+     - 191
+     - 184
+     - 96.3
+   * - ``ilm_order``
+     - 1,242
+     - 1,179
+     - 94.9
+   * - ``ilm_prec``
+     - 380
+     - 373
+     - 98.2
+   * - ``ilm_qr``
+     - 447
+     - 435
+     - 97.3
+   * - ``ilm_regs``
+     - 105
+     - 103
+     - 98.1
+   * - ``ilm_sched``
+     - 201
+     - 201
+     - 100.0
+   * - ``ilm_sfa``
+     - 168
+     - 164
+     - 97.6
+   * - ``ilm_top``
+     - 1,098
+     - 1,098
+     - 100.0
+   * - ``ilm_wstore``
+     - 63
+     - 55
+     - 87.3 (known issue)
+
+The eight points of ``ilm_wstore`` that are not hit are the case arms of its region functions, which Verilator never counts although it counts every entry into the functions (see ``dv/tests/known_issues.txt``). That run had no cover point list yet, so it checked no cover point.
+
 Toggle coverage is not counted, because in one hand-run build of the list-detector bench at the implementation configuration (seed 4) it made the compile 1.7 times and the run 5 times as long as without coverage, against 1.2 and 1.6 times for the line and cover-property counts. A build from clean with ``COVERAGE_FLAGS=--coverage`` adds the toggle counts, which the report gives per group without a limit. The simulations of the formal properties (``make formal``) are built without coverage and are not counted.
 
 Gaps
