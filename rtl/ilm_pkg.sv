@@ -21,12 +21,21 @@ package ilm_pkg;
       order_macs: 32,
       prec_macs: 8
   };
-  // the reference build leaves this unused, as ILM_CFG_IMPL selects it
+  // the reference build leaves these unused, as ILM_CFG_IMPL or the flow's top parameter selects them
   /* verilator lint_off UNUSEDPARAM */
   localparam ilm_cfg_t IlmCfgImpl = '{
       ports: 8,
       layers: 4,
       prbs: 24,
+      ues: 16,
+      qr_lanes: 2,
+      order_macs: 16,
+      prec_macs: 4
+  };
+  localparam ilm_cfg_t IlmCfgLayout = '{
+      ports: 8,
+      layers: 4,
+      prbs: 4,
       ues: 16,
       qr_lanes: 2,
       order_macs: 16,
