@@ -32,5 +32,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# the final report has only the worst slack over both corners
+export POST_FINAL_REPORT_TCL = $(ILM_ROOT)/syn/corner_slack.tcl
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
