@@ -1,0 +1,110 @@
+#!/usr/bin/env python3
+import json
+import re
+import sys
+from pathlib import Path
+
+PEAK = re.compile(r"Peak memory: (\d+)KB")
+CORNER = re.compile(r"^(\w+) (setup|hold) (-?[\d.]+)$")
+CORNERS = ("WC", "BC")
+
+
+class Missing(Exception):
+    pass
+
+
+def metrics(path):
+    if not path.exists():
+        raise Missing(f"no {path}")
+    pairs = json.loads(path.read_text(), object_pairs_hook=list)
+    return {key: value for key, value in pairs}
+
+
+def metric(table, key, path):
+    if key not in table:
+        raise Missing(f"no {key} in {path}")
+    return table[key]
+
+
+def corner_slack(path):
+    if not path.exists():
+        raise Missing(f"no {path}")
+    slack = {}
+    for line in path.read_text().splitlines():
+        match = CORNER.match(line.strip())
+        if not match:
+            raise Missing(f"unparsed line '{line}' in {path}")
+        slack[match.group(1), match.group(2)] = float(match.group(3))
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            if (corner, check) not in slack:
+                raise Missing(f"no {corner} {check} slack in {path}")
+    return slack
+
+
+def peak_memory(logs):
+    peaks = []
+    for stage in ("5_2_route", "6_report"):
+        log = logs / f"{stage}.log"
+        if not log.exists():
+            raise Missing(f"no {log}")
+        if not PEAK.search(log.read_text()):
+            raise Missing(f"no peak memory in {log}")
+    for log in logs.glob("*.log"):
+        peaks += [int(kb) for kb in PEAK.findall(log.read_text())]
+    return max(peaks) / 1024 / 1024
+
+
+def unit_row(work, variant, unit):
+    reports = work / "reports" / "asap7" / unit / variant
+    logs = work / "logs" / "asap7" / unit / variant
+
+    route_path = logs / "5_2_route.json"
+    drc = metric(metrics(route_path), "detailedroute__route__drc_errors", route_path)
+
+    final_path = logs / "6_report.json"
+    final = metrics(final_path)
+    cells = metric(final, "finish__design__instance__count__stdcell", final_path)
+    area = metric(final, "finish__design__instance__area", final_path)
+    fill_cells = metric(final, "finish__design__instance__count__class:fill_cell", final_path)
+    fill_area = metric(final, "finish__design__instance__area__class:fill_cell", final_path)
+    macros = metric(final, "finish__design__instance__count__macros", final_path)
+
+    slack = corner_slack(reports / "6_corner_slack.rpt")
+    memory = peak_memory(logs)
+
+    figures = [f"{cells - fill_cells:,}", f"{macros}", f"{area - fill_area:,.0f}"]
+    figures += [f"{slack[corner, check]:+.1f}" for corner in CORNERS for check in ("setup", "hold")]
+    figures += [f"{drc}", f"{memory:.1f}"]
+    failed = drc != 0 or any(value < 0 for value in slack.values())
+    return figures, failed
+
+
+def main():
+    if len(sys.argv) < 4:
+        sys.exit("usage: layout_report.py WORK_HOME VARIANT UNIT...")
+    work = Path(sys.argv[1])
+    variant = sys.argv[2]
+    units = sys.argv[3:]
+
+    print("| Unit | Cells without fill | Macros | Area without fill (um^2) | WC setup slack (ps) "
+          "| WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Routing DRC | Peak memory (GB) |")
+    print("|---|---|---|---|---|---|---|---|---|---|")
+    errors = []
+    for unit in units:
+        try:
+            figures, failed = unit_row(work, variant, unit)
+            if failed:
+                errors.append(f"{unit}: negative slack or routing DRC")
+        except Missing as error:
+            errors.append(f"{unit}: {error}")
+            figures = ["missing"] * 9
+        print(f"| `{unit}` | " + " | ".join(figures) + " |")
+
+    for error in errors:
+        print(error, file=sys.stderr)
+    sys.exit(1 if errors else 0)
+
+
+if __name__ == "__main__":
+    main()
