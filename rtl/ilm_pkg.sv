@@ -32,6 +32,8 @@ package ilm_pkg;
       order_macs: 16,
       prec_macs: 4
   };
+  // Unit layout runs use the smallest ports and layers ilm_sfa accepts. Four PRBs still hold one
+  // group of the widest averaging, so every group size stays reachable in ilm_sched.
   localparam ilm_cfg_t IlmCfgLayout = '{
       ports: 8,
       layers: 4,
