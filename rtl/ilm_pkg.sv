@@ -50,6 +50,9 @@ package ilm_pkg;
       ues: 16,
       qr_lanes: 2,
       order_macs: 16,
+      order_detect_macs: 16,
+      order_select_engines: 3,
+      order_sort_engines: 2,
       prec_macs: 4
   };
   /* verilator lint_on UNUSEDPARAM */
