@@ -18,31 +18,31 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - critical
      - Slots are processing slots, taken in commit order. Software commits a special slot as two slots, downlink part first. A mixed symbol map remains legal and becomes active when all of its jobs retire. Downlink jobs come first in every job list.
      - ``special_two_slots``: the downlink part flows before the uplink estimates arrive. ``special_mixed_slot`` (both configurations): one mixed slot switches direction, every sample and LLR bit-exact. ``ul_dl_special_back_to_back``.
-     - All four passed in the last ``make test-top`` run. ``make test-top-ref`` has not been run with the current harness, so no result of ``special_mixed_slot`` at the reference configuration is given.
+     - All four passed in the last full ``make test`` run, ``special_mixed_slot`` also at the reference configuration.
    * - DR-02
      - Chase selection evaluated as eight full 8x8 sorted QRs costs about 6,000 complex MACs per job, so a full slot's weights take 82,000 to 109,000 cycles against 64,000.
      - critical
      - Candidate pivot norms come from a Schur-complement recursion, the full sorted QR of the triangular inverse runs once, and ``ilm_order`` is a pipeline of sections of at most 200 cycles each.
      - ``make test-order`` measures the job interval per mode at 8 layers: 180 cycles LMMSE, 183 decision feedback and 191 Chase on average, with single Chase intervals up to 279 cycles, a listed miss. ``ref_weight_latency`` measures a full Chase slot's weights from the last estimate beat (2,253 cycles). Every section shares one pool of complex multipliers, 16 at the implementation configuration and 64 at the reference configuration against 32, which is listed as a known issue.
-     - ``make test-order`` and ``make test-top-ref`` have not been run with the current model and harness. The figures are those of their earlier runs, as the README gives them.
+     - In the last full ``make test`` run ``make test-order`` measured 180.1, 182.6 and 191.1 cycles on average with single Chase intervals up to 279 (a listed miss), and ``ref_weight_latency`` measured 2,253 cycles from the last and 55,910 from the first estimate beat, both within 64,000.
    * - DR-03
      - With two layers and a full QPSK list, slicing the biased MMSE-DF value picks the inner 16QAM point where ML picks the outer one, so the decision differs from exhaustive ML.
      - major
-     - Stages slice the unbiased value and drop the extended model's sigma^2 |b|^2 term, so the cost is the ML metric up to a common constant.
+     - Stages slice the unbiased value and drop the extended model's ``sigma^2 |b|^2`` term, so the cost is the ML metric up to a common constant.
      - ``detect_two_layer_ml`` at both configurations against the model, and ``make test-model`` (``check_detect.py``): two layers with a full QPSK list against exhaustive ML for every modulation of the second layer, and list size 1 against a NumPy decision feedback.
-     - ``detect_two_layer_ml`` passed in the last ``make test-top`` run, and ``make test-model`` passed in its last run. ``make test-top-ref`` has not been run with the current harness.
+     - ``detect_two_layer_ml`` passed at both configurations and ``make test-model`` passed in the last full ``make test`` run.
    * - DR-04
      - Eight co-scheduled one-layer 256QAM UEs complete up to eight LLR beats from one vector, twice a four-beat credit, so the FIFO overflows under backpressure or the pipeline must stall.
      - major
      - Credits count LLRs, LLRs waiting in the packers stay counted, and credits return when beats leave the port.
      - ``eight_ue_backpressure`` at both configurations, with the FIFO and credit assertions of ``ilm_io_llr``.
-     - ``eight_ue_backpressure`` passed in the last ``make test-top`` run. ``make test-top-ref`` has not been run with the current harness.
+     - ``eight_ue_backpressure`` passed at both configurations in the last full ``make test`` run.
    * - DR-05
      - With per-PRB groups the Chase pipeline holds vectors of three groups, so a group-ahead coefficient stream overwrites coefficients still in use or stalls each group.
      - major
      - Each unit requests its own refill when it releases a cache entry, from a weight-store read port of its own, and every stage selects its coefficients by the group marker carried with the vector.
      - ``per_prb_line_rate`` and ``detect_per_prb_line_rate``: distinct weights in every group, bit-exact, no input wait cycle inside the slot. The assertion ``ilm_io_admit_next_group_cached`` checks in every top-level test that both readers hold a group's terms 48 cycles after the first vector of the group before. ``make test-chase`` runs the detector's own line-rate case with a group change every 48 cycles.
-     - Both passed in the last ``make test-top`` run. ``make test-top-ref`` has not been run with the current harness, and ``make test-chase`` has not been run with the current model.
+     - Both passed at both configurations, with 0 input wait cycles at the reference configuration, and ``make test-chase`` passed, in the last full ``make test`` run.
    * - DR-06
      - A dropped descriptor leaves its PRBs' estimate blocks unmatched, so positional matching shifts every later slot's estimates, and one missing block hangs the slot.
      - critical
@@ -60,7 +60,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - major
      - A slot is drained when its last vector has reached its output FIFO in either direction and the LLR packers have flushed. The old active page is freed only then.
      - ``dl_consecutive_scales``: consecutive downlink slots with different output scales, bit-exact. Uplink drain by ``back_to_back``. The swap conditions are proved by ``make formal``.
-     - ``dl_consecutive_scales`` and ``back_to_back`` passed in the last ``make test-top`` run. ``make formal`` was not run for this table.
+     - ``dl_consecutive_scales`` and ``back_to_back`` passed, and every proof of ``make formal`` held, in the last full ``make test`` run.
    * - DR-09
      - With all three pages in use, a descriptor write met two rules at once, and a repeated commit could run a slot twice.
      - minor

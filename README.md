@@ -16,17 +16,17 @@ Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz
 ## Features
 
 - APB registers, three descriptor pages with COMMIT, malformed-descriptor checks for every field, uplink and downlink allocation groups with co-scheduled UEs, interrupts and saturation counters (combiner, LLR clipping, downlink clipping, weight engine, list detector).
-- Channel-estimate ingest matched by slot tag, direction and PRB, with group averaging over 1, 2 or 4 PRBs (and a short last group of any length), conjugated loads and `sqrt(alpha)` for downlink jobs.
+- Channel-estimate ingest matched by slot tag, direction and PRB (`NEXT_TAG` lets software continue the tags across a reset), with group averaging over 1, 2 or 4 PRBs (and a short last group of any length), conjugated loads and `sqrt(alpha)` for downlink jobs.
 - Two sorted modified Gram-Schmidt QR lanes on the extended matrix, sharing one table-and-Newton reciprocal square root, with results routed in job sequence order.
 - The order unit: the LMMSE filter with a correction for the loss of orthogonality of the 24-bit QR; the BLAST post-sort, unit-triangular feedback terms and unbiased front-end filter for decision feedback; the list layer of Selection Algorithm #1 through a Schur-complement recursion for Chase mode.
 - The precoder: `W = Q1 R^-H` by back-substitution, layer amplitudes and per-port power normalization by `beta = min(1, sqrt(Plimit / max P))`.
-- Double-buffered weight banks written in job sequence order, which swap only when the pending slot's jobs have retired and the active slot has drained in both directions.
+- Double-buffered weight banks written in job sequence order, which swap only when the pending slot's jobs have retired and the active slot has drained in both directions. Each bank holds one store for the combiner and one for the list detector, each with its own read port, so the reads of a group never wait on the other reader.
 - The combining array (ports x layers / 4 complex MACs) for uplink combining and downlink precoding, the list detector (eight stages, two candidates per cycle each, fixed work per vector) with an ML-consistent cost, max-log LLRs with the fallback for bits without a counter-hypothesis, in NR bit order, and per-UE LLR packing with TDEST, TKEEP and TLAST.
 - Framing recovery on every port: start-of-slot resynchronization, zero fill of lost symbols, erased padding, an idle timeout, mixed uplink and downlink symbol maps, and reset in mid-traffic.
 
 ## Configurations
 
-The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 32 order-unit and 8 precoder multipliers) is the product. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build.
+The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has three settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 64 order-unit pool multipliers and 8 precoder multipliers) is the product. Its order-unit pool is twice the specification's 32 multipliers, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. The layout configuration (8 ports, 4 layers, 4 PRBs) exists for layout runs of units that do not fit at the implementation configuration. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and `ILM_CFG` selects the configuration of a flow run.
 
 ## Layout
 
@@ -40,7 +40,8 @@ The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The r
 | `dv/unit/` | testbenches of the QR lanes, the order unit, the list detector, the precoder, the combiner's downlink arithmetic and the coefficient cache |
 | `dv/py/` | NumPy, SciPy and py3gpp checks |
 | `dv/mutants/` | mutant table (deliberate test bugs) and its scripts |
-| `dv/tests/` | seeds and case lists, and the known-issues list of failing tests |
+| `dv/tests/` | seeds and case lists, the test plan's cover points, and the known-issues list of failing tests |
+| `dv/cover/` | coverage report and its exclusion list |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | OpenROAD flow configuration and constraints |
 
@@ -49,10 +50,12 @@ The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The r
 The test command, which `.ci/run` calls after installing what it needs, is:
 
 ```
-make lint elab test mutants
+make lint elab test coverage mutants
 ```
 
-`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), `make eqy-ilm_sfa`, and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` draws the initial value of every flop from a new seed in each run and prints it (`+verilator+seed+N` replays a run), and `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `ILM_CFG=IlmCfgLayout` selects the layout configuration, and `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+
+A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 6,7 bash .ci/run`), took 3,799 s (63 minutes). Lint took 23 s, elaboration, tests and coverage 2,506 s (4,945 CPU-seconds, of which the reference elaboration took about 1,450 on one core), and the mutants 1,270 s (2,517 CPU-seconds, with 5,730 ccache hits and 1,519 misses). That is within the 90-minute aim for a two-core run. The run ended with exit 1 only because mutant m24 found its line gone after the order unit's widths were named; the row was then dropped, and nothing else in the run failed. The run was made while the rest of the machine was building and testing, so it is not a quiet-machine figure. No eight-core run of the final tree was timed; an earlier one of a tree without coverage took 31 minutes.
 
 ## Measured results
 
@@ -70,13 +73,16 @@ Each figure is the one printed by the make target named beside it, at the config
 | Input wait cycles in a full 273-PRB, 8-layer, 256QAM, list-of-8, per-PRB Chase slot, LLR port ready (reference) | 0 | 0 | `make test-top-ref` (`ref_full_slot`, also under LLR backpressure in `ref_full_slot_backpressure`) |
 | Input wait cycles in per-PRB LMMSE, decision-feedback and Chase slots at line rate (reference) | 0 | 0 | `make test-top-ref` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
 | Input wait cycles in a per-PRB slot at line rate (implementation) | 0 | 0 | `make test-top` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
-| LMMSE per-layer SINR against float64, worst deviation up to 30 dB (32 ports, 8 layers, Kronecker channels at 4 to 30 degrees) | 0.1 dB | 0.042 dB | `make accuracy` |
-| Uncoded BER at 1e-3, bit-accurate against float64 of the same mode, 64QAM 4 layers and 16QAM 8 layers, 4 and 15 degrees | 0.25 dB | worst +0.190 dB (Chase, 64QAM, 4 degrees); LMMSE -0.022 to 0, decision feedback -0.106 to +0.013 | `make accuracy` |
-| Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 98.72 % (missed) | `make accuracy` |
+| LMMSE per-layer SINR against float64, worst deviation up to 30 dB (32 ports, 8 layers, Kronecker channels at 4 to 30 degrees) | 0.1 dB | 0.0415 dB | `make accuracy` |
+| Uncoded BER at 1e-3, bit-accurate against float64 of the same mode, 64QAM 4 layers and 16QAM 8 layers, 4 and 15 degrees | 0.25 dB | worst +0.190 dB (Chase, 64QAM, 4 degrees); LMMSE 0 to +0.004, decision feedback -0.105 to +0.001 | `make accuracy` |
+| Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 99.47 % of 6,880,000 (99.19 % over every SNR point of the sweeps); largest pre-clip value 386,952 in a 24-bit word | `make accuracy` |
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
-| Bank handover, in-order retirement, in-order routing of two QR lanes | proved | proved unbounded (k-induction, k = 4) at small sizes | `make formal` |
-| Mutants (deliberate test bugs) killed | every enabled row | 47 of 47 enabled killed, and m31 and m43 proved equivalent with their control mutants refuted; of the 52 rows, 2 are waived as equivalent and m11 survives (see known issues) | `make mutants` |
+| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk | proved | 31 assertions proved unbounded by k-induction (k = 4) and one by abc pdr, at small sizes; 132 CPU-seconds with the simulation twins | `make formal` |
+| Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
+| Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
+| Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %; `ilm_wstore` 83.1 %, listed | `make coverage` |
+| Cover points of the test plan hit | every point | 109 of 109 | `make coverage` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
@@ -84,28 +90,39 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Layout |
 |---|---|---|---|---|---|
-| `ilm_qr` (one lane) | 293,691 | 35,043 | +233 | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | reduced size needed |
-| `ilm_order` | not obtained (two runs stopped near 8 GB after techmap, once by the kernel) | | | 16 complex in the shared pool (64 at the reference configuration) and 19 real, counted in the coarse netlist | reduced size needed |
-| `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | reduced size needed |
-| `ilm_chase` | 238,938 | 31,750 | +699 | not counted; each of the eight stages has two candidate lanes with their cancellation, square and metric products | reduced size needed |
-| `ilm_sfa` | 129,055 | 16,484 | +673 | 8 complex MACs (32 real 16 x 18) and 8 real 19 x 16 for the downlink scale | reduced size needed |
-| `ilm_io` | 84,163 | 12,877 | +862 | none | reduced size needed |
-| `ilm_sched` | 40,392 | 5,542 | +119 | 3 real, one by a constant | implementation configuration |
-| `ilm_llr` | 83,349 | 10,735 | +541 | 27 real | reduced size needed |
+| `ilm_qr` (one lane) | 293,691 | 35,043 | +233 | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | does not fit |
+| `ilm_order` | not obtained: the last run reached the final ABC mapping and was stopped after 1 h 27 min with a 7.83 GB peak, and two earlier runs stopped near 8 GB | | | 16 complex in the shared pool (64 at the reference configuration); the coarse netlist has 170 generic multiplier products, 2 by constants | does not fit |
+| `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | does not fit |
+| `ilm_chase` | 238,938 (measured before the combiner output was widened to 19 bits) | 31,750 | +699 | not counted; each of the eight stages has two candidate lanes with their cancellation, square and metric products | does not fit |
+| `ilm_sfa` | 129,055 (measured before the combiner output was widened to 19 bits) | 16,484 | +673 | 8 complex MACs (32 real 16 x 18) and 8 real 19 x 16 for the downlink scale | does not fit |
+| `ilm_io` | 123,402 after the input buffers were sized from what the framing needs (138,560 for the RTL before, at the layout configuration, whose PRB count changes only compare constants; the earlier 84,163 predates the shared framing module) | 17,393 | not recorded | none | does not fit |
+| `ilm_sched` | 40,839 | 5,620 | +169.3 | 3 real, one by a constant | implementation configuration, run from the RTL before `active_cfg` was registered (see below) |
+| `ilm_llr` | 83,349 (measured before the 24-bit pre-clip word) | 10,735 | +541 | 27 real | does not fit |
 | `ilm_regs` | 26,618 | 3,488 | +542 | none | completed at the implementation configuration |
-| `ilm_wstore` | 4,026 and 8 `fakeram7_256x256` | 22,465 | +575 | 2 by constants | completed at the implementation configuration |
+| `ilm_wstore` | 4,026 and 8 `fakeram7_256x256` (measured before each bank was split into one store per reader) | 22,465 | +575 | 2 by constants | completed at the implementation configuration |
 | top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 27,099 | 3,731 | +334 | 5 real | not run |
 
-Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, and times the top level with them. In the one run so far only `ilm_regs`, `ilm_sched`, `ilm_wstore` and `ilm_llr` had models, the worst top-level path (`u_sched/active_cfg` to `u_llr/llr_scale`) met with +334 ps, and the measured parts add up to 181,484 cells. Adding the earlier figures of the other units (two QR lanes) gives about 1,554,000 cells without `ilm_order`. A flat synthesis of the whole top was not attempted, because `ilm_order` alone exceeded 8 GB.
+Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run had models of `ilm_regs`, `ilm_sched`, `ilm_wstore` and `ilm_llr` only (`TOP_UNTIMED` named the other six, which have no finished synthesis at the current RTL), so it exits with an error by design. In that run the worst top-level path (`paddr[3]` to `prdata[1]`) met with +520.5 ps, the path from the now registered `active_cfg` to `ilm_llr` met with +1,269 ps (+334 ps before), and the modelled parts add up to 182,781 cells. A flat synthesis of the whole top was not attempted.
 
 Layout (`make pnr-UNIT`, implementation configuration):
 
 | Unit | Cells after layout | Setup slack (ps) | Hold slack (ps) | Routing DRC | Peak memory |
 |---|---|---|---|---|---|
-| `ilm_wstore` | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
+| `ilm_wstore` (before each bank was split into one store per reader) | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
 | `ilm_regs` (from the RTL before `pready` was gated by the synchronized reset) | 30,983 instances without fill | +46.6 | +19.5 | 0 | 11.1 GB |
+| `ilm_sched` (from the RTL before `active_cfg` was registered) | 40,569 instances after global routing | -34.7 at the slow corner after global routing (7 endpoints) | +7.7 after global routing | not finished: stopped by hand in detailed routing after 2 h 46 min, with 14,115 violations at its second iteration | 10.2 GB in detailed routing |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine at the implementation configuration and has to be laid out at a reduced size of the same configuration struct. No such reduced setting is defined yet, because the flow can only select a configuration that `ilm_pkg` already names and slang does not take a struct literal as a parameter override. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing, for memory or to free it for other builds. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. The layout configuration cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. Synthesis at the layout configuration (`make synth-UNIT ILM_CFG=IlmCfgLayout`) gave:
+
+| Unit | Cells | Area (um^2) | Worst setup slack (ps) |
+|---|---|---|---|
+| `ilm_regs` | 25,866 | 3,448 | +543.7 |
+| `ilm_sched` | 40,863 | 5,553 | +126.6 |
+| `ilm_wstore` | 2,163 and 4 `fakeram7_64x256` | 6,362 | +816.2 |
+| `ilm_io` (RTL before the input buffers were resized) | 138,560 and 7 `fakeregfile_128x64` | 20,516 | +570.2 |
+| `ilm_llr` | 83,349 | 10,735 | +540.7 |
+
+So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` cannot be laid out on this machine at any configuration the RTL supports, and only `ilm_regs`, `ilm_sched` and `ilm_wstore` are laid out, at the implementation configuration. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report; it has not yet been run on a finished layout.
 
 ## Known issues
 
@@ -113,19 +130,21 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 
 | Item | Reason |
 |---|---|
-| Weight-store read port at the reference line rate | With one-PRB groups at 32 ports and 8 layers the port is busy 42 of every 48 cycles, because the combiner and the list detector share one read of the record words. The sharing happens because both record requests wait at the same moment at line rate; no grant rule forces it, so a change of pipeline latency could bring back 44 words per group and an input stall. The grant path was not synthesized after this change. |
-| Pre-clip LLR accuracy | 98.72 % of LLRs within 2 LSB against the specification's 99 %. The misses are LLRs far outside the 8-bit range on 4-degree channels at 30 to 36 dB per port, where the 9 fraction bits of the combiner output limit their precision. Every LLR whose float64 value lies within the 8-bit range agrees. `make accuracy` reports the miss and does not count it. |
-| Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration it has 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles; the LMMSE sections get four more lane groups of their own. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. The pool's grant, a walk over ten requesters with their lane-group masks in one cycle, and its operand multiplexer have not been timed, because no synthesis of `ilm_order` has finished. |
-| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took about 14 CPU-minutes on one core with a 5.5 GB peak in one run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
-| Cells per unit and whole-top synthesis | Every arithmetic unit is far above the 40,000 cells per unit that layout unit by unit assumes (see the synthesis table), and no reduced configuration for their layout is defined yet. The whole `ilm_top` is synthesized only hierarchically (`make synth-top`), and its one run had timing models for four units only. `ilm_order` did not finish synthesis in two runs, each stopped near 8 GB. |
-| Slot tags after reset | Slot tags restart at 0 after reset. An estimator that is not reset and still sends blocks of a cut slot with a tag that is newer by 1 to 127 has them held and taken as estimates of the slot that later gets that tag. Found by reasoning, no test. |
-| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `ilm_sched` delivers `active_cfg` at 1,029 ps (0.38 of the period); the path meets at the top level only because `ilm_llr` uses less than its share (`make synth-top`). |
-| Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB only on slots that are certainly late, close a start of slot held at the end of a batch with a recovery slot ended by the idle timeout, and cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
-| Downlink port between slots | The fault fixed on `s_axis_rx` (a beat taken in the cycle a slot without symbols of the port's direction becomes active) was in the framing shared with `s_axis_dl`. No directed test starts a slot without downlink symbols while an `s_axis_dl` beat is offered; the assertion `ilm_io_frame_take_framed` would catch it. |
-| Mutant m11 and the equivalence proofs | m11 survives and is kept out of the CI run: it forces the issue valid bit of `ilm_sfa`, which in idle cycles only writes phase-0 accumulators that the next vector clears. eqy proves 5,042 of 5,051 partitions equal, and a bounded miter check found no difference through 12 cycles; an unbounded proof needs an invariant on the issue phase that has not been written. m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
+| Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration the configuration states and builds 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. |
+| Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. The third run, alone on the machine, got through techmap at 7.5 GB and was stopped by hand after 1 h 27 min in the final ABC mapping, which ran at about a third of a core. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
+| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took 1,446 CPU-seconds on one core with a 5.6 GB peak in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
+| Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
+| Layout of `ilm_sched` | One run, from the RTL before `active_cfg` was registered, reached -34.7 ps of setup slack at the slow corner after global routing, its timing repair leaving 7 endpoints failing, and was stopped by hand in detailed routing with 14,115 violations to free memory for other runs. `ilm_regs` has not been laid out again from the current RTL. |
+| Whole-top synthesis | `make synth-top` modelled four of the ten units in its last run, because `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_sfa`, `ilm_chase` and `ilm_io` have no finished synthesis at the current RTL. No flat synthesis of the top was attempted. |
+| Datapath units not re-synthesized | `ilm_sfa`, `ilm_chase` and `ilm_llr` were widened for the 19-bit combiner output and the 24-bit pre-clip word (17-bit to 20-bit squares, 17 x 16 to 21 x 16 weight products, 33-bit to 39-bit stage-0 distances), and the split weight store was not synthesized either. Whether they still meet the clock is unknown. One `make synth-ilm_chase` run was stopped in ABC mapping. |
+| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` lists the outputs that arrive later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
+| Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
+| Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
+| Random initial state | Every `make test-top` run draws its initial flop values from a new seed, so a failure of a CI or mutant run is repeated only by passing the printed seed back (`+verilator+seed+N`). Only the twelve cases of `make test-top-init` compare outputs across initial seeds. |
+| Formal environment | The lane turns of the estimate walk are proved (abc pdr). That the order unit writes jobs in the order it took their headers, and that the datapath has no refill open when it reports a slot done, are concurrent assertions checked in every top-level test and in no proof, because `ilm_order` and the drain path are too large for SymbiYosys. That each QR lane returns its own jobs in order has no assertion. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
+| Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
+| Coverage | Toggle coverage is not run in CI. Verilator counts the calls of the weight store's region functions but no arm of their case statements, so `ilm_wstore`'s line and branch figure is low for a reason of the tool and the unit is listed in `dv/tests/known_issues.txt`. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
+| Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
+| Downlink record word | The fields of `ilm_dl_rec_t` add up to 287 bits against the 288-bit store word. Found by reasoning; no test shows a fault from it. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
-| 256QAM layers below about -7 dB SINR | The 16-bit combiner output saturates. Counted in `SFA_SAT`. |
-| Formal environment | The proofs assume the order unit writes jobs in sequence order, that `ilm_io` alternates jobs between the lanes, and that the datapath has no refill in flight when it reports a slot done. None of these assumptions is proved. The environment's COMMIT model still waits one cycle after reset that `ilm_regs` no longer waits, which by reasoning only still covers the earliest real request. |
-| Coverage | No `make coverage` target yet, so line and branch coverage and the test plan's cover points are not measured. |
-| Input buffer area | The 54-beat uplink input buffer maps onto register-file macros that are mostly unused, and the downlink input buffer is 4,096 flops at the implementation configuration. |
-| CI run time | `.ci/run` on a fresh clone with an empty HOME passed in 31 minutes on this 8-core machine, 144 CPU-minutes, with a two-thread layout running beside it: 16 s for lint, 16 minutes for the elaboration checks and the 12 test targets side by side (45 CPU-minutes, the reference elaboration alone taking about 14 on one core), and 15 minutes for the mutants (97 CPU-minutes). That is above the 30-minute aim on 8 cores, and on 2 cores the CPU time alone comes to about 72 minutes. The mutant rebuilds are the next saving. |
+| 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
