@@ -280,6 +280,17 @@ package ilm_pkg;
   localparam logic [LlrScaleW-1:0] LlrScaleReset = LlrScaleW'(256);
   localparam logic [DlScaleW-1:0] DlScaleReset = DlScaleW'(32768);
   localparam logic [PowerLimitW-1:0] PowerLimitReset = '1;
+  localparam ilm_slot_cfg_t SlotCfgReset = '{
+      symbol_map: '0,
+      group_code: '0,
+      sigma_mant: '0,
+      sigma_exp: '0,
+      alpha_mant: '0,
+      alpha_exp: '0,
+      llr_scale: LlrScaleReset,
+      dl_scale: DlScaleReset,
+      power_limit: PowerLimitReset
+  };
   localparam logic [DeadlineW-1:0] DeadlineReset = DeadlineW'(64000);
   localparam logic [TimeoutW-1:0] IdleTimeoutReset = TimeoutW'(368640);
 

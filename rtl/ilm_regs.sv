@@ -85,18 +85,6 @@ module ilm_regs
   };
   localparam logic [3:0] FullStrobe = 4'b1111;
 
-  localparam ilm_slot_cfg_t SlotCfgReset = '{
-      symbol_map: '0,
-      group_code: '0,
-      sigma_mant: '0,
-      sigma_exp: '0,
-      alpha_mant: '0,
-      alpha_exp: '0,
-      llr_scale: LlrScaleReset,
-      dl_scale: DlScaleReset,
-      power_limit: PowerLimitReset
-  };
-
   typedef enum logic [1:0] {
     COMMIT_IDLE,
     COMMIT_WAIT,

@@ -350,22 +350,10 @@ module ilm_sched
   // Both views are registered so that they leave the unit at clock-to-q. Each loads the page that
   // holds its slot in the next cycle, which equals page_cfg of the current page whenever the slot
   // is valid, because a committed page is never written and the APB bus is held while COMMIT runs.
-  localparam ilm_slot_cfg_t PageCfgReset = '{
-      symbol_map: '0,
-      group_code: '0,
-      sigma_mant: '0,
-      sigma_exp: '0,
-      alpha_mant: '0,
-      alpha_exp: '0,
-      llr_scale: LlrScaleReset,
-      dl_scale: DlScaleReset,
-      power_limit: PowerLimitReset
-  };
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_cfg  <= PageCfgReset;
-      pending_cfg <= PageCfgReset;
+      active_cfg  <= SlotCfgReset;
+      pending_cfg <= SlotCfgReset;
     end else begin
       active_cfg  <= page_cfg[next_active_page];
       pending_cfg <= page_cfg[next_pending_page];
