@@ -1,61 +1,267 @@
 Illimani-MIMO interface specification
 =====================================
 
-Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
+Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every other port is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
 
 Every uplink allocation is detected in the mode its descriptor names (LMMSE, BLAST-ordered MMSE decision feedback or Chase list), and every downlink allocation is precoded from its own estimates.
 
 Ports
 -----
 
+The In reset column gives what an output shows, and what becomes of an input, while the block is in reset (see Reset).
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 10 60
+   :widths: 20 6 7 7 12 48
 
    * - Port
      - Dir
      - Width
+     - Clock
+     - In reset
      - Content
    * - ``clk``
      - in
      - 1
-     - 368.64 MHz clock. APB runs on it.
+     - 
+     - 
+     - 368.64 MHz clock of the whole block, APB included.
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous active-low reset, released synchronously inside the block.
-   * - ``s_axis_ce_*``
+     - none
+     - 
+     - Asynchronous active-low reset of the whole block, released synchronously inside it.
+   * - ``s_axis_ce_tvalid``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Estimate beat valid.
+   * - ``s_axis_ce_tready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Estimate beat taken.
+   * - ``s_axis_ce_tdata``
      - in
      - 256
-     - Channel-estimate blocks. ``tuser`` is 24 bits.
-   * - ``s_axis_rx_*``
+     - ``clk``
+     - ignored
+     - Eight complex estimates (Sample packing).
+   * - ``s_axis_ce_tuser``
+     - in
+     - 24
+     - ``clk``
+     - ignored
+     - Block header, read on the first beat of a block (Channel-estimate blocks).
+   * - ``s_axis_ce_tlast``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Last beat of a block.
+   * - ``s_axis_rx_tvalid``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Uplink sample beat valid.
+   * - ``s_axis_rx_tready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Uplink sample beat taken.
+   * - ``s_axis_rx_tdata``
      - in
      - 256
-     - Uplink received samples. ``tuser`` is 8 bits.
-   * - ``s_axis_dl_*``
+     - ``clk``
+     - ignored
+     - Eight complex received samples (Sample packing).
+   * - ``s_axis_rx_tuser``
+     - in
+     - 8
+     - ``clk``
+     - ignored
+     - Symbol header, read on the first beat of a symbol (Data stream framing).
+   * - ``s_axis_rx_tlast``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Last beat of a symbol.
+   * - ``s_axis_dl_tvalid``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Downlink layer beat valid.
+   * - ``s_axis_dl_tready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Downlink layer beat taken.
+   * - ``s_axis_dl_tdata``
      - in
      - 256
-     - Downlink layer symbols. ``tuser`` is 8 bits.
-   * - ``m_axis_llr_*``
+     - ``clk``
+     - ignored
+     - Layer symbols of one subcarrier (Sample packing).
+   * - ``s_axis_dl_tuser``
+     - in
+     - 8
+     - ``clk``
+     - ignored
+     - Symbol header, read on the first beat of a symbol (Data stream framing).
+   * - ``s_axis_dl_tlast``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Last beat of a symbol.
+   * - ``m_axis_llr_tvalid``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - LLR beat valid.
+   * - ``m_axis_llr_tready``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - LLR beat taken by the decoder.
+   * - ``m_axis_llr_tdata``
      - out
      - 128
-     - LLRs to the decoder, with ``tkeep`` (16), ``tdest`` (4), ``tuser`` (8) and ``tlast``.
-   * - ``m_axis_tx_*``
+     - ``clk``
+     - not valid
+     - Sixteen LLRs (LLR stream).
+   * - ``m_axis_llr_tkeep``
+     - out
+     - 16
+     - ``clk``
+     - not valid
+     - One bit per LLR of the beat that is valid.
+   * - ``m_axis_llr_tdest``
+     - out
+     - 4
+     - ``clk``
+     - not valid
+     - UE index.
+   * - ``m_axis_llr_tuser``
+     - out
+     - 8
+     - ``clk``
+     - not valid
+     - Slot tag.
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - ``clk``
+     - not valid
+     - Last beat of a UE in the slot.
+   * - ``m_axis_tx_tvalid``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Precoded sample beat valid.
+   * - ``m_axis_tx_tready``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Precoded sample beat taken by the radio.
+   * - ``m_axis_tx_tdata``
      - out
      - 256
-     - Precoded downlink samples. ``tuser`` is 8 bits.
-   * - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
-     - in
-     - 
-     - APB4 request.
-   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - ``clk``
+     - not valid
+     - Eight complex port samples (Sample packing).
+   * - ``m_axis_tx_tuser``
      - out
-     - 
-     - APB4 response.
+     - 8
+     - ``clk``
+     - not valid
+     - Symbol header, valid on every beat (Data stream framing).
+   * - ``m_axis_tx_tlast``
+     - out
+     - 1
+     - ``clk``
+     - not valid
+     - Last beat of a symbol.
+   * - ``psel``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - APB select.
+   * - ``penable``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - APB access phase.
+   * - ``pwrite``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - APB write, low for a read.
+   * - ``paddr``
+     - in
+     - 12
+     - ``clk``
+     - ignored
+     - APB byte address (Registers).
+   * - ``pwdata``
+     - in
+     - 32
+     - ``clk``
+     - ignored
+     - APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - ``clk``
+     - ignored
+     - APB write strobes. Only ``4'b1111`` is accepted on a write.
+   * - ``pprot``
+     - in
+     - 3
+     - ``clk``
+     - ignored
+     - APB protection type, ignored at all times.
+   * - ``prdata``
+     - out
+     - 32
+     - ``clk``
+     - not valid
+     - APB read data, valid with ``pready`` in the access phase of a read.
+   * - ``pready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - APB ready. Low only to hold a COMMIT (see COMMIT) and in reset.
+   * - ``pslverr``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - APB error, valid with ``pready``.
    * - ``irq``
      - out
      - 1
+     - ``clk``
+     - low
      - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+
+Port widths do not depend on the configuration.
 
 Every stream follows AXI4-Stream: a beat transfers in a cycle where ``tvalid`` and ``tready`` are both high, a source holds ``tvalid`` and its payload until the transfer, and ``tready`` may change at any time.
 
@@ -83,7 +289,7 @@ Data stream framing
      - Start of slot. Set on the first beat of the first symbol a source sends for a slot.
    * - ``[7:5]``
      - 
-     - Zero.
+     - Reserved. A source drives zero, and the block ignores them.
 
 A beat with ``sos`` set is always taken as the first beat of a new symbol, so a source must drive ``tuser[4]`` low on every other beat. The first beat after a ``tlast`` beat is also the first beat of a symbol. The block ignores ``tuser`` on other beats.
 
