@@ -399,7 +399,7 @@ COMMIT
 Writing 1 to ``CTRL.COMMIT`` commits the write page. The write is held with ``pready`` low until the commit is decided, at most 64 cycles. The outcome is visible from the cycle after the transfer completes:
 
 * No write page: OVERFLOW is raised and nothing changes.
-* A symbol map with a reserved code, an uplink symbol before a downlink symbol, or a reserved ``GROUP_SIZE`` code: MALFORMED is raised, ``MAL_INFO`` records reason SYMMAP or GROUP with index 0, and the page stays the write page with its contents.
+* A symbol map with a reserved code, an uplink symbol before a downlink symbol, or a reserved ``GROUP_SIZE`` code: MALFORMED is raised, ``MAL_INFO`` records reason SYMMAP or GROUP with index 0 and no dropped descriptor, and the page stays the write page with its contents.
 * Otherwise the commit succeeds. The page gets the tag in ``NEXT_TAG`` as its slot tag, ``LAST_TAG`` shows that tag, ``NEXT_TAG`` increments modulo 256, and the page becomes PENDING if no page is PENDING, or QUEUED otherwise. Malformed descriptors are dropped during the commit as described below, each raising MALFORMED.
 
 Descriptors
@@ -442,7 +442,7 @@ Descriptor ``n`` (0 to 15) describes UE ``n``. Its words are at ``0x100 + 8n`` (
 
 A downlink descriptor has no detection mode, and its ``mode`` and ``list_size`` must both be 0. An uplink descriptor always has a list size of at least 1, so an uplink descriptor written with ``dir`` set by mistake is dropped rather than precoded. A UE has one descriptor per slot, so it is either uplink or downlink in that slot.
 
-At commit the valid descriptors are checked in index order. A descriptor is dropped with MALFORMED for the first of these reasons that applies:
+At commit the valid descriptors are checked in index order. A descriptor is dropped with MALFORMED for the first of reasons 1 to 9 below that applies. Reasons 14 and 15 refuse the whole commit (see COMMIT).
 
 .. list-table::
    :header-rows: 1
@@ -477,6 +477,12 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
    * - 9
      - LAYER_SUM
      - As for COSCHED, and the layers of the descriptors sharing the range would total more than ``Lmax``.
+   * - 14
+     - SYMMAP
+     - ``SYMBOL_MAP`` holds code 3, or an uplink symbol comes before a downlink symbol.
+   * - 15
+     - GROUP
+     - ``GROUP_SIZE`` is 3, and the symbol map is legal.
 
 Codes 10 to 13 are reserved and never recorded. Ranges of different directions never conflict, so an uplink and a downlink descriptor may cover the same PRBs.
 
@@ -580,159 +586,404 @@ After a swap the combiner and the list detector fetch the first group's terms be
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``; a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero. Except for COMMIT, every access completes with ``pready`` high in its access phase.
+Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``; a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored, and so is ``pstrb`` on reads. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero and ignore writes. Except for COMMIT, every access completes with ``pready`` high in its access phase.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 8 14 50
+   :widths: 12 88
+
+   * - Access
+     - Meaning
+   * - RO
+     - Read only.
+   * - RW
+     - Read and write.
+   * - WO
+     - Write only. Reads return zero.
+   * - W1C
+     - Read, and a write of 1 clears the bit. A write of 0 leaves it unchanged.
+   * - WC
+     - Read, and any write clears the whole register.
+   * - page
+     - The access reaches the write page (see Pages).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 9 16 9 10 32
 
    * - Offset
-     - Name
+     - Register
+     - Bits
+     - Field
      - Access
      - Reset
-     - Fields
+     - Meaning
    * - ``0x000``
      - ``ID``
+     - ``[31:8]``
+     - NAME
      - RO
-     - ``0x494C4D01``
-     - Block identifier and revision.
+     - ``0x494C4D``
+     - The ASCII characters "ILM". The register reads ``0x494C4D10`` in release 1.0.
+   * - 
+     - 
+     - ``[7:4]``
+     - MAJOR
+     - RO
+     - 1
+     - Major version.
+   * - 
+     - 
+     - ``[3:0]``
+     - MINOR
+     - RO
+     - 0
+     - Minor version.
    * - ``0x004``
      - ``CONFIG``
+     - ``[7:0]``
+     - PORTS
      - RO
-     - by configuration
-     - ``[7:0]`` ports, ``[11:8]`` layers, ``[20:12]`` PRBs, ``[25:21]`` UEs, ``[27:26]`` QR lanes.
+     - ``P``
+     - Receive ports.
+   * - 
+     - 
+     - ``[11:8]``
+     - LAYERS
+     - RO
+     - ``Lmax``
+     - Layers.
+   * - 
+     - 
+     - ``[20:12]``
+     - PRBS
+     - RO
+     - ``N``
+     - PRBs.
+   * - 
+     - 
+     - ``[25:21]``
+     - UES
+     - RO
+     - 16
+     - Descriptors, one per UE.
+   * - 
+     - 
+     - ``[27:26]``
+     - QR_LANES
+     - RO
+     - 2
+     - QR lanes.
    * - ``0x008``
      - ``CTRL``
+     - ``[0]``
+     - COMMIT
      - WO
      - 0
-     - ``[0]`` COMMIT. Reads return zero.
+     - Writing 1 commits the write page (see COMMIT).
    * - ``0x00C``
      - ``STATUS``
+     - ``[1:0]``
+     - PAGE_STATE[0]
      - RO
-     - ``0x00000100``
-     - ``[1:0]``, ``[3:2]``, ``[5:4]`` state of pages 0, 1, 2. ``[7:6]`` write page. ``[8]`` write page valid. ``[9]`` a page is ACTIVE. ``[10]`` a page is PENDING. ``[23:16]`` active slot tag. ``[31:24]`` pending slot tag.
+     - 0
+     - State of page 0 (see Pages).
+   * - 
+     - 
+     - ``[3:2]``
+     - PAGE_STATE[1]
+     - RO
+     - 0
+     - State of page 1.
+   * - 
+     - 
+     - ``[5:4]``
+     - PAGE_STATE[2]
+     - RO
+     - 0
+     - State of page 2.
+   * - 
+     - 
+     - ``[7:6]``
+     - WRITE_PAGE
+     - RO
+     - 0
+     - Write page, 0 while WRITE_PAGE_VALID is clear.
+   * - 
+     - 
+     - ``[8]``
+     - WRITE_PAGE_VALID
+     - RO
+     - 1
+     - A write page exists.
+   * - 
+     - 
+     - ``[9]``
+     - ACTIVE_VALID
+     - RO
+     - 0
+     - A page is ACTIVE.
+   * - 
+     - 
+     - ``[10]``
+     - PENDING_VALID
+     - RO
+     - 0
+     - A page is PENDING.
+   * - 
+     - 
+     - ``[23:16]``
+     - ACTIVE_TAG
+     - RO
+     - 0
+     - Slot tag of the ACTIVE page, 0 while none is.
+   * - 
+     - 
+     - ``[31:24]``
+     - PENDING_TAG
+     - RO
+     - 0
+     - Slot tag of the PENDING page, 0 while none is.
    * - ``0x010``
      - ``IRQ_STATUS``
+     - ``[0]``
+     - LATE_JOB
      - W1C
      - 0
-     - ``[0]`` LATE_JOB, ``[1]`` OVERFLOW, ``[2]`` MALFORMED, ``[3]`` FRAMING.
+     - Set when the event is raised (see Interrupts).
+   * - 
+     - 
+     - ``[1]``
+     - OVERFLOW
+     - W1C
+     - 0
+     - Likewise.
+   * - 
+     - 
+     - ``[2]``
+     - MALFORMED
+     - W1C
+     - 0
+     - Likewise.
+   * - 
+     - 
+     - ``[3]``
+     - FRAMING
+     - W1C
+     - 0
+     - Likewise.
    * - ``0x014``
      - ``IRQ_ENABLE``
+     - ``[3:0]``
+     - ENABLE
      - RW
      - 0
-     - Enable per ``IRQ_STATUS`` bit.
+     - Enable of each ``IRQ_STATUS`` bit, in the same position.
    * - ``0x018``
      - ``DEADLINE``
+     - ``[23:0]``
+     - CYCLES
      - RW
      - 64000
-     - ``[23:0]`` job deadline in cycles.
+     - Job deadline in cycles (see Channel estimates).
    * - ``0x01C``
      - ``IDLE_TIMEOUT``
+     - ``[23:0]``
+     - CYCLES
      - RW
      - 368640
-     - ``[23:0]`` idle cycles of a data port before the slot's symbols of its direction are closed. 0 disables.
+     - Idle cycles of a data port before the slot's symbols of its direction are closed. 0 disables the timeout.
    * - ``0x020``
      - ``MAL_INFO``
+     - ``[3:0]``
+     - INDEX
      - RO
      - 0
-     - ``[3:0]`` descriptor index, ``[7:4]`` reason code, ``[31:16]`` dropped-descriptor mask, of the last commit that raised MALFORMED.
+     - Lowest-numbered descriptor dropped by the last commit that raised MALFORMED, 0 for a refused commit.
+   * - 
+     - 
+     - ``[7:4]``
+     - REASON
+     - RO
+     - 0
+     - Reason code of that descriptor, or of the refusal (see Descriptors).
+   * - 
+     - 
+     - ``[31:16]``
+     - DROPPED
+     - RO
+     - 0
+     - One bit per descriptor dropped by that commit, 0 for a refused commit.
    * - ``0x024``
      - ``LATE_TAG``
+     - ``[7:0]``
+     - TAG
      - RO
      - 0
-     - ``[7:0]`` tag of the last slot that raised LATE_JOB.
+     - Tag of the last slot that raised LATE_JOB.
    * - ``0x028``
      - ``LAST_TAG``
+     - ``[7:0]``
+     - TAG
      - RO
      - 0
-     - ``[7:0]`` tag given by the last successful commit. ``[8]`` set once a commit has succeeded.
+     - Tag given by the last successful commit.
+   * - 
+     - 
+     - ``[8]``
+     - VALID
+     - RO
+     - 0
+     - Set once a commit has succeeded.
    * - ``0x02C``
      - ``FRAMING_INFO``
+     - ``[3:0]``
+     - CAUSE
      - RO
      - 0
-     - ``[3:0]`` cause of the last FRAMING event.
+     - Cause of the last FRAMING event (see Interrupts).
    * - ``0x030``
      - ``SFA_SAT``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Saturated combiner outputs.
    * - ``0x034``
      - ``LLR_CLIP``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Clipped LLRs.
    * - ``0x038``
      - ``TX_CLIP``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Clipped downlink samples.
    * - ``0x03C``
      - ``WEIGHT_SAT``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Saturations inside the weight engine.
    * - ``0x040``
      - ``PAGE_TAGS``
+     - ``[7:0]``
+     - TAG[0]
      - RO
      - 0
-     - ``[7:0]``, ``[15:8]``, ``[23:16]`` slot tags of pages 0, 1, 2.
+     - Slot tag of page 0, 0 while the page is FREE.
+   * - 
+     - 
+     - ``[15:8]``
+     - TAG[1]
+     - RO
+     - 0
+     - Slot tag of page 1, likewise.
+   * - 
+     - 
+     - ``[23:16]``
+     - TAG[2]
+     - RO
+     - 0
+     - Slot tag of page 2, likewise.
    * - ``0x044``
      - ``DETECT_SAT``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Saturations inside the list detector.
    * - ``0x048``
      - ``NEXT_TAG``
+     - ``[7:0]``
+     - TAG
      - RW
      - 0
-     - ``[7:0]`` slot tag of the next successful commit.
+     - Slot tag of the next successful commit, which increments it modulo 256.
    * - ``0x080``
      - ``SYMBOL_MAP``
+     - ``[27:0]``
+     - KIND
      - RW, page
      - 0
      - ``[2s+1:2s]`` kind of symbol ``s``: 0 none, 1 downlink, 2 uplink, 3 reserved.
    * - ``0x084``
      - ``GROUP_SIZE``
+     - ``[1:0]``
+     - CODE
      - RW, page
      - 0
-     - ``[1:0]`` 0 for 1 PRB, 1 for 2, 2 for 4; 3 is reserved.
+     - 0 for 1 PRB, 1 for 2, 2 for 4. 3 is reserved.
    * - ``0x088``
      - ``SIGMA``
+     - ``[15:0]``
+     - MANT
      - RW, page
      - 0
-     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of the noise level sigma.
+     - Mantissa of the noise level sigma.
+   * - 
+     - 
+     - ``[21:16]``
+     - EXP
+     - RW, page
+     - 0
+     - Signed exponent of sigma.
    * - ``0x08C``
      - ``ALPHA``
+     - ``[15:0]``
+     - MANT
      - RW, page
      - 0
-     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of ``sqrt(alpha)``, the square root of the RZF regularization, in the units of the estimates.
+     - Mantissa of ``sqrt(alpha)``, the square root of the RZF regularization, in the units of the estimates.
+   * - 
+     - 
+     - ``[21:16]``
+     - EXP
+     - RW, page
+     - 0
+     - Signed exponent of ``sqrt(alpha)``.
    * - ``0x090``
      - ``LLR_SCALE``
+     - ``[11:0]``
+     - SCALE
      - RW, page
      - 256
-     - ``[11:0]`` LLR scale in units of 1/256.
+     - LLR scale in units of 1/256.
    * - ``0x094``
      - ``DL_SCALE``
+     - ``[15:0]``
+     - SCALE
      - RW, page
      - 32768
-     - ``[15:0]`` downlink output scale in units of 1/32768.
+     - Downlink output scale in units of 1/32768.
    * - ``0x098``
      - ``POWER_LIMIT``
+     - ``[15:0]``
+     - LIMIT
      - RW, page
      - 65535
-     - ``[15:0]`` per-port power limit.
+     - Per-port power limit.
    * - ``0x100`` + 8n
      - ``DESC_LO[n]``
+     - ``[31:0]``
+     - 
      - RW, page
      - 0
-     - Descriptor ``n``, see above.
+     - Descriptor ``n`` (see Descriptors). Bits ``[30:29]`` read as zero.
    * - ``0x104`` + 8n
      - ``DESC_HI[n]``
+     - ``[31:0]``
+     - 
      - RW, page
      - 0
      - Layer codes of descriptor ``n``.
 
-A counter saturates at ``2^32-1``. Any write to it clears it.
+``CONFIG`` reads ``0x0A111820`` in the reference configuration and ``0x0A018408`` in the implementation configuration. Page registers take their reset values at reset and again whenever their page is freed. A counter saturates at ``2^32-1``.
 
 Interrupts
 ~~~~~~~~~~
