@@ -334,9 +334,38 @@ Every downlink symbol of the active slot's map leaves ``m_axis_tx`` as one packe
 Reset
 -----
 
-``rst_n`` resets the whole block, which is one clock domain. Reset clears every register in the register map to its reset value, frees all three descriptor pages, invalidates both weight banks and empties every FIFO. RAM contents are not cleared and are never read before they are written. While ``rst_n`` is low, and in the two cycles after it rises, ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low and ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low. An APB access or a stream beat offered in the first cycle after that is served normally. An APB access whose access phase falls in that cycle also completes there with ``pready`` high, even when its setup phase fell in the last quiet cycle.
+The block has one reset, ``rst_n``, for its one clock domain. No port, unit or direction has a reset of its own, so a reset always applies to the whole block. ``rst_n`` takes effect asynchronously and is released through a two-stage synchronizer inside the block.
 
-An upstream source is not reset with the block. After reset each data port discards beats with FRAMING until a beat with ``sos`` set, and the estimate port accepts blocks only once a slot is committed.
+Reset clears every register in the register map to its reset value, frees all three descriptor pages with their descriptors and slot settings, and empties every FIFO and pipeline. Everything in flight is dropped: estimate beats and jobs in the weight engine, vectors in the datapath, and LLR and TX beats not yet sent. Both weight banks count as empty, because no page is PENDING or ACTIVE after reset and a bank is read only after the jobs of a slot committed after the reset have written it. RAM contents are not cleared and are never read before they are written.
+
+While ``rst_n`` is low, and in the two cycles after it rises (the quiet cycles), ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low, so no port accepts a transfer while the logic behind it is in reset. ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low in the same cycles. Each port then behaves as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Port
+     - In reset
+     - After reset
+   * - ``s_axis_ce``
+     - ``tready`` low.
+     - ``tready`` stays low until a committed slot is PENDING (see Channel estimates).
+   * - ``s_axis_rx``, ``s_axis_dl``
+     - ``tready`` low. An offered beat stays with its source.
+     - ``tready`` is registered and can first be high in the second cycle after the quiet cycles. The port discards beats with FRAMING (NO_SOS or DL_NO_SOS) until a beat with ``sos`` set, which it holds for the first slot (see Data ports between slots).
+   * - ``m_axis_llr``, ``m_axis_tx``
+     - ``tvalid`` falls as soon as ``rst_n`` is low. A beat that was offered and not taken is lost, and a packet cut this way never gets its ``tlast``, so the receiver must drop it.
+     - ``tvalid`` stays low until the first slot after the reset has output.
+   * - APB
+     - ``pready`` and ``pslverr`` low.
+     - Every access is served from the first cycle after the quiet cycles. An access whose access phase falls in that cycle completes there with ``pready`` high, even when its setup phase fell in the last quiet cycle.
+   * - ``irq``
+     - Low.
+     - Low until an enabled interrupt is raised.
+
+The requester must abandon an APB access that is in progress when ``rst_n`` falls. An access it still holds after the quiet cycles is served as a new access against the reset state, so a held COMMIT commits the empty page 0 with tag 0.
+
+An upstream source or a downstream sink is not reset with the block. A source or sink that is reset on its own is seen by the block as a stream that stops or restarts in the middle of a packet. A cut symbol is closed by the rules of Uplink symbols and Downlink symbols (a start of slot, a later symbol or the idle timeout), and a cut estimate block by the rules of Channel estimates.
 
 Estimate blocks across a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -361,6 +390,19 @@ With ``p`` the tag of the pending slot and ``t`` the tag of a block from before 
 When ``NEXT_TAG`` is written as above, the blocks of slots committed before the reset arrive ahead of those of the new slots, and each is older than the pending slot by 1 to 128, so it is discarded with STALE. When ``NEXT_TAG`` is left at 0, the first slot after the reset has tag 0 and the table applies as it stands: a block of an earlier slot with a tag from 1 to 127 ends the walk of slot 0, which then runs on zero estimates, and the block is later taken as the estimates of the slot that gets its tag.
 
 A block cut by the reset is continued by the estimator up to its ``tlast``. Those beats are taken as one block whose header is the ``tuser`` of the first beat taken after the reset. An estimator that holds ``tuser`` through every beat of a block therefore has the rest of a cut block handled by its own tag, like the other blocks of its slot.
+
+Start-up after reset
+~~~~~~~~~~~~~~~~~~~~
+
+After a reset software takes these steps:
+
+#. Read ``ID`` and ``CONFIG``, and check the version and the configuration. An access started during the reset completes once the quiet cycles have passed.
+#. Write ``NEXT_TAG`` with the tag that follows the last one given to the estimator before the reset, as described above. This must come before the first COMMIT. It can be left out after a power-on reset, or when the estimator was reset too.
+#. Write ``IRQ_ENABLE``, and ``DEADLINE`` and ``IDLE_TIMEOUT`` where their reset values do not suit.
+#. Program the write page, which is page 0, and write ``CTRL.COMMIT``. ``LAST_TAG`` then holds the slot's tag.
+#. Give that tag to the estimator for the slot's estimate blocks, and start each data source at a beat with ``sos`` set.
+
+``IRQ_STATUS`` and the counters need no clearing, since reset leaves them at zero.
 
 Slot model
 ----------
