@@ -538,7 +538,7 @@ Groups and jobs
 Channel estimates
 ~~~~~~~~~~~~~~~~~
 
-``s_axis_ce_tready`` is high only while a slot is PENDING and has jobs whose estimates are not all loaded. The block walks the pending slot's PRBs in job order (downlink, then uplink, each PRB ascending), and each block is taken against that walk:
+``s_axis_ce_tready`` is high only while a slot is PENDING and has jobs whose estimates are not all loaded, or while the rest of a block is discarded up to its ``tlast``. Such a discard is finished even when it outlasts the walk, or the slot leaves PENDING meanwhile. The block walks the pending slot's PRBs in job order (downlink, then uplink, each PRB ascending), and each block is taken against that walk:
 
 * A block whose tag is the pending slot's tag and whose direction and PRB are the next expected ones is loaded.
 * A block whose tag is the pending slot's and whose position is later in the walk is taken after every PRB skipped over is loaded as zero estimates with FRAMING (MISSING). If the block's PRB is not allocated in that direction, it is then discarded with FRAMING (UNMATCHED).
@@ -549,7 +549,7 @@ Channel estimates
 
 A group whose PRBs are all zero estimates yields zero weights, so its LLRs are zero.
 
-A slot's jobs are late if they have not all retired ``DEADLINE`` cycles after the slot's first accepted estimate beat. LATE_JOB is then raised once for the slot and ``LATE_TAG`` records its tag. Nothing is dropped. A job that retires in the cycle the count reaches ``DEADLINE`` is on time.
+A slot's jobs are late if they have not all retired ``DEADLINE`` cycles after the slot's first accepted estimate beat. That is the first beat with the slot's tag that ``s_axis_ce`` takes, whether it is loaded or discarded as UNMATCHED, and a slot that never gets such a beat is not timed. LATE_JOB is then raised once for the slot and ``LATE_TAG`` records its tag. Nothing is dropped. A job that retires in the cycle the count reaches ``DEADLINE`` is on time.
 
 Bank swap
 ~~~~~~~~~
@@ -1054,7 +1054,7 @@ Interrupts
 Simultaneous events
 -------------------
 
-APB serves one access at a time, so a descriptor write and COMMIT never meet in one cycle. Where internal events meet an access or each other, the outcome is:
+APB serves one access at a time, so two register writes, or a descriptor write and COMMIT, never meet in one cycle. A read returns the value a register holds in its access cycle, and an update made by the block in that cycle shows from the next cycle. Where internal events meet an access or each other, the outcome is:
 
 .. list-table::
    :header-rows: 1
@@ -1063,19 +1063,35 @@ APB serves one access at a time, so a descriptor write and COMMIT never meet in 
      - Outcome
    * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle that raises the same bit
      - The bit stays set.
+   * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle that raises another bit
+     - The written bit is cleared and the raised bit is set.
+   * - A write to a read-only register in the cycle the block updates it
+     - The write is ignored and the update takes effect.
    * - A write to a counter in a cycle with increments
      - The counter holds that cycle's increments.
    * - FRAMING of several ports in one cycle
      - ``FRAMING_INFO`` keeps the cause of the estimate port if it has one, else that of ``s_axis_rx``.
    * - A commit completing in the cycle of a bank swap
      - The swap takes effect first. The committed page becomes PENDING if the swap left no page PENDING.
+   * - COMMIT while no page is free, and a swap frees one
+     - The commit takes the write page as it stands in the second cycle of its access phase. A page freed by a swap in the first cycle of the access phase or earlier is committed. A page freed later is not seen, and the commit is refused with OVERFLOW.
+   * - A page-register write in the cycle a swap frees a page while no page is free
+     - The write returns ``PSLVERR`` and changes nothing. The freed page is the write page from the next cycle.
+   * - A page-register write and the clearing of a freed page
+     - They never meet. A swap clears only the page that was ACTIVE, and writes reach the write page, which is FREE.
    * - A write to ``DEADLINE`` while a slot is timed
      - The running count is compared with the new value from the next cycle.
    * - The last job of a slot retiring in the cycle the deadline count is reached
      - Not late.
    * - Two descriptors dropped by one commit
      - ``MAL_INFO`` keeps the lower index and reason, and the mask shows both.
-   * - Page-register or ``NEXT_TAG`` writes while a COMMIT is held
-     - Not possible, the bus is held.
+   * - A descriptor, page-register or ``NEXT_TAG`` write while COMMIT checks the write page
+     - Not possible while the requester holds the COMMIT, because ``pready`` stays low until the commit is decided. A requester that abandons a COMMIT breaks the APB protocol. The commit then still completes, and a write made before it is decided can reach the page being checked or ``NEXT_TAG``, with an outcome that depends on the cycle.
    * - A write of ``NEXT_TAG`` while pages are committed
      - The tags of committed pages do not change, and the next successful commit gets the written tag. The block does not check that tags are distinct, so a tag given to two committed pages matches the blocks of both, each while its page is PENDING.
+   * - An estimate block offered in the cycle of a swap
+     - The block waits with ``s_axis_ce_tready`` low and is taken against the walk of the slot that the swap makes PENDING. It never meets the walk of the slot that leaves PENDING, whose estimates were all loaded before its jobs could retire.
+   * - A beat with ``sos`` on a data port while the next slot's estimates are still loading
+     - The two are independent. If the port has taken or zero-filled every symbol of its direction in the active slot, or no slot is active, the beat waits with ``tready`` low until the next swap (see Data ports between slots). Otherwise it closes the active slot's symbols of its direction (EARLY_SOS or DL_EARLY_SOS).
+   * - Weight refills of the combiner and the list detector in the same cycle
+     - Both are served at once. Each reader has its own store and read port in each bank, so neither waits for the other. A refill never meets a weight write, which goes to the other bank, or a swap, which takes place only when no refill of the active slot is open.
