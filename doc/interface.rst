@@ -365,7 +365,7 @@ While ``rst_n`` is low, and in the two cycles after it rises (the quiet cycles),
 
 The requester must abandon an APB access that is in progress when ``rst_n`` falls. An access it still holds after the quiet cycles is served as a new access against the reset state, so a held COMMIT commits the empty page 0 with tag 0.
 
-An upstream source or a downstream sink is not reset with the block. A source or sink that is reset on its own is seen by the block as a stream that stops or restarts in the middle of a packet. A cut symbol is closed by the rules of Uplink symbols and Downlink symbols (a start of slot, a later symbol or the idle timeout), and a cut estimate block by the rules of Channel estimates.
+An upstream source or a downstream sink is not reset with the block. A source or sink that is reset on its own is seen by the block as a stream that stops or restarts in the middle of a packet. The beats that follow a cut packet are taken as its rest, up to the length or ``tlast`` that ends it, unless a beat with ``sos`` set or the idle timeout closes a cut symbol first (see Uplink symbols and Downlink symbols).
 
 Estimate blocks across a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -628,7 +628,7 @@ After a swap the combiner and the list detector fetch the first group's terms be
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``; a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored, and so is ``pstrb`` on reads. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero and ignore writes. Except for COMMIT, every access completes with ``pready`` high in its access phase.
+Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``, and a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored, and so is ``pstrb`` on reads. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero and ignore writes. Except for COMMIT, every access completes with ``pready`` high in its access phase.
 
 .. list-table::
    :header-rows: 1
