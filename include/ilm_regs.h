@@ -87,21 +87,25 @@ extern "C" {
 
 /* CTRL */
 
+#define ILM_CTRL_COMMIT_SHIFT      0
 #define ILM_CTRL_COMMIT            0x00000001u
 
 /* STATUS */
 
-#define ILM_STATUS_PAGE_STATE_SHIFT(p)  (2 * (p))
-#define ILM_STATUS_PAGE_STATE_MASK(p)   (0x3u << (2 * (p)))
-#define ILM_STATUS_WRITE_PAGE_SHIFT     6
-#define ILM_STATUS_WRITE_PAGE_MASK      0x000000C0u
-#define ILM_STATUS_WRITE_PAGE_VALID     0x00000100u
-#define ILM_STATUS_ACTIVE_VALID         0x00000200u
-#define ILM_STATUS_PENDING_VALID        0x00000400u
-#define ILM_STATUS_ACTIVE_TAG_SHIFT     16
-#define ILM_STATUS_ACTIVE_TAG_MASK      0x00FF0000u
-#define ILM_STATUS_PENDING_TAG_SHIFT    24
-#define ILM_STATUS_PENDING_TAG_MASK     0xFF000000u
+#define ILM_STATUS_PAGE_STATE_SHIFT(p)     (2 * (p))
+#define ILM_STATUS_PAGE_STATE_MASK(p)      (0x3u << (2 * (p)))
+#define ILM_STATUS_WRITE_PAGE_SHIFT        6
+#define ILM_STATUS_WRITE_PAGE_MASK         0x000000C0u
+#define ILM_STATUS_WRITE_PAGE_VALID_SHIFT  8
+#define ILM_STATUS_WRITE_PAGE_VALID        0x00000100u
+#define ILM_STATUS_ACTIVE_VALID_SHIFT      9
+#define ILM_STATUS_ACTIVE_VALID            0x00000200u
+#define ILM_STATUS_PENDING_VALID_SHIFT     10
+#define ILM_STATUS_PENDING_VALID           0x00000400u
+#define ILM_STATUS_ACTIVE_TAG_SHIFT        16
+#define ILM_STATUS_ACTIVE_TAG_MASK         0x00FF0000u
+#define ILM_STATUS_PENDING_TAG_SHIFT       24
+#define ILM_STATUS_PENDING_TAG_MASK        0xFF000000u
 
 #define ILM_PAGE_FREE     0u
 #define ILM_PAGE_QUEUED   1u
@@ -147,7 +151,9 @@ extern "C" {
 /* LATE_TAG, LAST_TAG, PAGE_TAGS and NEXT_TAG */
 
 #define ILM_LATE_TAG_MASK        0x000000FFu
+#define ILM_LAST_TAG_TAG_SHIFT   0
 #define ILM_LAST_TAG_TAG_MASK    0x000000FFu
+#define ILM_LAST_TAG_VALID_SHIFT 8
 #define ILM_LAST_TAG_VALID       0x00000100u
 #define ILM_PAGE_TAGS_SHIFT(p)   (8 * (p))
 #define ILM_PAGE_TAGS_MASK(p)    (0xFFu << (8 * (p)))
@@ -178,6 +184,7 @@ extern "C" {
 
 #define ILM_NUM_SYMBOLS            14u
 #define ILM_SYMBOL_MAP_SHIFT(s)    (2 * (s))
+#define ILM_SYMBOL_MAP_MASK(s)     (0x3u << (2 * (s)))
 #define ILM_SYMBOL_MAP_MASK_ALL    0x0FFFFFFFu
 
 #define ILM_SYM_NONE  0u
@@ -223,6 +230,7 @@ extern "C" {
 #define ILM_DESC_LIST_SIZE_MASK      0x0F000000u
 #define ILM_DESC_DIR_SHIFT           28
 #define ILM_DESC_DIR_MASK            0x10000000u
+#define ILM_DESC_VALID_SHIFT         31
 #define ILM_DESC_VALID               0x80000000u
 #define ILM_DESC_LO_MASK             0x9FFFFFFFu
 

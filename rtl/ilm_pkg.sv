@@ -114,6 +114,58 @@ package ilm_pkg;
   localparam int unsigned LlrTotalW = 24;
   localparam int unsigned OmegaW = 32;
 
+  // register fields, named as in include/ilm_regs.h
+  localparam int unsigned ConfigPortsShift = 0;
+  localparam int unsigned ConfigPortsW = 8;
+  localparam int unsigned ConfigLayersShift = 8;
+  localparam int unsigned ConfigLayersW = 4;
+  localparam int unsigned ConfigPrbsShift = 12;
+  localparam int unsigned ConfigPrbsW = 9;
+  localparam int unsigned ConfigUesShift = 21;
+  localparam int unsigned ConfigUesW = 5;
+  localparam int unsigned ConfigQrLanesShift = 26;
+  localparam int unsigned ConfigQrLanesW = 2;
+
+  localparam int unsigned CtrlCommitShift = 0;
+
+  localparam int unsigned StatusPageStateW = 2;
+  localparam int unsigned StatusWritePageShift = 6;
+  localparam int unsigned StatusWritePageValidShift = 8;
+  localparam int unsigned StatusActiveValidShift = 9;
+  localparam int unsigned StatusPendingValidShift = 10;
+  localparam int unsigned StatusActiveTagShift = 16;
+  localparam int unsigned StatusPendingTagShift = 24;
+
+  localparam int unsigned MalInfoIndexShift = 0;
+  localparam int unsigned MalInfoIndexW = 4;
+  localparam int unsigned MalInfoReasonShift = 4;
+  localparam int unsigned MalInfoReasonW = 4;
+  localparam int unsigned MalInfoDroppedShift = 16;
+
+  localparam int unsigned LastTagTagShift = 0;
+  localparam int unsigned LastTagValidShift = 8;
+
+  localparam int unsigned SymbolKindW = 2;
+  localparam int unsigned GroupSizeW = 2;
+
+  localparam int unsigned SlotExpW = 6;
+  localparam int unsigned SigmaMantShift = 0;
+  localparam int unsigned SigmaExpShift = 16;
+  localparam int unsigned AlphaMantShift = 0;
+  localparam int unsigned AlphaExpShift = 16;
+
+  localparam int unsigned DescPrbStartShift = 0;
+  localparam int unsigned DescPrbCountShift = 9;
+  localparam int unsigned DescLayersShift = 18;
+  localparam int unsigned DescLayersW = 4;
+  localparam int unsigned DescModeShift = 22;
+  localparam int unsigned DescModeW = 2;
+  localparam int unsigned DescListSizeShift = 24;
+  localparam int unsigned DescListSizeW = 4;
+  localparam int unsigned DescDirShift = 28;
+  localparam int unsigned DescValidShift = 31;
+  localparam int unsigned DescCodeW = 4;
+
   // each derived size reads only some fields of the configuration
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned beats_per_vector(ilm_cfg_t cfg);
@@ -250,28 +302,28 @@ package ilm_pkg;
   // descriptor page contents, as software writes them
 
   typedef struct packed {
-    logic            valid;
-    logic [1:0]      rsvd;
-    logic            dir;
-    logic [3:0]      list_size;
-    logic [1:0]      mode;
-    logic [3:0]      layers;
-    logic [PrbW-1:0] prb_count;
-    logic [PrbW-1:0] prb_start;
+    logic                     valid;
+    logic [1:0]               rsvd;
+    logic                     dir;
+    logic [DescListSizeW-1:0] list_size;
+    logic [DescModeW-1:0]     mode;
+    logic [DescLayersW-1:0]   layers;
+    logic [PrbW-1:0]          prb_count;
+    logic [PrbW-1:0]          prb_start;
   } ilm_desc_w0_t;
 
   typedef struct packed {
-    ilm_desc_w0_t           w0;
-    logic [MaxLayers-1:0][3:0] layer_code;
+    ilm_desc_w0_t                        w0;
+    logic [MaxLayers-1:0][DescCodeW-1:0] layer_code;
   } ilm_desc_t;
 
   typedef struct packed {
-    logic [NumSymbols-1:0][1:0] symbol_map;
-    logic [1:0]  group_code;
-    logic [SlotMantW-1:0]       sigma_mant;
-    logic [5:0]             sigma_exp;
-    logic [SlotMantW-1:0]       alpha_mant;
-    logic [5:0]             alpha_exp;
+    logic [NumSymbols-1:0][SymbolKindW-1:0] symbol_map;
+    logic [GroupSizeW-1:0]  group_code;
+    logic [SlotMantW-1:0]   sigma_mant;
+    logic [SlotExpW-1:0]    sigma_exp;
+    logic [SlotMantW-1:0]   alpha_mant;
+    logic [SlotExpW-1:0]    alpha_exp;
     logic [LlrScaleW-1:0]   llr_scale;
     logic [DlScaleW-1:0]    dl_scale;
     logic [PowerLimitW-1:0] power_limit;

@@ -77,12 +77,22 @@ module ilm_regs
   localparam logic [ApbAddrW-1:0] AddrLlrScale = 12'h090;
   localparam logic [ApbAddrW-1:0] AddrDlScale = 12'h094;
   localparam logic [ApbAddrW-1:0] AddrPowerLimit = 12'h098;
-  localparam logic [4:0] DescBlock = 5'h02;
+  localparam logic [ApbAddrW-1:0] AddrDescBase = 12'h100;
+
+  // descriptor word address: block, index, high word, byte offset
+  localparam int unsigned ByteOffsetW = $clog2(ApbDataW / 8);
+  localparam int unsigned DescHighShift = 2;
+  localparam int unsigned DescIndexShift = 3;
+  localparam int unsigned DescIndexW = $clog2(NumDesc);
+  localparam int unsigned DescBlockShift = DescIndexShift + DescIndexW;
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h494C_4D01;
-  localparam logic [ApbDataW-1:0] ConfigValue = {
-    4'd0, 2'(Cfg.qr_lanes), 5'(Cfg.ues), 9'(Cfg.prbs), 4'(Cfg.layers), 8'(Cfg.ports)
-  };
+  localparam logic [ApbDataW-1:0] ConfigValue =
+      ApbDataW'(ConfigPortsW'(Cfg.ports)) << ConfigPortsShift |
+      ApbDataW'(ConfigLayersW'(Cfg.layers)) << ConfigLayersShift |
+      ApbDataW'(ConfigPrbsW'(Cfg.prbs)) << ConfigPrbsShift |
+      ApbDataW'(ConfigUesW'(Cfg.ues)) << ConfigUesShift |
+      ApbDataW'(ConfigQrLanesW'(Cfg.qr_lanes)) << ConfigQrLanesShift;
   localparam logic [3:0] FullStrobe = 4'b1111;
 
   typedef enum logic [1:0] {
@@ -125,7 +135,7 @@ module ilm_regs
   logic commit_hit;
   logic error;
   logic write_en;
-  logic [3:0] desc_index;
+  logic [DescIndexW-1:0] desc_index;
   logic desc_high;
   ilm_desc_t write_desc;
   ilm_slot_cfg_t write_cfg;
@@ -133,10 +143,12 @@ module ilm_regs
   assign access = psel && penable;
   assign read_access = psel && !pwrite;
   assign full_strobe = pstrb == FullStrobe;
-  assign desc_addr = paddr[11:7] == DescBlock && paddr[1:0] == 2'b00;
-  assign desc_index = paddr[6:3];
-  assign desc_high = paddr[2];
-  assign commit_hit = access && pwrite && full_strobe && paddr == AddrCtrl && pwdata[0];
+  assign desc_addr = paddr[ApbAddrW-1:DescBlockShift] == AddrDescBase[ApbAddrW-1:DescBlockShift] &&
+      paddr[ByteOffsetW-1:0] == '0;
+  assign desc_index = paddr[DescIndexShift+:DescIndexW];
+  assign desc_high = paddr[DescHighShift];
+  assign commit_hit = access && pwrite && full_strobe && paddr == AddrCtrl &&
+      pwdata[CtrlCommitShift];
 
   always_comb begin
     page_addr = desc_addr;
@@ -194,30 +206,77 @@ module ilm_regs
   // read mux
 
   logic [ApbDataW-1:0] status_word;
+  logic [ApbDataW-1:0] mal_info_word;
+  logic [ApbDataW-1:0] last_tag_word;
+  logic [ApbDataW-1:0] page_tags_word;
+  logic [ApbDataW-1:0] sigma_word;
+  logic [ApbDataW-1:0] alpha_word;
+  logic [ApbDataW-1:0] desc_lo_word;
+  logic [ApbDataW-1:0] desc_hi_word;
   logic [ApbDataW-1:0] read_data;
   ilm_desc_t read_desc;
   ilm_slot_cfg_t read_cfg;
-
-  always_comb begin
-    status_word = '0;
-    for (int p = 0; p < NumPages; p++) begin
-      status_word[2*p+:2] = page_state[p];
-    end
-    status_word[7:6] = write_page;
-    status_word[8] = write_page_valid;
-    status_word[9] = active_slot.valid;
-    status_word[10] = pending_slot.valid;
-    status_word[23:16] = active_slot.valid ? active_slot.tag : '0;
-    status_word[31:24] = pending_slot.valid ? pending_slot.tag : '0;
-  end
 
   assign read_desc = desc[write_page][desc_index];
   assign read_cfg  = slot_cfg[write_page];
 
   always_comb begin
+    status_word = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      status_word[StatusPageStateW*p+:StatusPageStateW] = page_state[p];
+    end
+    status_word[StatusWritePageShift+:PageW] = write_page;
+    status_word[StatusWritePageValidShift] = write_page_valid;
+    status_word[StatusActiveValidShift] = active_slot.valid;
+    status_word[StatusPendingValidShift] = pending_slot.valid;
+    status_word[StatusActiveTagShift+:TagW] = active_slot.valid ? active_slot.tag : '0;
+    status_word[StatusPendingTagShift+:TagW] = pending_slot.valid ? pending_slot.tag : '0;
+  end
+
+  always_comb begin
+    mal_info_word = '0;
+    mal_info_word[MalInfoIndexShift+:MalInfoIndexW] = mal_index;
+    mal_info_word[MalInfoReasonShift+:MalInfoReasonW] = mal_reason;
+    mal_info_word[MalInfoDroppedShift+:NumDesc] = mal_mask;
+
+    last_tag_word = '0;
+    last_tag_word[LastTagTagShift+:TagW] = last_tag;
+    last_tag_word[LastTagValidShift] = last_tag_valid;
+
+    page_tags_word = '0;
+    for (int p = 0; p < NumPages; p++) begin
+      page_tags_word[TagW*p+:TagW] = page_tag[p];
+    end
+
+    sigma_word = '0;
+    sigma_word[SigmaMantShift+:SlotMantW] = read_cfg.sigma_mant;
+    sigma_word[SigmaExpShift+:SlotExpW] = read_cfg.sigma_exp;
+
+    alpha_word = '0;
+    alpha_word[AlphaMantShift+:SlotMantW] = read_cfg.alpha_mant;
+    alpha_word[AlphaExpShift+:SlotExpW] = read_cfg.alpha_exp;
+  end
+
+  always_comb begin
+    desc_lo_word = '0;
+    desc_lo_word[DescPrbStartShift+:PrbW] = read_desc.w0.prb_start;
+    desc_lo_word[DescPrbCountShift+:PrbW] = read_desc.w0.prb_count;
+    desc_lo_word[DescLayersShift+:DescLayersW] = read_desc.w0.layers;
+    desc_lo_word[DescModeShift+:DescModeW] = read_desc.w0.mode;
+    desc_lo_word[DescListSizeShift+:DescListSizeW] = read_desc.w0.list_size;
+    desc_lo_word[DescDirShift] = read_desc.w0.dir;
+    desc_lo_word[DescValidShift] = read_desc.w0.valid;
+
+    desc_hi_word = '0;
+    for (int k = 0; k < MaxLayers; k++) begin
+      desc_hi_word[DescCodeW*k+:DescCodeW] = read_desc.layer_code[k];
+    end
+  end
+
+  always_comb begin
     read_data = '0;
     if (desc_addr) begin
-      read_data = desc_high ? read_desc.layer_code : read_desc.w0;
+      read_data = desc_high ? desc_hi_word : desc_lo_word;
     end
     case (paddr)
       AddrId: read_data = IdValue;
@@ -227,21 +286,21 @@ module ilm_regs
       AddrIrqEnable: read_data = ApbDataW'(irq_enable);
       AddrDeadline: read_data = ApbDataW'(deadline);
       AddrIdleTimeout: read_data = ApbDataW'(idle_timeout);
-      AddrMalInfo: read_data = {mal_mask, 8'd0, mal_reason, mal_index};
+      AddrMalInfo: read_data = mal_info_word;
       AddrLateTag: read_data = ApbDataW'(late_tag);
-      AddrLastTag: read_data = ApbDataW'({last_tag_valid, last_tag});
+      AddrLastTag: read_data = last_tag_word;
       AddrFramingInfo: read_data = ApbDataW'(framing_cause);
       AddrSfaSat: read_data = sfa_sat;
       AddrLlrClip: read_data = llr_clip;
       AddrTxClip: read_data = tx_clip;
       AddrWeightSat: read_data = weight_sat;
-      AddrPageTags: read_data = ApbDataW'(page_tag);
+      AddrPageTags: read_data = page_tags_word;
       AddrDetectSat: read_data = detect_sat;
       AddrNextTag: read_data = ApbDataW'(next_tag);
       AddrSymbolMap: read_data = ApbDataW'(read_cfg.symbol_map);
       AddrGroupSize: read_data = ApbDataW'(read_cfg.group_code);
-      AddrSigma: read_data = ApbDataW'({read_cfg.sigma_exp, read_cfg.sigma_mant});
-      AddrAlpha: read_data = ApbDataW'({read_cfg.alpha_exp, read_cfg.alpha_mant});
+      AddrSigma: read_data = sigma_word;
+      AddrAlpha: read_data = alpha_word;
       AddrLlrScale: read_data = ApbDataW'(read_cfg.llr_scale);
       AddrDlScale: read_data = ApbDataW'(read_cfg.dl_scale);
       AddrPowerLimit: read_data = ApbDataW'(read_cfg.power_limit);
@@ -259,9 +318,17 @@ module ilm_regs
   always_comb begin
     write_desc = read_desc;
     if (desc_high) begin
-      write_desc.layer_code = pwdata;
+      for (int k = 0; k < MaxLayers; k++) begin
+        write_desc.layer_code[k] = pwdata[DescCodeW*k+:DescCodeW];
+      end
     end else begin
-      write_desc.w0 = pwdata;
+      write_desc.w0.prb_start = pwdata[DescPrbStartShift+:PrbW];
+      write_desc.w0.prb_count = pwdata[DescPrbCountShift+:PrbW];
+      write_desc.w0.layers = pwdata[DescLayersShift+:DescLayersW];
+      write_desc.w0.mode = pwdata[DescModeShift+:DescModeW];
+      write_desc.w0.list_size = pwdata[DescListSizeShift+:DescListSizeW];
+      write_desc.w0.dir = pwdata[DescDirShift];
+      write_desc.w0.valid = pwdata[DescValidShift];
       write_desc.w0.rsvd = '0;
     end
   end
@@ -269,13 +336,19 @@ module ilm_regs
   always_comb begin
     write_cfg = read_cfg;
     case (paddr)
-      AddrSymbolMap: write_cfg.symbol_map = pwdata[2*NumSymbols-1:0];
-      AddrGroupSize: write_cfg.group_code = pwdata[1:0];
-      AddrSigma: {write_cfg.sigma_exp, write_cfg.sigma_mant} = pwdata[21:0];
-      AddrAlpha: {write_cfg.alpha_exp, write_cfg.alpha_mant} = pwdata[21:0];
-      AddrLlrScale: write_cfg.llr_scale = pwdata[11:0];
-      AddrDlScale: write_cfg.dl_scale = pwdata[15:0];
-      AddrPowerLimit: write_cfg.power_limit = pwdata[15:0];
+      AddrSymbolMap: write_cfg.symbol_map = pwdata[SymbolKindW*NumSymbols-1:0];
+      AddrGroupSize: write_cfg.group_code = pwdata[GroupSizeW-1:0];
+      AddrSigma: begin
+        write_cfg.sigma_mant = pwdata[SigmaMantShift+:SlotMantW];
+        write_cfg.sigma_exp  = pwdata[SigmaExpShift+:SlotExpW];
+      end
+      AddrAlpha: begin
+        write_cfg.alpha_mant = pwdata[AlphaMantShift+:SlotMantW];
+        write_cfg.alpha_exp  = pwdata[AlphaExpShift+:SlotExpW];
+      end
+      AddrLlrScale: write_cfg.llr_scale = pwdata[LlrScaleW-1:0];
+      AddrDlScale: write_cfg.dl_scale = pwdata[DlScaleW-1:0];
+      AddrPowerLimit: write_cfg.power_limit = pwdata[PowerLimitW-1:0];
       default: ;
     endcase
   end
