@@ -47,7 +47,9 @@ extern "C" {
 
 /* reset values */
 
-#define ILM_ID_VALUE              0x494C4D01u
+#define ILM_ID_VALUE              ((ILM_ID_NAME << ILM_ID_NAME_SHIFT) | \
+                                   (ILM_ID_MAJOR << ILM_ID_MAJOR_SHIFT) | \
+                                   (ILM_ID_MINOR << ILM_ID_MINOR_SHIFT))
 #define ILM_CTRL_RESET            0x00000000u
 #define ILM_STATUS_RESET          0x00000100u
 #define ILM_IRQ_STATUS_RESET      0x00000000u
@@ -71,6 +73,19 @@ extern "C" {
 #define ILM_DESC_RESET            0x00000000u
 
 #define ILM_COUNTER_MAX           0xFFFFFFFFu
+
+/* ID */
+
+#define ILM_ID_MINOR_SHIFT  0
+#define ILM_ID_MINOR_MASK   0x0000000Fu
+#define ILM_ID_MAJOR_SHIFT  4
+#define ILM_ID_MAJOR_MASK   0x000000F0u
+#define ILM_ID_NAME_SHIFT   8
+#define ILM_ID_NAME_MASK    0xFFFFFF00u
+
+#define ILM_ID_NAME   0x494C4Du
+#define ILM_ID_MAJOR  1u
+#define ILM_ID_MINOR  0u
 
 /* CONFIG */
 

@@ -115,6 +115,20 @@ package ilm_pkg;
   localparam int unsigned OmegaW = 32;
 
   // register fields, named as in include/ilm_regs.h
+  localparam int unsigned IdMinorShift = 0;
+  localparam int unsigned IdMinorW = 4;
+  localparam int unsigned IdMajorShift = 4;
+  localparam int unsigned IdMajorW = 4;
+  localparam int unsigned IdNameShift = 8;
+  localparam int unsigned IdNameW = 24;
+  localparam logic [IdNameW-1:0] IdName = "ILM";
+  localparam logic [IdMajorW-1:0] IdMajor = IdMajorW'(1);
+  localparam logic [IdMinorW-1:0] IdMinor = IdMinorW'(0);
+  localparam logic [ApbDataW-1:0] IdValue =
+      ApbDataW'(IdName) << IdNameShift |
+      ApbDataW'(IdMajor) << IdMajorShift |
+      ApbDataW'(IdMinor) << IdMinorShift;
+
   localparam int unsigned ConfigPortsShift = 0;
   localparam int unsigned ConfigPortsW = 8;
   localparam int unsigned ConfigLayersShift = 8;

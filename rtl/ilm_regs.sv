@@ -86,7 +86,6 @@ module ilm_regs
   localparam int unsigned DescIndexW = $clog2(NumDesc);
   localparam int unsigned DescBlockShift = DescIndexShift + DescIndexW;
 
-  localparam logic [ApbDataW-1:0] IdValue = 32'h494C_4D01;
   localparam logic [ApbDataW-1:0] ConfigValue =
       ApbDataW'(ConfigPortsW'(Cfg.ports)) << ConfigPortsShift |
       ApbDataW'(ConfigLayersW'(Cfg.layers)) << ConfigLayersShift |
