@@ -72,6 +72,8 @@ module ilm_formal_bench
       .page_state         (page_state),
       .page_tag           (page_tag),
       .next_tag           (sched_next_tag),
+      .tag_load           (1'b0),
+      .tag_load_value     ('0),
       .deadline           (DeadlineReset),
       .events             (events),
       .pending_slot       (pending_slot),

@@ -20,9 +20,8 @@ module ilm_sched
     output ilm_page_e         [ NumPages-1:0]           page_state,
     output logic              [ NumPages-1:0][TagW-1:0] page_tag,
     output logic              [     TagW-1:0]           next_tag,
-    // a bench without the register block leaves the tag load open
-    input  logic                                        tag_load = 1'b0,
-    input  logic              [     TagW-1:0]           tag_load_value = '0,
+    input  logic                                        tag_load,
+    input  logic              [     TagW-1:0]           tag_load_value,
     input  logic              [DeadlineW-1:0]           deadline,
     output ilm_sched_events_t                           events,
 
