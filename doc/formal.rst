@@ -1,7 +1,7 @@
 Formal proofs of bank handover and job retirement
 ==================================================
 
-The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The estimate walk of ``ilm_io_ce`` is proved to hand jobs to the QR lanes in turn. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route and lane proofs are described after the retirement properties.
+The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The estimate walk of ``ilm_io_ce`` is proved to hand jobs to the QR lanes in turn, and ``ilm_order`` is proved to write jobs to the weight store in the order it took their headers. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route and lane proofs are described after the retirement properties.
 
 Every property is written twice in its wrapper. Under ``FORMAL`` it is a clocked ``assert property`` of one expression, which Yosys reads. Otherwise it is a concurrent assertion with ``disable iff (!rst_n)``, which runs in a Verilator simulation of the same wrapper along with the units' own assertions.
 
@@ -102,10 +102,72 @@ The lane proof (``ilm_formal_lanes``) wraps ``ilm_io_ce`` alone at ``FormalRoute
 
 The proofs of the scheduler and weight store also carry the lemmas of ``ilm_formal_bench`` (``pages``, ``write_page``, ``engine``, ``writes``, ``reads`` and ``tags``). They relate the page states, the commit engine, the write pipeline, the read stream and the slot tags, and they make the properties inductive. They are proved, not assumed.
 
+Write order of the order unit
+-----------------------------
+
+The write-order proof (``ilm_formal_write``) wraps ``ilm_order`` at ``FormalOrderCfg``, which is the layout configuration: 8 ports, 4 layers, three selection and two post-sort engines and a pool of 16 multipliers. The PRB count does not reach ``ilm_order``. The QR port offers any word in any cycle, because the capture state machine takes only the kind of word it expects, and the weight-store port stalls freely.
+
+The write order depends on the capture logic, the job hand-offs between the sections, the turns of the selection and post-sort engines and the output section, not on the values the sections compute. ``write.sby`` therefore keeps that logic and cuts the sections away with Yosys ``cutpoint``, which replaces a signal's driver with a value that is free in every cycle.
+
+.. list-table:: Cut in ``write.sby``
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Part
+     - Cut
+   * - ``ilm_order_inverse``
+     - ``idle``, ``r_release``, ``out_valid``, ``out_header``
+   * - ``ilm_order_correct``
+     - ``in_ready``, ``gram_ready``, ``out_valid``, ``out_header``
+   * - ``ilm_order_select`` (3), ``ilm_order_sort`` (2), ``ilm_order_stage``
+     - ``in_ready``, ``out_valid``, ``out_header``
+   * - ``ilm_order_filter``
+     - ``in_ready``, ``out_valid``, ``out_header``, ``q_release``
+   * - ``ilm_order_gram``, ``ilm_order_pool``, ``ilm_order_weight``, ``ilm_order_mult``, ``ilm_order_cmult``, ``ilm_rsqrt_table``, ``ilm_ram_1r1w``
+     - black boxes, every output free
+   * - ``ilm_order_output``
+     - the data inputs (row exponents and bits, live flags, weights, feedback terms and the filter words read from the RAM)
+
+With their outputs cut, the sections' arithmetic drives nothing that the properties read and drops out of the model. Of the cut sections only the outputs are cut, never the inputs, so the wrapper sees each hand-off exactly as the glue logic does. A free output covers every value and timing the real section could produce, so the proof holds for the real sections provided they keep their contracts. ``q_release`` and ``gram_ready`` only pace the Q-row slots and the Gram results, so they stay free without a contract.
+
+Each cut section is constrained only by a contract over its own ports (``ilm_formal_section``). The contract tracks the job a section holds from its port handshakes alone. A section holds a job from the cycle its input is taken until its output is taken, and the contract keeps the job's sequence number as it was taken.
+
+.. list-table:: Section contract (``ilm_formal_section``)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Property
+     - Rule
+   * - ``ready``
+     - The section is ready for a job (``idle`` for the inverse) only while it holds none.
+   * - ``valid``
+     - The section offers a job only while it holds one, with the sequence number it took. The inverse offers it only after it has released the R rows.
+   * - ``release``
+     - The inverse releases the R rows only while it holds a job, once per job.
+
+``write.sby`` assumes the contracts of the nine section instances, and ``sections.sby`` proves them. The second proof reads the same wrapper with ``ILM_FORMAL_SECTIONS`` defined and cuts every input port of every section instead, so each section runs with free inputs, including its pool and reciprocal square root responses. Its arithmetic stays in the model wherever it steers the control. Two further cuts are sound in the same way. The multipliers, the weight section, the rsqrt table and the RAMs are black boxes, and the pivot search of the post-sort engines (``least_row``) is cut because Yosys reads the search as a logic loop. A free pivot covers every pivot the search could return.
+
+.. list-table:: Write order (``ilm_formal_write``)
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Assertion
+     - Rule
+   * - ``order``
+     - Every word written to the weight store carries the sequence number of the oldest job whose header was taken and whose last word has not been written. The wrapper keeps these numbers in a reference queue of 16, pushed at each header take and popped at each last word.
+   * - ``fifo``, ``output``
+     - Lemmas of the output section. The words in its FIFO belong to the oldest jobs in order, a job's last word leaves the issue pipeline before the next job is taken, and the job being issued is the next one.
+   * - ``sections``, ``sort``, ``select``, ``capture``
+     - Lemmas that place each job held by the filter, the stage, the engines, the correction, the inverse and the capture registers at its position in the reference queue. The engines of each bank hold their jobs in turn from the output turn, and a header is taken only after the inverse has released the R rows of the job before.
+   * - ``states`` (``sections.sby`` only)
+     - Lemma of the contracts. Each section holds a job exactly while its state machine is out of its idle state, in a legal state, with the sequence number it took, and the inverse releases the R rows in its normalization state.
+
+In simulation the wrapper runs the real ``ilm_order``, with every section, the pool and the multipliers. A driver sends whole jobs as ``ilm_qr_out`` does (a header, one R row per layer, then the eight Q rows) with random data and headers folded to legal values (1 to 4 layers, the three modes, list sizes 1 to 8, a permuted layer order). Every contract is checked there as an assertion on the real sections, together with the order properties and the ``states`` lemma.
+
 Assumptions
 -----------
 
-The environments and lane models stand for units that are left out of the proofs. Three of the four rules they rely on are written as concurrent assertions at the end of the unit that produces them, so they run in every top-level test, where the harness builds with ``--assert``. Of these only the lane rule is also proved.
+The environments and lane models stand for units that are left out of the proofs. Three of the four rules they rely on are written as concurrent assertions at the end of the unit that produces them, so they run in every top-level test, where the harness builds with ``--assert``. The lane rule and the order unit's part of the sequence rule are also proved.
 
 .. list-table::
    :header-rows: 1
@@ -122,15 +184,15 @@ The environments and lane models stand for units that are left out of the proofs
      - Not proved. The QR unit test (``make test-qr``) checks in simulation that the lanes and the route release each direction's jobs in sequence order.
    * - Jobs reach the weight store in sequence order from 0, one sequence number per job
      - ``ilm_order_job_sequence`` (jobs leave ``ilm_order`` in the order their headers were taken), ``ilm_order_job_order``, ``ilm_ws_merge_in_order``
-     - Simulation only. Together with ``take_order`` of the route proof these give the order at the store, but ``ilm_order`` and ``ilm_prec`` are far too large for SymbiYosys, and no bounded proof of them was attempted. Held in every test of ``make test-top`` and ``make test-top-ref``.
+     - The ``ilm_order`` part is proved unbounded at 8 ports and 4 layers with the arithmetic sections cut away (``write.sby``, under the section contracts that ``sections.sby`` proves, both k-induction). ``ilm_prec`` and ``ilm_ws_merge`` are not proved and rest on ``ilm_ws_merge_in_order`` in simulation. Together with ``take_order`` of the route proof these give the order at the store. Held in every test of ``make test-top`` and ``make test-top-ref``.
    * - ``active_done`` is high only while no refill is requested and every accepted refill has delivered its last word
      - ``ilm_top_done_drained``
-     - Simulation only, because it spans ``ilm_io``, both coefficient caches and the weight store. Held in every test of ``make test-top`` and ``make test-top-ref``.
+     - Simulation only. The rule holds because each refill is for the next group of the slot's walk, which ``ilm_io`` admits only once both caches hold it, and the last group names no next group. That argument spans the scheduler, the frame walk and admission of ``ilm_io``, both coefficient caches, the combiner and list-detector pipelines, the LLR packer and the weight store, and it has no proof. A bounded check of that path from reset, at 8 ports, 4 layers and 2 PRBs with the register file, the weight engine and the arithmetic cut, took about 50 seconds per step by its 25th step in a trial run that is not kept as a target, while a slot with a single uplink symbol admits 24 vectors at one every 4 cycles, so no useful depth is in reach. Held in every test of ``make test-top`` and ``make test-top-ref``.
 
 Results
 -------
 
-The handover, retirement and route proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
+The handover, retirement, route, write-order and section proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded, and every assumption other than the reset of the first step with the proof that discharges it. A proof with such an assumption and no discharging proof named in its ``.sby`` file fails. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -171,16 +233,30 @@ The handover, retirement and route proofs are unbounded, by k-induction with k =
      - 1 and the walk's own
      - no failure in 4 seeds of 200,000 cycles
      - ``make formal-sim-lanes``
+   * - ``write.sby``
+     - 7, under 19 contract assumptions
+     - proved, unbounded
+     - ``make formal-prove-write``
+   * - ``sections.sby``
+     - 20
+     - proved, unbounded
+     - ``make formal-prove-sections``
+   * - Write-order and section twins in Verilator
+     - 27 and the order unit's own
+     - no failure in 4 seeds of 200,000 cycles
+     - ``make formal-sim-write``
 
-``make formal`` runs all eight. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, and for the lanes, 50 jobs on each lane and 50 walks), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+``make formal`` runs all eleven. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, for the lanes, 50 jobs on each lane and 50 walks, and for the write order, 50 jobs written, 50 detection jobs written and 50 jobs written with four more in the unit), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
 
-One run of ``make formal`` from an empty build folder took 132 CPU-seconds (user and system time, 2 Verilator jobs). The four proofs take about 20 of them, and the four Verilator builds of the twins most of the rest.
+One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). Run one at a time on the same machine, ``write.sby`` took 54 CPU-seconds, ``sections.sby`` 78, the Verilator build of the write-order twins 74 and its four seeds 17, so the write order adds about 225 CPU-seconds to the earlier proofs. Most of each new proof is spent reading the whole of ``ilm_order`` before the cut, and the solver takes under 20 seconds.
 
 Limits
 ------
 
-* The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count. Upstream of the store only ``ilm_qr_route`` and ``ilm_io_ce`` are proved. The order kept by ``ilm_order`` and the drain rule behind ``active_done`` rest on their assertions in simulation (see Assumptions).
+* The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count. Upstream of the store ``ilm_qr_route``, ``ilm_io_ce`` and the write order of ``ilm_order`` are proved. The order kept by ``ilm_prec`` and ``ilm_ws_merge`` and the drain rule behind ``active_done`` rest on their assertions in simulation (see Assumptions).
+* The write-order proof compares the sequence numbers of the words only, at 8 ports and 4 layers. Their count per job, word indices and data are not checked, and the configurations with more ports or layers, whose glue logic is the same code at other widths, are not proved.
+* The section contracts are proved with every section input free, so they hold whatever the pool, the reciprocal square root and the neighbouring sections do. The proofs do not show that a section finishes a job.
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
 * No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached.
-* Yosys defines ``SYNTHESIS``, so the proofs see the RAM wrapper's macro path with the simulation model of ``fakeram7_64x256``, and they do not see the units' own concurrent assertions. The Verilator twins use the flop path and run those assertions.
+* Yosys defines ``SYNTHESIS``, so the proofs see the RAM wrapper's macro path with the simulation model of ``fakeram7_64x256``, and they do not see the units' own concurrent assertions. The Verilator twins use the flop path and run those assertions. The write-order and section proofs make ``ilm_ram_1r1w`` a black box.

@@ -1,8 +1,16 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := handover order route lanes
+FORMAL_PROOFS := handover order route lanes write sections
+# sections.sby proves the contracts that write.sby assumes, and the write simulation runs both
+FORMAL_SIMS := handover order route lanes write
 FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv \
 	rtl/ilm_skid.sv rtl/ilm_qr_route.sv rtl/ilm_fifo.sv rtl/ilm_io_ce.sv
 FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_formal_bench.sv
+FORMAL_ORDER_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_ram_1r1w.sv rtl/ilm_order_mult.sv \
+	rtl/ilm_order_cmult.sv rtl/ilm_order_pool.sv rtl/ilm_order_gram.sv rtl/ilm_order_weight.sv \
+	rtl/ilm_order_inverse.sv rtl/ilm_order_correct.sv rtl/ilm_order_select.sv rtl/ilm_order_sort.sv \
+	rtl/ilm_order_stage.sv rtl/ilm_order_filter.sv rtl/ilm_order_output.sv rtl/ilm_rsqrt_table.sv \
+	rtl/ilm_rsqrt.sv rtl/ilm_order.sv
+FORMAL_ORDER_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_section.sv formal/ilm_formal_write.sv
 FORMAL_SEEDS := 1 2 3 4
 FORMAL_CYCLES := 200000
 
@@ -16,26 +24,36 @@ FORMAL_VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-a
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: formal formal-prove formal-sim
-.PHONY: $(addprefix formal-prove-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_PROOFS))
+.PHONY: $(addprefix formal-prove-,$(FORMAL_PROOFS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
 
 formal: formal-prove formal-sim
 
 formal-prove: $(addprefix formal-prove-,$(FORMAL_PROOFS))
 
-formal-sim: $(addprefix formal-sim-,$(FORMAL_PROOFS))
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
-$(addprefix formal-prove-,$(FORMAL_PROOFS)): formal-prove-%: formal/%.sby formal/ilm_formal_%.sv \
+FORMAL_BENCH_PROOFS := handover order route lanes
+
+$(addprefix formal-prove-,$(FORMAL_BENCH_PROOFS)): formal-prove-%: formal/%.sby formal/ilm_formal_%.sv \
 		$(FORMAL_RTL) $(FORMAL_BENCH) syn/models/fakeram7_64x256.sv
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
+
+formal-prove-write formal-prove-sections: formal-prove-%: formal/%.sby $(FORMAL_ORDER_RTL) \
+		$(FORMAL_ORDER_BENCH) syn/models/fakeregfile_128x64.sv
+	formal/prove.sh $< $(FORMAL_BUILD)/$*
+
+# the files of each simulation, ahead of its wrapper
+FORMAL_SIM_FILES_write := $(FORMAL_ORDER_RTL) formal/ilm_formal_pkg.sv formal/ilm_formal_section.sv
+$(FORMAL_BUILD)/sim/write/Vformal: $(FORMAL_ORDER_RTL) $(FORMAL_ORDER_BENCH)
 
 $(FORMAL_BUILD)/sim/%/Vformal: formal/ilm_formal_%.sv formal/sim_main.cpp $(FORMAL_RTL) $(FORMAL_BENCH)
 	@mkdir -p $(FORMAL_BUILD)/sim/$*
 	$(VERILATOR) $(FORMAL_VERILATOR_FLAGS) -CFLAGS -DILM_FORMAL_PROOF_$* --top-module ilm_formal_$* \
-		$(FORMAL_RTL) $(FORMAL_BENCH) $< \
+		$(or $(FORMAL_SIM_FILES_$*),$(FORMAL_RTL) $(FORMAL_BENCH)) $< \
 		$(abspath formal/sim_main.cpp) --Mdir $(FORMAL_BUILD)/sim/$*/obj -o ../Vformal \
 		>$(FORMAL_BUILD)/sim/$*/build.log 2>&1 || { tail -n 40 $(FORMAL_BUILD)/sim/$*/build.log; exit 1; }
 
-$(addprefix formal-sim-,$(FORMAL_PROOFS)): formal-sim-%: $(FORMAL_BUILD)/sim/%/Vformal
+$(addprefix formal-sim-,$(FORMAL_SIMS)): formal-sim-%: $(FORMAL_BUILD)/sim/%/Vformal
 	@failed=0; for seed in $(FORMAL_SEEDS); do \
 		log=$(FORMAL_BUILD)/sim/$*/seed_$$seed.log; \
 		if $< --seed=$$seed --cycles=$(FORMAL_CYCLES) >$$log 2>&1 && grep -q "^PASS seed $$seed$$" $$log; then \

@@ -113,6 +113,23 @@ package ilm_formal_pkg;
   localparam int unsigned LanesStimW = $bits(ilm_formal_lanes_stim_t);
   localparam int unsigned LanesStimWords = (LanesStimW + 31) / 32;
 
+  // the write-order proof: ilm_order at the smallest size it builds, 8 ports and 4 layers
+
+  localparam ilm_cfg_t FormalOrderCfg = IlmCfgLayout;
+
+  typedef struct packed {
+    logic         offer;
+    logic [1:0]   ready;
+    logic [1:0]   layers;
+    logic [1:0]   mode;
+    logic [2:0]   list_size;
+    logic [1:0]   perm;
+    ilm_qr_word_t word;
+  } ilm_formal_write_stim_t;
+
+  localparam int unsigned WriteStimW = $bits(ilm_formal_write_stim_t);
+  localparam int unsigned WriteStimWords = (WriteStimW + 31) / 32;
+
   typedef struct packed {
     logic [15:0] commits;
     logic [15:0] swaps;

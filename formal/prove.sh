@@ -32,6 +32,20 @@ elif [ "$mode" = prove ]; then
 else
   reach="bounded to depth $depth only"
 fi
+
+# any assumption beyond the reset of the first step must name the proof that discharges it
+source=$(awk '/^# assumptions are proved by / { print $NF }' "$sby_file")
+assumed=$(grep 'cell \$assume' "$work/run/model/design_prep.il" | sed 's/.*\\//' | grep -v '^_witness_' | sort)
+if [ -n "$assumed" ] && [ -z "$source" ]; then
+  echo "FAIL $proof: assumptions that no proof discharges"
+  echo "$assumed" | sed 's/^/  /'
+  exit 1
+fi
+
 echo "PASS $proof: $asserts assertions proved, $reach ($engine)"
 grep 'cell \$assert' "$work/run/model/design_prep.il" | sed 's/.*\\//' | sort |
   while read -r name; do echo "  $name: proved, $reach ($engine)"; done
+
+if [ -n "$assumed" ]; then
+  echo "$assumed" | while read -r name; do echo "  $name: assumed, proved by $source"; done
+fi

@@ -20,11 +20,14 @@ constexpr uint64_t kMinSwaps = 50;
 constexpr uint64_t kMinRetires = 50;
 constexpr uint64_t kMinReads = 50;
 
-// the route and lane proofs count their own events in the same four fields
+// the route, lane and write proofs count their own events in the same four fields
 #if defined(ILM_FORMAL_PROOF_route)
 constexpr const char* kNames[4] = {"jobs", "slots", "uplink jobs", "downlink jobs"};
 #elif defined(ILM_FORMAL_PROOF_lanes)
 constexpr const char* kNames[4] = {"jobs", "lane 0 jobs", "lane 1 jobs", "walks"};
+#elif defined(ILM_FORMAL_PROOF_write)
+constexpr const char* kNames[4] = {"headers", "jobs written", "detection jobs written",
+                                   "jobs written with four behind"};
 #else
 constexpr const char* kNames[4] = {"commits", "swaps", "retires", "reads"};
 #endif
