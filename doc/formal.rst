@@ -145,7 +145,7 @@ Each cut section is constrained only by a contract over its own ports (``ilm_for
    * - ``release``
      - The inverse releases the R rows only while it holds a job, once per job.
 
-``write.sby`` assumes the contracts of the nine section instances, and ``sections.sby`` proves them. The second proof reads the same wrapper with ``ILM_FORMAL_SECTIONS`` defined and cuts every input port of every section instead, so each section runs with free inputs, including its pool and reciprocal square root responses. Its arithmetic stays in the model wherever it steers the control. Two further cuts are sound in the same way. The multipliers, the weight section, the rsqrt table and the RAMs are black boxes, and the pivot search of the post-sort engines (``least_row``) is cut because Yosys reads the search as a logic loop. A free pivot covers every pivot the search could return.
+``write.sby`` assumes the contracts of the nine section instances, and ``sections.sby`` proves them. Both proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The second proof reads the same wrapper with ``ILM_FORMAL_SECTIONS`` defined and cuts every input port of every section instead, so each section runs with free inputs, including its pool and reciprocal square root responses. Its arithmetic stays in the model wherever it steers the control. Two further cuts are sound in the same way. The multipliers, the weight section, the rsqrt table and the RAMs are black boxes, and the pivot search of the post-sort engines (``least_row``) is cut because Yosys reads the search as a logic loop. A free pivot covers every pivot the search could return.
 
 .. list-table:: Write order (``ilm_formal_write``)
    :header-rows: 1
@@ -187,7 +187,7 @@ The environments and lane models stand for units that are left out of the proofs
      - The ``ilm_order`` part is proved unbounded at 8 ports and 4 layers with the arithmetic sections cut away (``write.sby``, under the section contracts that ``sections.sby`` proves, both k-induction). ``ilm_prec`` and ``ilm_ws_merge`` are not proved and rest on ``ilm_ws_merge_in_order`` in simulation. Together with ``take_order`` of the route proof these give the order at the store. Held in every test of ``make test-top`` and ``make test-top-ref``.
    * - ``active_done`` is high only while no refill is requested and every accepted refill has delivered its last word
      - ``ilm_top_done_drained``
-     - Simulation only. The rule holds because each refill is for the next group of the slot's walk, which ``ilm_io`` admits only once both caches hold it, and the last group names no next group. That argument spans the scheduler, the frame walk and admission of ``ilm_io``, both coefficient caches, the combiner and list-detector pipelines, the LLR packer and the weight store, and it has no proof. A bounded check of that path from reset, at 8 ports, 4 layers and 2 PRBs with the register file, the weight engine and the arithmetic cut, took about 50 seconds per step by its 25th step in a trial run that is not kept as a target, while a slot with a single uplink symbol admits 24 vectors at one every 4 cycles, so no useful depth is in reach. Held in every test of ``make test-top`` and ``make test-top-ref``.
+     - Simulation only. The rule is expected to hold because each refill fetches either the slot's first group, prefetched at its start, or the next group named by a vector that opens a group, ``ilm_io`` admits the first vector of a group only once both caches hold it, and the last group names no next group. That argument spans the scheduler, the frame walk and admission of ``ilm_io``, both coefficient caches, the combiner and list-detector pipelines, the LLR packer and the weight store, and it has no proof. A bounded check of that path from reset, at 8 ports, 4 layers and 2 PRBs with the register file, the weight engine and the arithmetic cut, took about 50 seconds per step by its 25th step in a trial run that is not kept as a target, while a slot with a single uplink symbol admits 24 vectors at one every 4 cycles, so no useful depth is in reach. Held in every test of ``make test-top`` and ``make test-top-ref``.
 
 Results
 -------
