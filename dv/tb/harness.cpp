@@ -38,6 +38,15 @@ std::string hex(uint64_t value) {
   return text;
 }
 
+// splitmix64 of the test seed, folded into Verilator's seed range, where 0 would mean a new seed
+int initial_seed(uint64_t seed) {
+  uint64_t mixed = seed + 0x9e3779b97f4a7c15ull;
+  mixed = (mixed ^ (mixed >> 30)) * 0xbf58476d1ce4e5b9ull;
+  mixed = (mixed ^ (mixed >> 27)) * 0x94d049bb133111ebull;
+  mixed ^= mixed >> 31;
+  return int(mixed % uint64_t(INT_MAX)) + 1;
+}
+
 bool is_commit(uint32_t address, uint32_t data, bool write, uint8_t strobe) {
   return write && address == ILM_REG_CTRL && strobe == 0xf && (data & ILM_CTRL_COMMIT);
 }
@@ -57,8 +66,9 @@ Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
   context_ = std::make_unique<VerilatedContext>();
   context_->fatalOnError(false);
 
-  // Initial flop values are random and differ from run to run unless +verilator+seed+N is given.
-  // The seed is printed so that a run can be replayed.
+  // Initial flop values are random, from a seed derived from the test seed unless
+  // +verilator+seed+N is given. Both seeds are set before the model is constructed, because its
+  // constructor draws every initial value.
   context_->randReset(2);
   bool seed_given = false;
   if (argc > 0) {
@@ -66,12 +76,9 @@ Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
     for (int i = 1; i < argc; ++i)
       if (std::strncmp(argv[i], "+verilator+seed+", 16) == 0) seed_given = true;
   }
-  if (!seed_given) {
-    std::random_device device;
-    context_->randSeed(std::uniform_int_distribution<int>(1, INT_MAX)(device));
-  }
-  std::printf("initial flop values: +verilator+seed+%d +verilator+rand+reset+%d\n", context_->randSeed(),
-              context_->randReset());
+  if (!seed_given) context_->randSeed(initial_seed(seed));
+  std::printf("initial flop values: +verilator+seed+%d +verilator+rand+reset+%d (%s)\n", context_->randSeed(),
+              context_->randReset(), seed_given ? "from the command line" : "from +seed");
   context_->assertOn(false);
   ilm::set_cover_hook(cover_hit);
   top_ = std::make_unique<Vilm_top>(context_.get(), "ilm_top");

@@ -1,5 +1,7 @@
 #!/usr/bin/env bash
 # run_tests.sh BINARY CASES LOGDIR TARGET
+# A case line is a test, its seed and optionally an initial flop seed. A case with an initial seed
+# is reported as TEST@INITIAL, which is also its name in the known-issues file.
 set -u
 
 binary=$1
@@ -19,33 +21,40 @@ if [ -n "$cover" ]; then
 fi
 
 run_one() {
-  local name=$1 seed=$2 log="$logs/$1.log" status line counts=()
-  [ -z "$cover" ] || counts=("ILM_COVERAGE_DAT=$cover/dat/$target/$name.dat" "ILM_COVER_FILE=$cover/points/$target/$name.txt")
-  timeout "$limit" env "${counts[@]}" "$binary" "+test=$name" "+seed=$seed" "+target=$target" >"$log" 2>&1
+  local name=$1 seed=$2 init=$3 label=$1 status line counts=() initial=()
+  if [ -n "$init" ]; then
+    label=$name@$init
+    initial=("+verilator+seed+$init" "+verilator+rand+reset+2")
+  fi
+  local log="$logs/$label.log"
+  [ -z "$cover" ] || counts=("ILM_COVERAGE_DAT=$cover/dat/$target/$label.dat" "ILM_COVER_FILE=$cover/points/$target/$label.txt")
+  timeout "$limit" env "${counts[@]}" "$binary" "+test=$name" "+seed=$seed" "+target=$target" "${initial[@]}" \
+    >"$log" 2>&1
   status=$?
   line=$(grep -E "^(PASS|FAIL) $name" "$log" | tail -n 1)
+  [ -z "$line" ] || [ "$label" = "$name" ] || line="${line%%" $name"*} $label${line#*" $name"}"
   if [ -z "$line" ]; then
     if [ "$status" -eq 124 ]; then
-      line="FAIL $name: wall-clock limit of $limit s reached"
+      line="FAIL $label: wall-clock limit of $limit s reached"
     else
-      line="FAIL $name: exited with status $status and no result (see $log)"
+      line="FAIL $label: exited with status $status and no result (see $log)"
     fi
   elif [ "$status" -ne 0 ] && [ "${line#PASS}" != "$line" ]; then
-    line="FAIL $name: exited with status $status after PASS (see $log)"
-  elif [ -n "$cover" ] && [ "${line#PASS}" != "$line" ] && [ ! -s "$cover/dat/$target/$name.dat" ]; then
-    line="FAIL $name: no coverage counts written"
+    line="FAIL $label: exited with status $status after PASS (see $log)"
+  elif [ -n "$cover" ] && [ "${line#PASS}" != "$line" ] && [ ! -s "$cover/dat/$target/$label.dat" ]; then
+    line="FAIL $label: no coverage counts written"
   elif grep -q "RTL assertion failed" <<<"$line"; then
     line="$line: $(grep -m 1 -o 'Assertion failed in [^:]*' "$log")"
   fi
-  { grep -E "^figure " "$log" | sed "s/^figure /  $name: /"; echo "$line"; } >"$logs/$name.result"
+  { grep -E "^figure " "$log" | sed "s/^figure /  $label: /"; echo "$line"; } >"$logs/$label.result"
 }
 
 names=()
-while read -r name seed rest; do
+while read -r name seed init rest; do
   case "$name" in ''|'#'*) continue ;; esac
-  names+=("$name")
+  names+=("$name${init:+@$init}")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  run_one "$name" "$seed" &
+  run_one "$name" "$seed" "$init" &
 done <"$cases"
 wait
 
