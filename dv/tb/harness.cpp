@@ -277,6 +277,16 @@ void Harness::tick() {
     fail(std::string(reset_asserted_ ? "in reset:" : "in the two cycles after reset:") + names +
          " high");
   }
+
+  // the stream readies are registered, so none can rise in the cycle where pready first can
+  const bool first_served = !reset_asserted_ && cycle_ >= kSettleCycles && cycle_ == released_at_ + 2;
+  if (first_served && (ce_ready || rx_ready || dl_ready)) {
+    std::string names;
+    if (ce_ready) names += " s_axis_ce_tready";
+    if (rx_ready) names += " s_axis_rx_tready";
+    if (dl_ready) names += " s_axis_dl_tready";
+    fail("in the first cycle after the two quiet cycles:" + names + " high");
+  }
   if (irq_enable_ == 0 && irq_ && cycle_ > irq_enable_written_ + 2)
     fail("irq high while IRQ_ENABLE is zero");
 
