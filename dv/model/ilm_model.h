@@ -16,6 +16,7 @@ struct Config {
   int layers;
   int prbs;
   int ues;
+  int qr_lanes;
 };
 
 Config cfg_ref();

@@ -7,8 +7,8 @@
 
 namespace ilm {
 
-Config cfg_ref() { return Config{32, 8, 273, 16}; }
-Config cfg_impl() { return Config{8, 4, 24, 16}; }
+Config cfg_ref() { return Config{32, 8, 273, 16, 2}; }
+Config cfg_impl() { return Config{8, 4, 24, 16, 2}; }
 
 int mod_bits(int mod_code) {
   switch (mod_code) {

@@ -812,7 +812,8 @@ void Traffic::start_read() {
       break;
     case 1:
       read_address_ = ILM_REG_CONFIG;
-      read_expected_ = ilm_config(uint32_t(cfg.ports), uint32_t(cfg.layers), uint32_t(cfg.prbs), uint32_t(cfg.ues), 2);
+      read_expected_ = ilm_config(uint32_t(cfg.ports), uint32_t(cfg.layers), uint32_t(cfg.prbs), uint32_t(cfg.ues),
+                              uint32_t(cfg.qr_lanes));
       break;
     case 2:
       read_address_ = ILM_REG_CTRL;

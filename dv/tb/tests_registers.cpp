@@ -18,7 +18,7 @@ std::vector<RegisterValue> reset_values(Harness& h) {
   const ilm::Config& cfg = h.config();
   return {
       {ILM_REG_ID, ILM_ID_VALUE, "ID"},
-      {ILM_REG_CONFIG, ilm_config(cfg.ports, cfg.layers, cfg.prbs, cfg.ues, 2), "CONFIG"},
+      {ILM_REG_CONFIG, ilm_config(cfg.ports, cfg.layers, cfg.prbs, cfg.ues, cfg.qr_lanes), "CONFIG"},
       {ILM_REG_CTRL, 0, "CTRL"},
       {ILM_REG_STATUS, ILM_STATUS_RESET, "STATUS"},
       {ILM_REG_IRQ_STATUS, 0, "IRQ_STATUS"},
@@ -617,4 +617,173 @@ ILM_TEST(late_job) {
   expect_slot_bits(h, third);
   h.finish();
   h.expect_irq(0, "after the third slot");
+}
+
+namespace {
+
+// offsets and reset values as doc/interface.rst lists them, beside the header's definitions
+struct MapEntry {
+  std::string name;
+  uint32_t document_address;
+  uint32_t document_reset;
+  uint32_t header_address;
+  uint32_t header_reset;
+};
+
+std::vector<MapEntry> page_map() {
+  std::vector<MapEntry> map = {
+      {"SYMBOL_MAP", 0x080, 0, ILM_REG_SYMBOL_MAP, ILM_SYMBOL_MAP_RESET},
+      {"GROUP_SIZE", 0x084, 0, ILM_REG_GROUP_SIZE, ILM_GROUP_SIZE_RESET},
+      {"SIGMA", 0x088, 0, ILM_REG_SIGMA, ILM_SIGMA_RESET},
+      {"ALPHA", 0x08C, 0, ILM_REG_ALPHA, ILM_ALPHA_RESET},
+      {"LLR_SCALE", 0x090, 256, ILM_REG_LLR_SCALE, ILM_LLR_SCALE_RESET},
+      {"DL_SCALE", 0x094, 32768, ILM_REG_DL_SCALE, ILM_DL_SCALE_RESET},
+      {"POWER_LIMIT", 0x098, 65535, ILM_REG_POWER_LIMIT, ILM_POWER_LIMIT_RESET},
+  };
+  for (uint32_t n = 0; n < 16; ++n) {
+    const std::string index = "[" + std::to_string(n) + "]";
+    map.push_back({"DESC_LO" + index, 0x100 + 8 * n, 0, ILM_REG_DESC_LO(n), ILM_DESC_LO_RESET});
+    map.push_back({"DESC_HI" + index, 0x104 + 8 * n, 0, ILM_REG_DESC_HI(n), ILM_DESC_HI_RESET});
+  }
+  return map;
+}
+
+std::vector<MapEntry> register_map(Harness& h) {
+  const ilm::Config& cfg = h.config();
+  const ilm::Config ref = ilm::cfg_ref();
+  const bool reference = cfg.ports == ref.ports && cfg.layers == ref.layers && cfg.prbs == ref.prbs;
+  const uint32_t config_document = reference ? 0x0A111820u : 0x0A018408u;
+  const uint32_t config_header = ilm_config(uint32_t(cfg.ports), uint32_t(cfg.layers), uint32_t(cfg.prbs),
+                                            uint32_t(cfg.ues), uint32_t(cfg.qr_lanes));
+  std::vector<MapEntry> map = {
+      {"ID", 0x000, 0x494C4D10u, ILM_REG_ID, ILM_ID_VALUE},
+      {"CONFIG", 0x004, config_document, ILM_REG_CONFIG, config_header},
+      {"CTRL", 0x008, 0, ILM_REG_CTRL, ILM_CTRL_RESET},
+      {"STATUS", 0x00C, 0x00000100u, ILM_REG_STATUS, ILM_STATUS_RESET},
+      {"IRQ_STATUS", 0x010, 0, ILM_REG_IRQ_STATUS, ILM_IRQ_STATUS_RESET},
+      {"IRQ_ENABLE", 0x014, 0, ILM_REG_IRQ_ENABLE, ILM_IRQ_ENABLE_RESET},
+      {"DEADLINE", 0x018, 64000, ILM_REG_DEADLINE, ILM_DEADLINE_RESET},
+      {"IDLE_TIMEOUT", 0x01C, 368640, ILM_REG_IDLE_TIMEOUT, ILM_IDLE_TIMEOUT_RESET},
+      {"MAL_INFO", 0x020, 0, ILM_REG_MAL_INFO, ILM_MAL_INFO_RESET},
+      {"LATE_TAG", 0x024, 0, ILM_REG_LATE_TAG, ILM_LATE_TAG_RESET},
+      {"LAST_TAG", 0x028, 0, ILM_REG_LAST_TAG, ILM_LAST_TAG_RESET},
+      {"FRAMING_INFO", 0x02C, 0, ILM_REG_FRAMING_INFO, ILM_FRAMING_INFO_RESET},
+      {"SFA_SAT", 0x030, 0, ILM_REG_SFA_SAT, ILM_SFA_SAT_RESET},
+      {"LLR_CLIP", 0x034, 0, ILM_REG_LLR_CLIP, ILM_LLR_CLIP_RESET},
+      {"TX_CLIP", 0x038, 0, ILM_REG_TX_CLIP, ILM_TX_CLIP_RESET},
+      {"WEIGHT_SAT", 0x03C, 0, ILM_REG_WEIGHT_SAT, ILM_WEIGHT_SAT_RESET},
+      {"PAGE_TAGS", 0x040, 0, ILM_REG_PAGE_TAGS, ILM_PAGE_TAGS_RESET},
+      {"DETECT_SAT", 0x044, 0, ILM_REG_DETECT_SAT, ILM_DETECT_SAT_RESET},
+      {"NEXT_TAG", 0x048, 0, ILM_REG_NEXT_TAG, ILM_NEXT_TAG_RESET},
+  };
+  for (const MapEntry& reg : page_map()) map.push_back(reg);
+  return map;
+}
+
+void expect_header_matches(Harness& h, const std::vector<MapEntry>& map) {
+  for (const MapEntry& reg : map) {
+    char text[160];
+    if (reg.header_address != reg.document_address) {
+      std::snprintf(text, sizeof text, "ilm_regs.h places %s at 0x%03x, the register map at 0x%03x", reg.name.c_str(),
+                    reg.header_address, reg.document_address);
+      h.fail(text);
+    }
+    if (reg.header_reset != reg.document_reset) {
+      std::snprintf(text, sizeof text, "ilm_regs.h resets %s to 0x%08x, the register map to 0x%08x", reg.name.c_str(),
+                    reg.header_reset, reg.document_reset);
+      h.fail(text);
+    }
+  }
+}
+
+void expect_map_reset(Harness& h, const std::vector<MapEntry>& map, const std::string& when) {
+  for (const MapEntry& reg : map) h.expect_register(reg.document_address, reg.document_reset, when + " " + reg.name);
+}
+
+// values other than the reset value in every field of the write page, legal for a commit
+void fill_page(Harness& h, uint32_t symbol_map, uint32_t group, uint32_t salt) {
+  h.write(ILM_REG_SYMBOL_MAP, symbol_map);
+  h.write(ILM_REG_GROUP_SIZE, group);
+  h.write(ILM_REG_SIGMA, ilm_sigma(0x1234 + salt, -3));
+  h.write(ILM_REG_ALPHA, ilm_sigma(0x4321 + salt, 5));
+  h.write(ILM_REG_LLR_SCALE, 100 + salt);
+  h.write(ILM_REG_DL_SCALE, 1000 + salt);
+  h.write(ILM_REG_POWER_LIMIT, 4000 + salt);
+  for (uint32_t n = 0; n < ILM_NUM_DESC; ++n) {
+    const uint32_t pattern = 0x9e3779b9u * (n + 1 + 16 * salt);
+    h.write(ILM_REG_DESC_LO(n), (pattern & ILM_DESC_LO_MASK & ~ILM_DESC_VALID) | 1u);
+    h.write(ILM_REG_DESC_HI(n), pattern | 1u);
+  }
+}
+
+void expect_not_reset(Harness& h, const MapEntry& reg, const std::string& when) {
+  if (h.read(reg.document_address) == reg.document_reset)
+    h.fail("test error: " + reg.name + " at its reset value " + when);
+}
+
+}  // namespace
+
+// Every register of the map reads its reset value after the first reset, from random flops, and
+// again after a second reset that lands with every page committed and most registers moved.
+ILM_TEST(register_reset_values) {
+  const std::vector<MapEntry> map = register_map(h);
+  expect_header_matches(h, map);
+  if (ILM_REG_PAGE_FIRST != 0x080 || ILM_REG_PAGE_LAST != 0x17C)
+    h.fail("ilm_regs.h page register range differs from 0x080 to 0x17C");
+  expect_map_reset(h, map, "after the first reset:");
+
+  // LLR_CLIP from a slot at the largest LLR scale, which then stays active on page 0
+  enable_interrupts(h);
+  const int n = h.config().prbs;
+  SlotSpec clipped = small_slot(3, 0, n, 2, ILM_MOD_QAM64);
+  clipped.llr_scale = 4095;
+  clipped.max_ber = 0.2;
+  start_slot(h, clipped);
+  h.drain(400000);
+  h.check_counters();
+
+  // pages 1 and 2 committed with every field moved, descriptor 1 dropped for LAYERS
+  h.write(ILM_REG_IDLE_TIMEOUT, 4321);
+  h.write(ILM_REG_NEXT_TAG, 0x5a);
+  fill_page(h, uplink_map(0, 2), ILM_GROUP_SIZE_2, 0);
+  h.write(ILM_REG_DESC_LO(0), ilm_desc_lo(0, uint32_t(n), 1, ILM_MODE_LMMSE, 1, ILM_DIR_UL, 1));
+  h.write(ILM_REG_DESC_HI(0), ilm_desc_hi_uniform(ILM_MOD_QPSK, 1));
+  h.write(ILM_REG_DESC_LO(1), ilm_desc_lo(0, uint32_t(n), 0, ILM_MODE_LMMSE, 1, ILM_DIR_UL, 1));
+  for (const MapEntry& reg : page_map()) expect_not_reset(h, reg, "on page 1");
+  const ilm::CommitResult pending = h.commit();
+  if (pending.status != ilm::kCommitOk || pending.tag != 0x5a || pending.first_reason != ilm::kMalLayers)
+    h.fail("model: page 1 is not committed as tag 0x5a with descriptor 1 dropped for LAYERS");
+  fill_page(h, 1u << ILM_SYMBOL_MAP_SHIFT(0), ILM_GROUP_SIZE_4, 1);
+  for (const MapEntry& reg : page_map()) expect_not_reset(h, reg, "on page 2");
+  if (h.commit().status != ilm::kCommitOk) h.fail("model refuses page 2");
+
+  // FRAMING from a stale block, LATE_JOB from the first block of the pending slot
+  h.write(ILM_REG_DEADLINE, 16);
+  push_block(h, raw_block(h, 0, ILM_DIR_UL, pending.tag - 1, 1));
+  push_block(h, raw_block(h, 0, ILM_DIR_UL, pending.tag, 1));
+  h.wait_until([&] { return h.ce.idle(); }, 2000, "the two estimate blocks");
+  h.run(400);
+  for (const MapEntry& reg : map) {
+    const uint32_t address = reg.document_address;
+    const bool moved = address != ILM_REG_ID && address != ILM_REG_CONFIG && address != ILM_REG_CTRL &&
+                       (address < ILM_REG_SFA_SAT || address > ILM_REG_WEIGHT_SAT || address == ILM_REG_LLR_CLIP) &&
+                       address != ILM_REG_DETECT_SAT && address < ILM_REG_PAGE_FIRST;
+    if (moved) expect_not_reset(h, reg, "before the second reset");
+  }
+
+  // every map register back at reset, then pages 1 and 2 as each becomes the write page
+  h.reset(5);
+  expect_map_reset(h, map, "after the second reset:");
+  for (int page = 1; page < int(ILM_NUM_PAGES); ++page) {
+    if (h.commit().status != ilm::kCommitOk) h.fail("model refuses an empty page");
+    const ilm::Status status = h.model().status();
+    if (!status.write_page_valid || status.write_page != page)
+      h.fail("model: write page " + std::to_string(status.write_page) + " after an empty commit, expected " +
+             std::to_string(page));
+    const uint32_t seen = h.read(ILM_REG_STATUS);
+    if (!(seen & ILM_STATUS_WRITE_PAGE_VALID) ||
+        (seen & ILM_STATUS_WRITE_PAGE_MASK) >> ILM_STATUS_WRITE_PAGE_SHIFT != uint32_t(page))
+      h.fail("STATUS does not show page " + std::to_string(page) + " as the write page");
+    expect_map_reset(h, page_map(), "page " + std::to_string(page) + " after the second reset:");
+  }
 }
