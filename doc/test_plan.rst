@@ -202,12 +202,16 @@ The block has one clock domain and one reset, so every reset test resets the who
      - An APB write whose setup phase falls in that cycle. The next slot's estimate blocks and a stale data beat are offered from the release, and the tests log the cycle of each port's first transfer.
      - ``reset_ports_*``, ``reset_apb_access_phase``, ``dl_first_cycle_after_reset``, ``reset_traffic``, ``pages_and_commit``
 
-The interface specification states that an access offered in the first cycle is served normally but not that the stream ports take it in that cycle, so the tests check the outcome of the first transfers (the framing cause, the tags and the slot's data) and not their cycle. The estimate port takes its first beat only after a slot is committed, as the specification states. ``reset_apb_access_phase`` puts the access phase of the first APB read, write or COMMIT in that cycle, with its setup phase in the last quiet cycle.
+The interface specification serves every APB access from the first cycle after the quiet cycles. The ``tready`` of ``s_axis_rx`` and ``s_axis_dl`` is registered and can first be high one cycle later, and that of ``s_axis_ce`` stays low until a committed slot is PENDING. The harness fails a test in which any of the three is high in the first cycle after the quiet cycles. The specification gives no later cycle in which a stream port must take its first beat, so the tests check the outcome of the first transfers (the framing cause, the tags and the slot's data) and log their cycle without checking it. ``reset_apb_access_phase`` puts the access phase of the first APB read, write or COMMIT in the first cycle after the quiet cycles, with its setup phase in the last quiet cycle.
+
+``register_reset_values`` reads every register of the register map in the interface specification after the first reset, from random flops, and compares it with the map's reset value. It reads them again after a second reset that falls with all three pages committed and with STATUS, the interrupt registers, DEADLINE, IDLE_TIMEOUT, MAL_INFO, the tag registers, FRAMING_INFO and LLR_CLIP away from their reset values, and then reads the page registers of pages 1 and 2 as each becomes the write page. It also fails if an address or reset value in ``include/ilm_regs.h`` differs from the map.
 
 Initial state
 -------------
 
-The top-level builds start every flop from a random value (``--x-initial unique``). Each run draws a new seed for these values unless ``+verilator+seed+N`` is given, and prints it on its first line as ``+verilator+seed+N +verilator+rand+reset+2``, so a failing run can be replayed with those two arguments. The stimulus still comes from the fixed seed of the case list. ``make test-top-init`` runs the cases of ``dv/tests/cases/top_init.txt`` from the initial seeds 1, 2 and 3 and requires every run to pass with the same output digest, a hash of the cycle and payload of every ``m_axis_llr`` and ``m_axis_tx`` transfer and of every APB read. Equal digests show that these tests behave the same, cycle for cycle, from three different initial states.
+The top-level builds start every flop from a random value (``--x-initial unique``). The seed of these values is derived from the test seed of the case line (splitmix64, folded into 1 to 2^31-1), so the same command repeats a run exactly, initial state included. A run prints the seed on its first line as ``+verilator+seed+N +verilator+rand+reset+2``, and ``+verilator+seed+N`` given on the command line replaces the derived seed (``+verilator+seed+0`` has Verilator draw a new one, which the line shows). A case line may name an initial seed in a third column, and the case is then reported, and listed in ``dv/tests/known_issues.txt``, as ``TEST@N``. ``make test-top-init`` runs the cases of ``dv/tests/cases/top_init.txt`` from the initial seeds 1, 2 and 3 and requires every run to pass with the same output digest, a hash of the cycle and payload of every ``m_axis_llr`` and ``m_axis_tx`` transfer and of every APB read. Equal digests show that these tests behave the same, cycle for cycle, from three different initial states.
+
+``make test-top-sweep``, which ``make test`` does not run, runs every case of ``dv/tests/cases/top_impl.txt`` that names no initial seed of its own from other initial seeds (``SWEEP_SEEDS``, or ``SWEEP_COUNT`` seeds drawn at random, three by default) and prints for each failing run the command and the case line that repeat it. One run with ``SWEEP_COUNT=2`` drew the initial seeds 1435996269 and 988028451 and passed all 166 runs of the 83 cases in 304 CPU-seconds.
 
 Cover points
 ------------
@@ -235,13 +239,13 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
      - ``full_scale``, ``detect_corners``, ``dl_counters``, ``dl_full_scale``, ``detect_modes``
    * - ``mode_lmmse_layers_1`` to ``mode_lmmse_layers_8``, the same for ``df`` and ``chase``, ``mode_lmmse_qpsk`` to ``mode_lmmse_256qam`` and the same for ``df`` and ``chase``, ``chase_list_one``, ``chase_list_two_to_four``, ``chase_list_five_to_seven``, ``chase_list_eight``
      - The model detects the first vector of an allocation group that is not erased, in that mode with that layer count, modulation or list size. Layer counts 5 to 8 exist only at the reference configuration.
-     - ``detect_modes``, ``detect_weight_order``, ``list_one_equals_df``, and ``ref_mode_layers`` (``make test-top-ref``, not run) for five to eight layers
+     - ``detect_modes``, ``detect_weight_order``, ``list_one_equals_df``, and ``ref_mode_layers`` (``make test-top-ref``) for five to eight layers
    * - ``tie_qr_sort_ul``, ``tie_qr_sort_dl``, ``tie_post_sort``, ``tie_selection``
      - A step of the sorted QR of a job with nonzero estimates, or of the post-sort, picks a column whose norm another remaining column equals. For the selection, another candidate list layer has the least metric too.
      - ``tied_norms``, ``dl_tied_norms``, ``tied_post_sort_df``, ``tied_post_sort_chase``, ``detect_modes``
    * - ``short_group_1``
      - The model runs the job of a last group of one PRB with a group size of 2 or 4.
-     - ``ref_groups`` (``make test-top-ref``, not run with the counting harness)
+     - ``ref_groups`` (``make test-top-ref``)
    * - ``swap_held_by_pending_jobs``, ``swap_held_by_uplink``, ``swap_held_by_downlink``
      - While a slot is active, exactly one of the three swap conditions held the swap back, and the swap then took place. The model has no job timing, so it counts the pending slot's jobs as outstanding while its estimates are still arriving.
      - ``back_to_back``, ``data_framing``, ``dl_consecutive_scales``, ``dl_sos_at_swap_without_downlink``
@@ -254,7 +258,7 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
 
 A short last group of 2 or 3 PRBs cannot occur and is not in the list. The reference configuration's 273 PRBs leave a last group of one PRB for group sizes 2 and 4, and the implementation configuration's 24 PRBs divide by every group size.
 
-``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one ``make test-top`` run with the coverage build, whose cover files ``dv/cover/report.py`` checked outside ``make coverage``, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. ``ref_mode_layers`` itself has not been run.
+``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one ``make test-top`` run with the coverage build, whose cover files ``dv/cover/report.py`` checked outside ``make coverage``, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, and one run of these two tests with the counting harness (``make test-top-ref TB_ONLY='(ref_mode_layers|ref_groups)'``) passed and reached each of the thirteen.
 
 The line and branch counts of ``make test-top`` alone, from one run of its 80 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
 
@@ -501,11 +505,10 @@ Gaps
 ----
 
 * Toggle coverage is not measured in CI (see Code coverage).
-* ``ref_mode_layers``, which detects every mode at five to eight layers, has not been run, and the thirteen cover points of the reference configuration have not been counted.
-* ``make test-top-init`` compares three initial states for the 12 cases of ``dv/tests/cases/top_init.txt`` only, to keep its run time near two minutes. Every other top-level test runs from one random initial state per run, which shows that it passes from that state but not that its outputs are unchanged.
+* ``make test-top-init`` compares three initial states for the 12 cases of ``dv/tests/cases/top_init.txt`` only, to keep its run time near two minutes. Every other top-level case runs from the one initial state that its seed gives, which shows that it passes from that state but not that its outputs are unchanged from others. ``make test-top-sweep`` runs further initial states outside CI and checks that each run passes, not that its outputs are unchanged.
 * The model has no job timing, so ``swap_held_by_pending_jobs`` counts a swap held back while the pending slot's estimates are still arriving, not while its jobs compute.
 * No unit test of ``ilm_order`` sets up post-sort ties. They are set up at the top level only.
-* The stream ports are not required to take a beat in the first cycle after the quiet cycles, so no test checks the cycle of the first transfer.
+* The specification gives only the earliest cycle in which a stream port can take its first beat after reset, so no test checks the cycle of that transfer.
 * The accuracy targets are measured on the bit-accurate model, which the top-level tests compare with the RTL beat for beat, and not on the RTL itself.
 * The reset tests and the corner tests added for the downlink and the post-sort run at the implementation configuration only.
 * The randomized tests cannot make a short last group, because the implementation configuration's 24 PRBs divide by every group size.

@@ -53,7 +53,7 @@ The test command, which `.ci/run` calls after installing what it needs, is:
 make lint elab test coverage mutants
 ```
 
-`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` draws the initial value of every flop from a new seed in each run and prints it (`+verilator+seed+N` replays a run), and `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `ILM_CFG=IlmCfgLayout` selects the layout configuration, and `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` derives the initial value of every flop from each case's seed and prints that seed (`+verilator+seed+N` replaces it), so a command repeats its run exactly. `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs, and `make test-top-sweep`, outside CI, runs the implementation case list from new initial seeds and prints the command that repeats each failure. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `ILM_CFG=IlmCfgLayout` selects the layout configuration, and `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
 A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 6,7 bash .ci/run`), took 3,799 s (63 minutes). Lint took 23 s, elaboration, tests and coverage 2,506 s (4,945 CPU-seconds, of which the reference elaboration took about 1,450 on one core), and the mutants 1,270 s (2,517 CPU-seconds, with 5,730 ccache hits and 1,519 misses). That is within the 90-minute aim for a two-core run. The run ended with exit 1 only because mutant m24 found its line gone after the order unit's widths were named; the row was then dropped, and nothing else in the run failed. The run was made while the rest of the machine was building and testing, so it is not a quiet-machine figure. On all eight cores (`bash .ci/run`, fresh clone, empty HOME) the final tree passed in 1,769 s (29.5 minutes): lint 19 s, elaboration, tests and coverage 1,189 s (5,052 CPU-seconds), mutants 561 s (2,869 CPU-seconds), 46 killed and 2 proved equivalent of 48 run. A first eight-core run found that `test-top` and `test-top-init` could build the shared top-level binary in one folder at once, which the two-core run had missed by its ordering, and `test-top-init` now waits for `test-top`.
 
@@ -140,7 +140,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` lists the outputs that arrive later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
-| Random initial state | Every `make test-top` run draws its initial flop values from a new seed, so a failure of a CI or mutant run is repeated only by passing the printed seed back (`+verilator+seed+N`). Only the twelve cases of `make test-top-init` compare outputs across initial seeds. |
+| Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
 | Formal environment | The lane turns of the estimate walk are proved (abc pdr). That the order unit writes jobs in the order it took their headers, and that the datapath has no refill open when it reports a slot done, are concurrent assertions checked in every top-level test and in no proof, because `ilm_order` and the drain path are too large for SymbiYosys. That each QR lane returns its own jobs in order has no assertion. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | Coverage | Toggle coverage is not run in CI. Verilator counts the calls of the weight store's region functions but no arm of their case statements, so `ilm_wstore`'s line and branch figure is low for a reason of the tool and the unit is listed in `dv/tests/known_issues.txt`. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
