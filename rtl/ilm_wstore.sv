@@ -42,33 +42,28 @@ module ilm_wstore
   localparam int unsigned CombinerStride = FilterWords + 1 + PrecoderWords;
   localparam int unsigned DetectorStride = FeedbackWords + WsRecordWords;
 
-  function automatic int unsigned store_stride(int unsigned port);
-    return port == WsReadSfa ? CombinerStride : DetectorStride;
-  endfunction
+  // first and last word of each region in its store
+  localparam int unsigned Regions = 2 ** $bits(ilm_ws_region_e);
+  localparam logic [Regions-1:0][WordIdxW-1:0] RegionOffset = '{
+      ILM_WS_PRECODER: WordIdxW'(FilterWords + 1),
+      ILM_WS_RECORD: WordIdxW'(FeedbackWords),
+      default: '0
+  };
+  localparam logic [Regions-1:0][WordIdxW-1:0] RegionLast = '{
+      ILM_WS_FILTER: WordIdxW'(FilterWords),
+      ILM_WS_FEEDBACK: WordIdxW'(FeedbackWords - 1),
+      ILM_WS_RECORD: WordIdxW'(WsRecordWords - 1),
+      ILM_WS_PRECODER: WordIdxW'(PrecoderWords - 1)
+  };
 
-  function automatic logic [WordIdxW-1:0] region_offset(ilm_ws_region_e region);
-    case (region)
-      ILM_WS_PRECODER: return WordIdxW'(FilterWords + 1);
-      ILM_WS_RECORD: return WordIdxW'(FeedbackWords);
-      default: return '0;
-    endcase
-  endfunction
-
-  function automatic logic [WordIdxW-1:0] region_last(ilm_ws_region_e region);
-    case (region)
-      ILM_WS_FEEDBACK: return WordIdxW'(FeedbackWords - 1);
-      ILM_WS_RECORD: return WordIdxW'(WsRecordWords - 1);
-      ILM_WS_PRECODER: return WordIdxW'(PrecoderWords - 1);
-      default: return WordIdxW'(FilterWords);
-    endcase
-  endfunction
-
-  function automatic logic region_of_port(int unsigned port, ilm_ws_region_e region);
-    if (port == WsReadSfa) begin
-      return region == ILM_WS_FILTER || region == ILM_WS_PRECODER;
-    end
-    return region == ILM_WS_FEEDBACK || region == ILM_WS_RECORD;
-  endfunction
+  // reader of each region
+  localparam int unsigned ReaderW = $clog2(WsReaders);
+  localparam logic [Regions-1:0][ReaderW-1:0] RegionReader = '{
+      ILM_WS_FILTER: ReaderW'(WsReadSfa),
+      ILM_WS_FEEDBACK: ReaderW'(WsReadChase),
+      ILM_WS_RECORD: ReaderW'(WsReadChase),
+      ILM_WS_PRECODER: ReaderW'(WsReadSfa)
+  };
 
   // write path
 
@@ -136,7 +131,7 @@ module ilm_wstore
   // read ports, one per reader
 
   for (genvar port = 0; port < WsReaders; port++) begin : g_port
-    localparam int unsigned PortStride = store_stride(port);
+    localparam int unsigned PortStride = (port == WsReadSfa) ? CombinerStride : DetectorStride;
     localparam int unsigned Words = Cfg.prbs * PortStride;
     localparam int unsigned AddrW = $clog2(Words);
 
@@ -174,10 +169,9 @@ module ilm_wstore
 
     always_ff @(posedge clk) begin
       if (take) begin
-        st_base <= AddrW'(req[port].group * AddrW'(PortStride)) + AddrW'(region_offset(
-            req[port].region
-        ));
-        st_last_word <= region_last(req[port].region);
+        st_base <= AddrW'(req[port].group * AddrW'(PortStride))
+            + AddrW'(RegionOffset[req[port].region]);
+        st_last_word <= RegionLast[req[port].region];
         st_group <= req[port].group;
         st_region <= req[port].region;
       end
@@ -277,9 +271,8 @@ module ilm_wstore
     assert property (@(posedge clk) disable iff (!rst_n)
         take |-> req[port].group < GroupW'(Cfg.prbs));
     ilm_wstore_req_region :
-    assert property (@(posedge clk) disable iff (!rst_n) req_valid[port] |-> region_of_port(
-        port, req[port].region
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[port] |-> RegionReader[req[port].region] == ReaderW'(port));
     // a request waits only for the stream in progress on its own port
     ilm_wstore_req_wait_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,9 +289,7 @@ module ilm_wstore
         rsp_open |-> out_valid && out_word == rsp_word + 1'b1);
     ilm_wstore_rsp_complete :
     assert property (@(posedge clk) disable iff (!rst_n)
-        out_valid |-> out_last == (out_word == region_last(
-        out_region
-    )));
+        out_valid |-> out_last == (out_word == RegionLast[out_region]));
 `endif
   end
 
