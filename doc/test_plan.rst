@@ -315,7 +315,7 @@ The line and branch counts of ``make test-top`` alone, from one run of its 80 te
      - 100.0
      - 8
 
-Verilator counts no ``return`` inside a function, so the arms of a case that returns from a function read as never hit even where the function is called on every cycle. The eight excluded lines of ``ilm_wstore`` are such arms, and the same effect lowers the figures of ``ilm_chase``, ``ilm_llr`` and others, whose level and sign functions have the same form.
+Verilator counts no ``return`` inside a function, so the arms of a case that returns from a function read as never hit even where the function is called on every cycle. This lowers the figures of ``ilm_chase``, ``ilm_llr`` and others, whose level and sign functions have that form. ``ilm_wstore`` decodes its regions from constant tables, which have no such arms.
 
 Directed cases
 --------------
@@ -493,7 +493,7 @@ The figures of one run of ``make coverage`` on the full suite, with no exclusion
      - 55
      - 87.3 (known issue)
 
-The eight points of ``ilm_wstore`` that are not hit are the case arms of its region functions, which Verilator never counts although it counts every entry into the functions (see ``dv/tests/known_issues.txt``). That run had no cover point list yet, so it checked no cover point.
+The eight points of ``ilm_wstore`` that were not hit in that run are the case arms of its former region functions, which Verilator never counted although it counted every entry into the functions. The store now decodes its regions from constant tables, and its figure over ``make test-top`` alone is given above. The full suite has not been run with ``make coverage`` since then. That run had no cover point list yet, so it checked no cover point.
 
 Toggle coverage is not counted, because in one hand-run build of the list-detector bench at the implementation configuration (seed 4) it made the compile 1.7 times and the run 5 times as long as without coverage, against 1.2 and 1.6 times for the line and cover-property counts. A build from clean with ``COVERAGE_FLAGS=--coverage`` adds the toggle counts, which the report gives per group without a limit. The simulations of the formal properties (``make formal``) are built without coverage and are not counted.
 
