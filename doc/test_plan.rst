@@ -256,7 +256,7 @@ A short last group of 2 or 3 PRBs cannot occur and is not in the list. The refer
 
 ``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one ``make test-top`` run with the coverage build, whose cover files ``dv/cover/report.py`` checked outside ``make coverage``, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, which has not been run with the counting harness, so they are not shown reached. ``ref_mode_layers`` itself has not been run.
 
-The line and branch counts of ``make test-top`` alone, from one run of its 80 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
+The line and branch counts of ``make test-top`` alone, from one run of its 82 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
 
 .. list-table::
    :header-rows: 1
@@ -267,7 +267,7 @@ The line and branch counts of ``make test-top`` alone, from one run of its 80 te
      - Hit (%)
      - Excluded
    * - ``common``
-     - 121
+     - 113
      - 100.0
      - 0
    * - ``ilm_chase``
@@ -275,45 +275,45 @@ The line and branch counts of ``make test-top`` alone, from one run of its 80 te
      - 92.8
      - 0
    * - ``ilm_io``
-     - 425
-     - 95.8
+     - 435
+     - 96.1
      - 0
    * - ``ilm_llr``
      - 191
      - 96.3
      - 0
    * - ``ilm_order``
-     - 1242
-     - 94.0
+     - 1254
+     - 93.9
      - 0
    * - ``ilm_prec``
      - 380
-     - 95.5
+     - 95.8
      - 0
    * - ``ilm_qr``
      - 447
      - 96.6
      - 0
    * - ``ilm_regs``
-     - 105
-     - 98.1
+     - 111
+     - 98.2
      - 0
    * - ``ilm_sched``
-     - 201
+     - 205
      - 100.0
      - 0
    * - ``ilm_sfa``
      - 159
-     - 96.2
+     - 96.9
      - 0
    * - ``ilm_top``
-     - 1098
+     - 1101
      - 100.0
      - 0
    * - ``ilm_wstore``
-     - 55
+     - 50
      - 100.0
-     - 8
+     - 0
 
 Verilator counts no ``return`` inside a function, so the arms of a case that returns from a function read as never hit even where the function is called on every cycle. This lowers the figures of ``ilm_chase``, ``ilm_llr`` and others, whose level and sign functions have that form. ``ilm_wstore`` decodes its regions from constant tables, which have no such arms.
 
