@@ -48,7 +48,7 @@ module ilm_llr
   end
 
   function automatic logic [DimBitsW-1:0] dim_bits(logic [3:0] code);
-    return DimBitsW'(mod_bits(code) / 2);
+    return DimBitsW'(mod_bits(code) >> 1);
   endfunction
 
   function automatic logic [LevelW-1:0] top_level(logic [3:0] code);

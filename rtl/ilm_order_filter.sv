@@ -306,7 +306,7 @@ module ilm_order_filter
         staging[(half*PortsPerBeat+int'(slot))*2*PhiW+:2*PhiW] <= {phi_im[half], phi_re[half]};
       end
     end
-    stage_addr <= {pipe_pair[PhiStage], BlockW'(32'(pipe_port[PhiStage]) / PortsPerBeat)};
+    stage_addr <= {pipe_pair[PhiStage], BlockW'(32'(pipe_port[PhiStage]) >> $clog2(PortsPerBeat))};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

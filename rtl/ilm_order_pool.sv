@@ -57,7 +57,12 @@ module ilm_order_pool
     end
     for (int step = 1; step <= Requesters; step++) begin
       logic [RequesterW-1:0] candidate;
-      candidate = RequesterW'((int'(first_grant) + step) % Requesters);
+      int unsigned position;
+      position = 32'(first_grant) + 32'(step);
+      if (position >= Requesters) begin
+        position = position - Requesters;
+      end
+      candidate = RequesterW'(position);
       if (req_valid[candidate] && (req_groups[candidate] & taken) == '0) begin
         req_ready[candidate] = 1'b1;
         taken = taken | req_groups[candidate];

@@ -240,15 +240,17 @@ module ilm_prec_solve
     end
   end
 
+  // groups above the last pick first, then from the bottom
   always_comb begin
-    issue = 1'b0;
+    logic [Groups-1:0] above;
+    for (int group = 0; group < Groups; group++) begin
+      above[group] = eligible[group] && group > int'(last_pick);
+    end
+    issue = eligible != '0;
     pick  = '0;
-    for (int offset = Groups; offset >= 1; offset--) begin
-      logic [GroupIdxW-1:0] candidate;
-      candidate = GroupIdxW'((32'(last_pick) + offset) % Groups);
-      if (eligible[candidate]) begin
-        issue = 1'b1;
-        pick  = candidate;
+    for (int group = Groups - 1; group >= 0; group--) begin
+      if (above == '0 ? eligible[group] : above[group]) begin
+        pick = GroupIdxW'(group);
       end
     end
   end

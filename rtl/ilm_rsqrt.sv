@@ -38,16 +38,19 @@ module ilm_rsqrt
   logic [Requesters-1:0] grant;
   logic [RequesterW-1:0] grant_index;
 
+  // requests above the last grant first, then from the bottom
   always_comb begin
+    logic [Requesters-1:0] above;
+    for (int requester = 0; requester < Requesters; requester++) begin
+      above[requester] = req_valid[requester] && requester > int'(last_grant);
+    end
     grant = '0;
     grant_index = '0;
-    for (int offset = Requesters; offset >= 1; offset--) begin
-      logic [RequesterW-1:0] candidate;
-      candidate = RequesterW'((int'(last_grant) + offset) % Requesters);
-      if (req_valid[candidate]) begin
+    for (int requester = Requesters - 1; requester >= 0; requester--) begin
+      if (above == '0 ? req_valid[requester] : above[requester]) begin
         grant = '0;
-        grant[candidate] = 1'b1;
-        grant_index = candidate;
+        grant[requester] = 1'b1;
+        grant_index = RequesterW'(requester);
       end
     end
   end

@@ -110,16 +110,20 @@ module ilm_sfa_dl
 
   // accumulation over the cycles of one output beat
 
-  logic                   sum_valid;
-  logic                   sum_first;
-  logic                   sum_last;
-  logic                   beat_done;
-  logic signed [AccW-1:0] acc_re    [PortsPerBeat];
-  logic signed [AccW-1:0] acc_im    [PortsPerBeat];
+  logic                     sum_valid;
+  logic        [PhaseW-1:0] sum_step;
+  logic                     sum_first;
+  logic                     sum_last;
+  logic                     beat_done;
+  logic signed [  AccW-1:0] acc_re    [PortsPerBeat];
+  logic signed [  AccW-1:0] acc_im    [PortsPerBeat];
 
+  // The beat cycles divide the vector period, so they are a power of two and the low phase bits
+  // count them.
+  assign sum_step  = node_phase[Levels] & PhaseW'(BeatCycles - 1);
   assign sum_valid = node_valid[Levels];
-  assign sum_first = 32'(node_phase[Levels]) % BeatCycles == 0;
-  assign sum_last  = 32'(node_phase[Levels]) % BeatCycles == BeatCycles - 1;
+  assign sum_first = sum_step == '0;
+  assign sum_last  = sum_step == PhaseW'(BeatCycles - 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
