@@ -105,7 +105,7 @@ The proofs of the scheduler and weight store also carry the lemmas of ``ilm_form
 Assumptions
 -----------
 
-The environments and lane models stand for units that are left out of the proofs. Three of the four rules they rely on are written as concurrent assertions at the end of the unit that produces them, so they run in every top-level test, where the harness builds with ``--assert``. Of these only the lane rule is also proved.
+The environments and lane models stand for units that are left out of the proofs. Each of the four rules they rely on is written as a concurrent assertion at the end of the unit that produces it, so it runs in every top-level test, where the harness builds with ``--assert``. Of these only the lane rule is also proved.
 
 .. list-table::
    :header-rows: 1
@@ -118,8 +118,8 @@ The environments and lane models stand for units that are left out of the proofs
      - ``ilm_io_ce_lane_turn``
      - Proved unbounded on ``ilm_io_ce`` (``lanes.sby``, abc pdr), and held in every test of ``make test-top`` and ``make test-top-ref``.
    * - Each QR lane returns its jobs in the order it received them
-     - none
-     - Not proved. The QR unit test (``make test-qr``) checks in simulation that the lanes and the route release each direction's jobs in sequence order.
+     - ``ilm_qr_lane_order`` (each result header carries the job of the oldest header the lane took and has not returned)
+     - Simulation only. Held in every test of ``make test-qr`` and ``make test-top``. The QR unit test also checks that the lanes and the route release each direction's jobs in sequence order.
    * - Jobs reach the weight store in sequence order from 0, one sequence number per job
      - ``ilm_order_job_sequence`` (jobs leave ``ilm_order`` in the order their headers were taken), ``ilm_order_job_order``, ``ilm_ws_merge_in_order``
      - Simulation only. Together with ``take_order`` of the route proof these give the order at the store, but ``ilm_order`` and ``ilm_prec`` are far too large for SymbiYosys, and no bounded proof of them was attempted. Held in every test of ``make test-top`` and ``make test-top-ref``.

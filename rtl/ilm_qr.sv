@@ -260,6 +260,47 @@ module ilm_qr
       result_valid && !result_ready |=> result_valid && $stable(
       result
   ));
+
+  // jobs of this lane, oldest first
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
+
+  logic                       job_taken;
+  logic                       job_returned;
+  ilm_job_t                   taken_job    [OrderDepth];
+  logic     [OrderCountW-1:0] taken_count;
+
+  assign job_taken = ce_valid && ce_ready && ce_beat.header;
+  assign job_returned = result_valid && result_ready && result.kind == ILM_QRW_HEADER;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_count <= '0;
+    end else begin
+      taken_count <= taken_count + OrderCountW'(job_taken) - OrderCountW'(job_returned);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    int unsigned tail;
+    tail = 32'(taken_count);
+    if (job_returned) begin
+      for (int entry = 0; entry < OrderDepth - 1; entry++) begin
+        taken_job[entry] <= taken_job[entry+1];
+      end
+      tail = tail - 1;
+    end
+    if (job_taken && tail < OrderDepth) begin
+      taken_job[tail] <= ce_beat.job;
+    end
+  end
+
+  ilm_qr_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_returned |-> taken_count != '0 && result.header.job == taken_job[0]);
+  ilm_qr_lane_order_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_taken && !job_returned |-> 32'(taken_count) < OrderDepth);
 `endif
 
 endmodule
