@@ -27,26 +27,12 @@ package ilm_pkg;
       order_sort_engines: 2,
       prec_macs: 8
   };
-  // the reference build leaves these unused, as ILM_CFG_IMPL or the flow's top parameter selects them
+  // the reference build leaves this unused, as ILM_CFG_IMPL or the flow's top parameter selects it
   /* verilator lint_off UNUSEDPARAM */
   localparam ilm_cfg_t IlmCfgImpl = '{
       ports: 8,
       layers: 4,
       prbs: 24,
-      ues: 16,
-      qr_lanes: 2,
-      order_macs: 16,
-      order_detect_macs: 16,
-      order_select_engines: 3,
-      order_sort_engines: 2,
-      prec_macs: 4
-  };
-  // Unit layout runs use the smallest ports and layers ilm_sfa accepts. Four PRBs still hold one
-  // group of the widest averaging, so every group size stays reachable in ilm_sched.
-  localparam ilm_cfg_t IlmCfgLayout = '{
-      ports: 8,
-      layers: 4,
-      prbs: 4,
       ues: 16,
       qr_lanes: 2,
       order_macs: 16,

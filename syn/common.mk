@@ -1,18 +1,6 @@
 ILM_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/../..)
 ILM_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram7_256x32 fakeram7_2048x39 fakeregfile_128x64
 
-# ILM_CFG names the ilm_pkg configuration of a unit run. Runs of the layout configuration keep
-# their results in the flow variant layout, next to those of the implementation configuration.
-ILM_CFG ?= IlmCfgImpl
-ifneq ($(ILM_CFG),IlmCfgImpl)
-ifneq ($(VERILOG_TOP_PARAMS),Cfg ilm_pkg::$(ILM_CFG))
-$(error $(DESIGN_NAME) is built at the implementation configuration only)
-endif
-endif
-ifeq ($(ILM_CFG),IlmCfgLayout)
-export FLOW_VARIANT ?= layout
-endif
-
 export PLATFORM = asap7
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES = $(addprefix $(ILM_ROOT)/,$(filter-out +%,$(file < $(ILM_ROOT)/rtl/ilm_impl.f)))

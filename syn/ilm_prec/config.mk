@@ -1,5 +1,5 @@
 export DESIGN_NAME = ilm_prec
-export VERILOG_TOP_PARAMS = Cfg ilm_pkg::$(ILM_CFG)
+export VERILOG_TOP_PARAMS = Cfg ilm_pkg::IlmCfgImpl
 
 # The reciprocal square root table is a 1024 x 15 ROM, which becomes gates, and the flow counts
 # it as a memory. The two job buffers are flops read by every lane at once.

@@ -1,4 +1,4 @@
 export DESIGN_NAME = ilm_regs
-export VERILOG_TOP_PARAMS = Cfg ilm_pkg::$(ILM_CFG)
+export VERILOG_TOP_PARAMS = Cfg ilm_pkg::IlmCfgImpl
 
 include $(dir $(DESIGN_CONFIG))../common.mk
