@@ -1,61 +1,267 @@
 Illimani-MIMO interface specification
 =====================================
 
-Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every port below is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
+Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every other port is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
 
 Every uplink allocation is detected in the mode its descriptor names (LMMSE, BLAST-ordered MMSE decision feedback or Chase list), and every downlink allocation is precoded from its own estimates.
 
 Ports
 -----
 
+The In reset column gives what an output shows, and what becomes of an input, while the block is in reset (see Reset).
+
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 10 60
+   :widths: 20 6 7 7 12 48
 
    * - Port
      - Dir
      - Width
+     - Clock
+     - In reset
      - Content
    * - ``clk``
      - in
      - 1
-     - 368.64 MHz clock. APB runs on it.
+     - 
+     - 
+     - 368.64 MHz clock of the whole block, APB included.
    * - ``rst_n``
      - in
      - 1
-     - Asynchronous active-low reset, released synchronously inside the block.
-   * - ``s_axis_ce_*``
+     - none
+     - 
+     - Asynchronous active-low reset of the whole block, released synchronously inside it.
+   * - ``s_axis_ce_tvalid``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Estimate beat valid.
+   * - ``s_axis_ce_tready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Estimate beat taken.
+   * - ``s_axis_ce_tdata``
      - in
      - 256
-     - Channel-estimate blocks. ``tuser`` is 24 bits.
-   * - ``s_axis_rx_*``
+     - ``clk``
+     - ignored
+     - Eight complex estimates (Sample packing).
+   * - ``s_axis_ce_tuser``
+     - in
+     - 24
+     - ``clk``
+     - ignored
+     - Block header, read on the first beat of a block (Channel-estimate blocks).
+   * - ``s_axis_ce_tlast``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Last beat of a block.
+   * - ``s_axis_rx_tvalid``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Uplink sample beat valid.
+   * - ``s_axis_rx_tready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Uplink sample beat taken.
+   * - ``s_axis_rx_tdata``
      - in
      - 256
-     - Uplink received samples. ``tuser`` is 8 bits.
-   * - ``s_axis_dl_*``
+     - ``clk``
+     - ignored
+     - Eight complex received samples (Sample packing).
+   * - ``s_axis_rx_tuser``
+     - in
+     - 8
+     - ``clk``
+     - ignored
+     - Symbol header, read on the first beat of a symbol (Data stream framing).
+   * - ``s_axis_rx_tlast``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Last beat of a symbol.
+   * - ``s_axis_dl_tvalid``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Downlink layer beat valid.
+   * - ``s_axis_dl_tready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Downlink layer beat taken.
+   * - ``s_axis_dl_tdata``
      - in
      - 256
-     - Downlink layer symbols. ``tuser`` is 8 bits.
-   * - ``m_axis_llr_*``
+     - ``clk``
+     - ignored
+     - Layer symbols of one subcarrier (Sample packing).
+   * - ``s_axis_dl_tuser``
+     - in
+     - 8
+     - ``clk``
+     - ignored
+     - Symbol header, read on the first beat of a symbol (Data stream framing).
+   * - ``s_axis_dl_tlast``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Last beat of a symbol.
+   * - ``m_axis_llr_tvalid``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - LLR beat valid.
+   * - ``m_axis_llr_tready``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - LLR beat taken by the decoder.
+   * - ``m_axis_llr_tdata``
      - out
      - 128
-     - LLRs to the decoder, with ``tkeep`` (16), ``tdest`` (4), ``tuser`` (8) and ``tlast``.
-   * - ``m_axis_tx_*``
+     - ``clk``
+     - not valid
+     - Sixteen LLRs (LLR stream).
+   * - ``m_axis_llr_tkeep``
+     - out
+     - 16
+     - ``clk``
+     - not valid
+     - One bit per LLR of the beat that is valid.
+   * - ``m_axis_llr_tdest``
+     - out
+     - 4
+     - ``clk``
+     - not valid
+     - UE index.
+   * - ``m_axis_llr_tuser``
+     - out
+     - 8
+     - ``clk``
+     - not valid
+     - Slot tag.
+   * - ``m_axis_llr_tlast``
+     - out
+     - 1
+     - ``clk``
+     - not valid
+     - Last beat of a UE in the slot.
+   * - ``m_axis_tx_tvalid``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - Precoded sample beat valid.
+   * - ``m_axis_tx_tready``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - Precoded sample beat taken by the radio.
+   * - ``m_axis_tx_tdata``
      - out
      - 256
-     - Precoded downlink samples. ``tuser`` is 8 bits.
-   * - ``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``, ``pstrb[3:0]``, ``pprot[2:0]``
-     - in
-     - 
-     - APB4 request.
-   * - ``prdata[31:0]``, ``pready``, ``pslverr``
+     - ``clk``
+     - not valid
+     - Eight complex port samples (Sample packing).
+   * - ``m_axis_tx_tuser``
      - out
-     - 
-     - APB4 response.
+     - 8
+     - ``clk``
+     - not valid
+     - Symbol header, valid on every beat (Data stream framing).
+   * - ``m_axis_tx_tlast``
+     - out
+     - 1
+     - ``clk``
+     - not valid
+     - Last beat of a symbol.
+   * - ``psel``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - APB select.
+   * - ``penable``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - APB access phase.
+   * - ``pwrite``
+     - in
+     - 1
+     - ``clk``
+     - ignored
+     - APB write, low for a read.
+   * - ``paddr``
+     - in
+     - 12
+     - ``clk``
+     - ignored
+     - APB byte address (Registers).
+   * - ``pwdata``
+     - in
+     - 32
+     - ``clk``
+     - ignored
+     - APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - ``clk``
+     - ignored
+     - APB write strobes. Only ``4'b1111`` is accepted on a write.
+   * - ``pprot``
+     - in
+     - 3
+     - ``clk``
+     - ignored
+     - APB protection type, ignored at all times.
+   * - ``prdata``
+     - out
+     - 32
+     - ``clk``
+     - not valid
+     - APB read data, valid with ``pready`` in the access phase of a read.
+   * - ``pready``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - APB ready. Low only to hold a COMMIT (see COMMIT) and in reset.
+   * - ``pslverr``
+     - out
+     - 1
+     - ``clk``
+     - low
+     - APB error, valid with ``pready``.
    * - ``irq``
      - out
      - 1
+     - ``clk``
+     - low
      - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+
+Port widths do not depend on the configuration.
 
 Every stream follows AXI4-Stream: a beat transfers in a cycle where ``tvalid`` and ``tready`` are both high, a source holds ``tvalid`` and its payload until the transfer, and ``tready`` may change at any time.
 
@@ -83,7 +289,7 @@ Data stream framing
      - Start of slot. Set on the first beat of the first symbol a source sends for a slot.
    * - ``[7:5]``
      - 
-     - Zero.
+     - Reserved. A source drives zero, and the block ignores them.
 
 A beat with ``sos`` set is always taken as the first beat of a new symbol, so a source must drive ``tuser[4]`` low on every other beat. The first beat after a ``tlast`` beat is also the first beat of a symbol. The block ignores ``tuser`` on other beats.
 
@@ -128,9 +334,38 @@ Every downlink symbol of the active slot's map leaves ``m_axis_tx`` as one packe
 Reset
 -----
 
-``rst_n`` resets the whole block, which is one clock domain. Reset clears every register in the register map to its reset value, frees all three descriptor pages, invalidates both weight banks and empties every FIFO. RAM contents are not cleared and are never read before they are written. While ``rst_n`` is low, and in the two cycles after it rises, ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low and ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low. An APB access or a stream beat offered in the first cycle after that is served normally. An APB access whose access phase falls in that cycle also completes there with ``pready`` high, even when its setup phase fell in the last quiet cycle.
+The block has one reset, ``rst_n``, for its one clock domain. No port, unit or direction has a reset of its own, so a reset always applies to the whole block. ``rst_n`` takes effect asynchronously and is released through a two-stage synchronizer inside the block.
 
-An upstream source is not reset with the block. After reset each data port discards beats with FRAMING until a beat with ``sos`` set, and the estimate port accepts blocks only once a slot is committed.
+Reset clears every register in the register map to its reset value, frees all three descriptor pages with their descriptors and slot settings, and empties every FIFO and pipeline. Everything in flight is dropped: estimate beats and jobs in the weight engine, vectors in the datapath, and LLR and TX beats not yet sent. Both weight banks count as empty, because no page is PENDING or ACTIVE after reset and a bank is read only after the jobs of a slot committed after the reset have written it. RAM contents are not cleared and are never read before they are written.
+
+While ``rst_n`` is low, and in the two cycles after it rises (the quiet cycles), ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low, so no port accepts a transfer while the logic behind it is in reset. ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low in the same cycles. Each port then behaves as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Port
+     - In reset
+     - After reset
+   * - ``s_axis_ce``
+     - ``tready`` low.
+     - ``tready`` stays low until a committed slot is PENDING (see Channel estimates).
+   * - ``s_axis_rx``, ``s_axis_dl``
+     - ``tready`` low. An offered beat stays with its source.
+     - ``tready`` is registered and can first be high in the second cycle after the quiet cycles. The port discards beats with FRAMING (NO_SOS or DL_NO_SOS) until a beat with ``sos`` set, which it holds for the first slot (see Data ports between slots).
+   * - ``m_axis_llr``, ``m_axis_tx``
+     - ``tvalid`` falls as soon as ``rst_n`` is low. A beat that was offered and not taken is lost, and a packet cut this way never gets its ``tlast``, so the receiver must drop it.
+     - ``tvalid`` stays low until the first slot after the reset has output.
+   * - APB
+     - ``pready`` and ``pslverr`` low.
+     - Every access is served from the first cycle after the quiet cycles. An access whose access phase falls in that cycle completes there with ``pready`` high, even when its setup phase fell in the last quiet cycle.
+   * - ``irq``
+     - Low.
+     - Low until an enabled interrupt is raised.
+
+The requester must abandon an APB access that is in progress when ``rst_n`` falls. An access it still holds after the quiet cycles is served as a new access against the reset state, so a held COMMIT commits the empty page 0 with tag 0.
+
+An upstream source or a downstream sink is not reset with the block. A source or sink that is reset on its own is seen by the block as a stream that stops or restarts in the middle of a packet. The beats that follow a cut packet are taken as its rest, up to the length or ``tlast`` that ends it, unless a beat with ``sos`` set or the idle timeout closes a cut symbol first (see Uplink symbols and Downlink symbols).
 
 Estimate blocks across a reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -155,6 +390,19 @@ With ``p`` the tag of the pending slot and ``t`` the tag of a block from before 
 When ``NEXT_TAG`` is written as above, the blocks of slots committed before the reset arrive ahead of those of the new slots, and each is older than the pending slot by 1 to 128, so it is discarded with STALE. When ``NEXT_TAG`` is left at 0, the first slot after the reset has tag 0 and the table applies as it stands: a block of an earlier slot with a tag from 1 to 127 ends the walk of slot 0, which then runs on zero estimates, and the block is later taken as the estimates of the slot that gets its tag.
 
 A block cut by the reset is continued by the estimator up to its ``tlast``. Those beats are taken as one block whose header is the ``tuser`` of the first beat taken after the reset. An estimator that holds ``tuser`` through every beat of a block therefore has the rest of a cut block handled by its own tag, like the other blocks of its slot.
+
+Start-up after reset
+~~~~~~~~~~~~~~~~~~~~
+
+After a reset software takes these steps:
+
+#. Read ``ID`` and ``CONFIG``, and check the version and the configuration. An access started during the reset completes once the quiet cycles have passed.
+#. Write ``NEXT_TAG`` with the tag that follows the last one given to the estimator before the reset, as described above. This must come before the first COMMIT. It can be left out after a power-on reset, or when the estimator was reset too.
+#. Write ``IRQ_ENABLE``, and ``DEADLINE`` and ``IDLE_TIMEOUT`` where their reset values do not suit.
+#. Program the write page, which is page 0, and write ``CTRL.COMMIT``. ``LAST_TAG`` then holds the slot's tag.
+#. Give that tag to the estimator for the slot's estimate blocks, and start each data source at a beat with ``sos`` set.
+
+``IRQ_STATUS`` and the counters need no clearing, since reset leaves them at zero.
 
 Slot model
 ----------
@@ -193,7 +441,7 @@ COMMIT
 Writing 1 to ``CTRL.COMMIT`` commits the write page. The write is held with ``pready`` low until the commit is decided, at most 64 cycles. The outcome is visible from the cycle after the transfer completes:
 
 * No write page: OVERFLOW is raised and nothing changes.
-* A symbol map with a reserved code, an uplink symbol before a downlink symbol, or a reserved ``GROUP_SIZE`` code: MALFORMED is raised, ``MAL_INFO`` records reason SYMMAP or GROUP with index 0, and the page stays the write page with its contents.
+* A symbol map with a reserved code, an uplink symbol before a downlink symbol, or a reserved ``GROUP_SIZE`` code: MALFORMED is raised, ``MAL_INFO`` records reason SYMMAP or GROUP with index 0 and no dropped descriptor, and the page stays the write page with its contents.
 * Otherwise the commit succeeds. The page gets the tag in ``NEXT_TAG`` as its slot tag, ``LAST_TAG`` shows that tag, ``NEXT_TAG`` increments modulo 256, and the page becomes PENDING if no page is PENDING, or QUEUED otherwise. Malformed descriptors are dropped during the commit as described below, each raising MALFORMED.
 
 Descriptors
@@ -236,7 +484,7 @@ Descriptor ``n`` (0 to 15) describes UE ``n``. Its words are at ``0x100 + 8n`` (
 
 A downlink descriptor has no detection mode, and its ``mode`` and ``list_size`` must both be 0. An uplink descriptor always has a list size of at least 1, so an uplink descriptor written with ``dir`` set by mistake is dropped rather than precoded. A UE has one descriptor per slot, so it is either uplink or downlink in that slot.
 
-At commit the valid descriptors are checked in index order. A descriptor is dropped with MALFORMED for the first of these reasons that applies:
+At commit the valid descriptors are checked in index order. A descriptor is dropped with MALFORMED for the first of reasons 1 to 9 below that applies. Reasons 14 and 15 refuse the whole commit (see COMMIT).
 
 .. list-table::
    :header-rows: 1
@@ -271,6 +519,12 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
    * - 9
      - LAYER_SUM
      - As for COSCHED, and the layers of the descriptors sharing the range would total more than ``Lmax``.
+   * - 14
+     - SYMMAP
+     - ``SYMBOL_MAP`` holds code 3, or an uplink symbol comes before a downlink symbol.
+   * - 15
+     - GROUP
+     - ``GROUP_SIZE`` is 3, and the symbol map is legal.
 
 Codes 10 to 13 are reserved and never recorded. Ranges of different directions never conflict, so an uplink and a downlink descriptor may cover the same PRBs.
 
@@ -284,7 +538,7 @@ Groups and jobs
 Channel estimates
 ~~~~~~~~~~~~~~~~~
 
-``s_axis_ce_tready`` is high only while a slot is PENDING and has jobs whose estimates are not all loaded. The block walks the pending slot's PRBs in job order (downlink, then uplink, each PRB ascending), and each block is taken against that walk:
+``s_axis_ce_tready`` is high only while a slot is PENDING and has jobs whose estimates are not all loaded, or while the rest of a block is discarded up to its ``tlast``. Such a discard is finished even when it outlasts the walk, or the slot leaves PENDING meanwhile. The block walks the pending slot's PRBs in job order (downlink, then uplink, each PRB ascending), and each block is taken against that walk:
 
 * A block whose tag is the pending slot's tag and whose direction and PRB are the next expected ones is loaded.
 * A block whose tag is the pending slot's and whose position is later in the walk is taken after every PRB skipped over is loaded as zero estimates with FRAMING (MISSING). If the block's PRB is not allocated in that direction, it is then discarded with FRAMING (UNMATCHED).
@@ -295,7 +549,7 @@ Channel estimates
 
 A group whose PRBs are all zero estimates yields zero weights, so its LLRs are zero.
 
-A slot's jobs are late if they have not all retired ``DEADLINE`` cycles after the slot's first accepted estimate beat. LATE_JOB is then raised once for the slot and ``LATE_TAG`` records its tag. Nothing is dropped. A job that retires in the cycle the count reaches ``DEADLINE`` is on time.
+A slot's jobs are late if they have not all retired ``DEADLINE`` cycles after the slot's first accepted estimate beat. That is the first beat with the slot's tag that ``s_axis_ce`` takes, whether it is loaded or discarded as UNMATCHED, and a slot that never gets such a beat is not timed. LATE_JOB is then raised once for the slot and ``LATE_TAG`` records its tag. Nothing is dropped. A job that retires in the cycle the count reaches ``DEADLINE`` is on time.
 
 Bank swap
 ~~~~~~~~~
@@ -374,159 +628,404 @@ After a swap the combiner and the list detector fetch the first group's terms be
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``; a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero. Except for COMMIT, every access completes with ``pready`` high in its access phase.
+Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal to ``4'b1111``, and a write with any other strobe returns ``PSLVERR`` and changes nothing. ``pprot`` is ignored, and so is ``pstrb`` on reads. An access to an address not listed returns ``PSLVERR``, and a read of it returns zero. Writes to read-only registers are ignored without error. Unused bits read as zero and ignore writes. Except for COMMIT, every access completes with ``pready`` high in its access phase.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 18 8 14 50
+   :widths: 12 88
+
+   * - Access
+     - Meaning
+   * - RO
+     - Read only.
+   * - RW
+     - Read and write.
+   * - WO
+     - Write only. Reads return zero.
+   * - W1C
+     - Read, and a write of 1 clears the bit. A write of 0 leaves it unchanged.
+   * - WC
+     - Read, and any write clears the whole register.
+   * - page
+     - The access reaches the write page (see Pages).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 9 16 9 10 32
 
    * - Offset
-     - Name
+     - Register
+     - Bits
+     - Field
      - Access
      - Reset
-     - Fields
+     - Meaning
    * - ``0x000``
      - ``ID``
+     - ``[31:8]``
+     - NAME
      - RO
-     - ``0x494C4D01``
-     - Block identifier and revision.
+     - ``0x494C4D``
+     - The ASCII characters "ILM". The register reads ``0x494C4D10`` in release 1.0.
+   * - 
+     - 
+     - ``[7:4]``
+     - MAJOR
+     - RO
+     - 1
+     - Major version.
+   * - 
+     - 
+     - ``[3:0]``
+     - MINOR
+     - RO
+     - 0
+     - Minor version.
    * - ``0x004``
      - ``CONFIG``
+     - ``[7:0]``
+     - PORTS
      - RO
-     - by configuration
-     - ``[7:0]`` ports, ``[11:8]`` layers, ``[20:12]`` PRBs, ``[25:21]`` UEs, ``[27:26]`` QR lanes.
+     - ``P``
+     - Receive ports.
+   * - 
+     - 
+     - ``[11:8]``
+     - LAYERS
+     - RO
+     - ``Lmax``
+     - Layers.
+   * - 
+     - 
+     - ``[20:12]``
+     - PRBS
+     - RO
+     - ``N``
+     - PRBs.
+   * - 
+     - 
+     - ``[25:21]``
+     - UES
+     - RO
+     - 16
+     - Descriptors, one per UE.
+   * - 
+     - 
+     - ``[27:26]``
+     - QR_LANES
+     - RO
+     - 2
+     - QR lanes.
    * - ``0x008``
      - ``CTRL``
+     - ``[0]``
+     - COMMIT
      - WO
      - 0
-     - ``[0]`` COMMIT. Reads return zero.
+     - Writing 1 commits the write page (see COMMIT).
    * - ``0x00C``
      - ``STATUS``
+     - ``[1:0]``
+     - PAGE_STATE[0]
      - RO
-     - ``0x00000100``
-     - ``[1:0]``, ``[3:2]``, ``[5:4]`` state of pages 0, 1, 2. ``[7:6]`` write page. ``[8]`` write page valid. ``[9]`` a page is ACTIVE. ``[10]`` a page is PENDING. ``[23:16]`` active slot tag. ``[31:24]`` pending slot tag.
+     - 0
+     - State of page 0 (see Pages).
+   * - 
+     - 
+     - ``[3:2]``
+     - PAGE_STATE[1]
+     - RO
+     - 0
+     - State of page 1.
+   * - 
+     - 
+     - ``[5:4]``
+     - PAGE_STATE[2]
+     - RO
+     - 0
+     - State of page 2.
+   * - 
+     - 
+     - ``[7:6]``
+     - WRITE_PAGE
+     - RO
+     - 0
+     - Write page, 0 while WRITE_PAGE_VALID is clear.
+   * - 
+     - 
+     - ``[8]``
+     - WRITE_PAGE_VALID
+     - RO
+     - 1
+     - A write page exists.
+   * - 
+     - 
+     - ``[9]``
+     - ACTIVE_VALID
+     - RO
+     - 0
+     - A page is ACTIVE.
+   * - 
+     - 
+     - ``[10]``
+     - PENDING_VALID
+     - RO
+     - 0
+     - A page is PENDING.
+   * - 
+     - 
+     - ``[23:16]``
+     - ACTIVE_TAG
+     - RO
+     - 0
+     - Slot tag of the ACTIVE page, 0 while none is.
+   * - 
+     - 
+     - ``[31:24]``
+     - PENDING_TAG
+     - RO
+     - 0
+     - Slot tag of the PENDING page, 0 while none is.
    * - ``0x010``
      - ``IRQ_STATUS``
+     - ``[0]``
+     - LATE_JOB
      - W1C
      - 0
-     - ``[0]`` LATE_JOB, ``[1]`` OVERFLOW, ``[2]`` MALFORMED, ``[3]`` FRAMING.
+     - Set when the event is raised (see Interrupts).
+   * - 
+     - 
+     - ``[1]``
+     - OVERFLOW
+     - W1C
+     - 0
+     - Likewise.
+   * - 
+     - 
+     - ``[2]``
+     - MALFORMED
+     - W1C
+     - 0
+     - Likewise.
+   * - 
+     - 
+     - ``[3]``
+     - FRAMING
+     - W1C
+     - 0
+     - Likewise.
    * - ``0x014``
      - ``IRQ_ENABLE``
+     - ``[3:0]``
+     - ENABLE
      - RW
      - 0
-     - Enable per ``IRQ_STATUS`` bit.
+     - Enable of each ``IRQ_STATUS`` bit, in the same position.
    * - ``0x018``
      - ``DEADLINE``
+     - ``[23:0]``
+     - CYCLES
      - RW
      - 64000
-     - ``[23:0]`` job deadline in cycles.
+     - Job deadline in cycles (see Channel estimates).
    * - ``0x01C``
      - ``IDLE_TIMEOUT``
+     - ``[23:0]``
+     - CYCLES
      - RW
      - 368640
-     - ``[23:0]`` idle cycles of a data port before the slot's symbols of its direction are closed. 0 disables.
+     - Idle cycles of a data port before the slot's symbols of its direction are closed. 0 disables the timeout.
    * - ``0x020``
      - ``MAL_INFO``
+     - ``[3:0]``
+     - INDEX
      - RO
      - 0
-     - ``[3:0]`` descriptor index, ``[7:4]`` reason code, ``[31:16]`` dropped-descriptor mask, of the last commit that raised MALFORMED.
+     - Lowest-numbered descriptor dropped by the last commit that raised MALFORMED, 0 for a refused commit.
+   * - 
+     - 
+     - ``[7:4]``
+     - REASON
+     - RO
+     - 0
+     - Reason code of that descriptor, or of the refusal (see Descriptors).
+   * - 
+     - 
+     - ``[31:16]``
+     - DROPPED
+     - RO
+     - 0
+     - One bit per descriptor dropped by that commit, 0 for a refused commit.
    * - ``0x024``
      - ``LATE_TAG``
+     - ``[7:0]``
+     - TAG
      - RO
      - 0
-     - ``[7:0]`` tag of the last slot that raised LATE_JOB.
+     - Tag of the last slot that raised LATE_JOB.
    * - ``0x028``
      - ``LAST_TAG``
+     - ``[7:0]``
+     - TAG
      - RO
      - 0
-     - ``[7:0]`` tag given by the last successful commit. ``[8]`` set once a commit has succeeded.
+     - Tag given by the last successful commit.
+   * - 
+     - 
+     - ``[8]``
+     - VALID
+     - RO
+     - 0
+     - Set once a commit has succeeded.
    * - ``0x02C``
      - ``FRAMING_INFO``
+     - ``[3:0]``
+     - CAUSE
      - RO
      - 0
-     - ``[3:0]`` cause of the last FRAMING event.
+     - Cause of the last FRAMING event (see Interrupts).
    * - ``0x030``
      - ``SFA_SAT``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Saturated combiner outputs.
    * - ``0x034``
      - ``LLR_CLIP``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Clipped LLRs.
    * - ``0x038``
      - ``TX_CLIP``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Clipped downlink samples.
    * - ``0x03C``
      - ``WEIGHT_SAT``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Saturations inside the weight engine.
    * - ``0x040``
      - ``PAGE_TAGS``
+     - ``[7:0]``
+     - TAG[0]
      - RO
      - 0
-     - ``[7:0]``, ``[15:8]``, ``[23:16]`` slot tags of pages 0, 1, 2.
+     - Slot tag of page 0, 0 while the page is FREE.
+   * - 
+     - 
+     - ``[15:8]``
+     - TAG[1]
+     - RO
+     - 0
+     - Slot tag of page 1, likewise.
+   * - 
+     - 
+     - ``[23:16]``
+     - TAG[2]
+     - RO
+     - 0
+     - Slot tag of page 2, likewise.
    * - ``0x044``
      - ``DETECT_SAT``
-     - RO, write clears
+     - ``[31:0]``
+     - COUNT
+     - WC
      - 0
      - Saturations inside the list detector.
    * - ``0x048``
      - ``NEXT_TAG``
+     - ``[7:0]``
+     - TAG
      - RW
      - 0
-     - ``[7:0]`` slot tag of the next successful commit.
+     - Slot tag of the next successful commit, which increments it modulo 256.
    * - ``0x080``
      - ``SYMBOL_MAP``
+     - ``[27:0]``
+     - KIND
      - RW, page
      - 0
      - ``[2s+1:2s]`` kind of symbol ``s``: 0 none, 1 downlink, 2 uplink, 3 reserved.
    * - ``0x084``
      - ``GROUP_SIZE``
+     - ``[1:0]``
+     - CODE
      - RW, page
      - 0
-     - ``[1:0]`` 0 for 1 PRB, 1 for 2, 2 for 4; 3 is reserved.
+     - 0 for 1 PRB, 1 for 2, 2 for 4. 3 is reserved.
    * - ``0x088``
      - ``SIGMA``
+     - ``[15:0]``
+     - MANT
      - RW, page
      - 0
-     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of the noise level sigma.
+     - Mantissa of the noise level sigma.
+   * - 
+     - 
+     - ``[21:16]``
+     - EXP
+     - RW, page
+     - 0
+     - Signed exponent of sigma.
    * - ``0x08C``
      - ``ALPHA``
+     - ``[15:0]``
+     - MANT
      - RW, page
      - 0
-     - ``[15:0]`` mantissa, ``[21:16]`` signed exponent of ``sqrt(alpha)``, the square root of the RZF regularization, in the units of the estimates.
+     - Mantissa of ``sqrt(alpha)``, the square root of the RZF regularization, in the units of the estimates.
+   * - 
+     - 
+     - ``[21:16]``
+     - EXP
+     - RW, page
+     - 0
+     - Signed exponent of ``sqrt(alpha)``.
    * - ``0x090``
      - ``LLR_SCALE``
+     - ``[11:0]``
+     - SCALE
      - RW, page
      - 256
-     - ``[11:0]`` LLR scale in units of 1/256.
+     - LLR scale in units of 1/256.
    * - ``0x094``
      - ``DL_SCALE``
+     - ``[15:0]``
+     - SCALE
      - RW, page
      - 32768
-     - ``[15:0]`` downlink output scale in units of 1/32768.
+     - Downlink output scale in units of 1/32768.
    * - ``0x098``
      - ``POWER_LIMIT``
+     - ``[15:0]``
+     - LIMIT
      - RW, page
      - 65535
-     - ``[15:0]`` per-port power limit.
+     - Per-port power limit.
    * - ``0x100`` + 8n
      - ``DESC_LO[n]``
+     - ``[31:0]``
+     - 
      - RW, page
      - 0
-     - Descriptor ``n``, see above.
+     - Descriptor ``n`` (see Descriptors). Bits ``[30:29]`` read as zero.
    * - ``0x104`` + 8n
      - ``DESC_HI[n]``
+     - ``[31:0]``
+     - 
      - RW, page
      - 0
      - Layer codes of descriptor ``n``.
 
-A counter saturates at ``2^32-1``. Any write to it clears it.
+``CONFIG`` reads ``0x0A111820`` in the reference configuration and ``0x0A018408`` in the implementation configuration. Page registers take their reset values at reset and again whenever their page is freed. A counter saturates at ``2^32-1``.
 
 Interrupts
 ~~~~~~~~~~
@@ -555,7 +1054,7 @@ Interrupts
 Simultaneous events
 -------------------
 
-APB serves one access at a time, so a descriptor write and COMMIT never meet in one cycle. Where internal events meet an access or each other, the outcome is:
+APB serves one access at a time, so two register writes, or a descriptor write and COMMIT, never meet in one cycle. A read returns the value a register holds in its access cycle, and an update made by the block in that cycle shows from the next cycle. Where internal events meet an access or each other, the outcome is:
 
 .. list-table::
    :header-rows: 1
@@ -564,19 +1063,35 @@ APB serves one access at a time, so a descriptor write and COMMIT never meet in 
      - Outcome
    * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle that raises the same bit
      - The bit stays set.
+   * - A write of 1 to an ``IRQ_STATUS`` bit in the cycle that raises another bit
+     - The written bit is cleared and the raised bit is set.
+   * - A write to a read-only register in the cycle the block updates it
+     - The write is ignored and the update takes effect.
    * - A write to a counter in a cycle with increments
      - The counter holds that cycle's increments.
    * - FRAMING of several ports in one cycle
      - ``FRAMING_INFO`` keeps the cause of the estimate port if it has one, else that of ``s_axis_rx``.
    * - A commit completing in the cycle of a bank swap
      - The swap takes effect first. The committed page becomes PENDING if the swap left no page PENDING.
+   * - COMMIT while no page is free, and a swap frees one
+     - The commit takes the write page as it stands in the second cycle of its access phase. A page freed by a swap in the first cycle of the access phase or earlier is committed. A page freed later is not seen, and the commit is refused with OVERFLOW.
+   * - A page-register write in the cycle a swap frees a page while no page is free
+     - The write returns ``PSLVERR`` and changes nothing. The freed page is the write page from the next cycle.
+   * - A page-register write and the clearing of a freed page
+     - They never meet. A swap clears only the page that was ACTIVE, and writes reach the write page, which is FREE.
    * - A write to ``DEADLINE`` while a slot is timed
      - The running count is compared with the new value from the next cycle.
    * - The last job of a slot retiring in the cycle the deadline count is reached
      - Not late.
    * - Two descriptors dropped by one commit
      - ``MAL_INFO`` keeps the lower index and reason, and the mask shows both.
-   * - Page-register or ``NEXT_TAG`` writes while a COMMIT is held
-     - Not possible, the bus is held.
+   * - A descriptor, page-register or ``NEXT_TAG`` write while COMMIT checks the write page
+     - Not possible while the requester holds the COMMIT, because ``pready`` stays low until the commit is decided. A requester that abandons a COMMIT breaks the APB protocol. The commit then still completes, and a write made before it is decided can reach the page being checked or ``NEXT_TAG``, with an outcome that depends on the cycle.
    * - A write of ``NEXT_TAG`` while pages are committed
      - The tags of committed pages do not change, and the next successful commit gets the written tag. The block does not check that tags are distinct, so a tag given to two committed pages matches the blocks of both, each while its page is PENDING.
+   * - An estimate block offered in the cycle of a swap
+     - The block waits with ``s_axis_ce_tready`` low and is taken against the walk of the slot that the swap makes PENDING. It never meets the walk of the slot that leaves PENDING, whose estimates were all loaded before its jobs could retire.
+   * - A beat with ``sos`` on a data port while the next slot's estimates are still loading
+     - The two are independent. If the port has taken or zero-filled every symbol of its direction in the active slot, or no slot is active, the beat waits with ``tready`` low until the next swap (see Data ports between slots). Otherwise it closes the active slot's symbols of its direction (EARLY_SOS or DL_EARLY_SOS).
+   * - Weight refills of the combiner and the list detector in the same cycle
+     - Both are served at once. Each reader has its own store and read port in each bank, so neither waits for the other. A refill never meets a weight write, which goes to the other bank, or a swap, which takes place only when no refill of the active slot is open.
