@@ -260,7 +260,7 @@ A short last group of 2 or 3 PRBs cannot occur and is not in the list. The refer
 
 ``make coverage`` adds up the files of every test run and fails on a point of the list with no hit (see Code coverage). In one ``make test-top`` run with the coverage build, whose cover files ``dv/cover/report.py`` checked outside ``make coverage``, every point of the list was reached except the thirteen marked for the reference configuration. Those are set up by ``ref_mode_layers`` and ``ref_groups`` in ``make test-top-ref``, and one run of these two tests with the counting harness (``make test-top-ref TB_ONLY='(ref_mode_layers|ref_groups)'``) passed and reached each of the thirteen.
 
-The line and branch counts of ``make test-top`` alone, from one run of its 80 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
+The line and branch counts of ``make test-top`` alone, from one run of its 82 tests with the coverage build, merged with ``verilator_coverage`` and checked with ``dv/cover/report.py`` outside ``make coverage``, are below. The unit benches and ``make test-top-ref`` were not part of this run.
 
 .. list-table::
    :header-rows: 1
@@ -271,7 +271,7 @@ The line and branch counts of ``make test-top`` alone, from one run of its 80 te
      - Hit (%)
      - Excluded
    * - ``common``
-     - 121
+     - 113
      - 100.0
      - 0
    * - ``ilm_chase``
@@ -279,47 +279,47 @@ The line and branch counts of ``make test-top`` alone, from one run of its 80 te
      - 92.8
      - 0
    * - ``ilm_io``
-     - 425
-     - 95.8
+     - 435
+     - 96.1
      - 0
    * - ``ilm_llr``
      - 191
      - 96.3
      - 0
    * - ``ilm_order``
-     - 1242
-     - 94.0
+     - 1254
+     - 93.9
      - 0
    * - ``ilm_prec``
      - 380
-     - 95.5
+     - 95.8
      - 0
    * - ``ilm_qr``
      - 447
      - 96.6
      - 0
    * - ``ilm_regs``
-     - 105
-     - 98.1
+     - 111
+     - 98.2
      - 0
    * - ``ilm_sched``
-     - 201
+     - 205
      - 100.0
      - 0
    * - ``ilm_sfa``
      - 159
-     - 96.2
+     - 96.9
      - 0
    * - ``ilm_top``
-     - 1098
+     - 1101
      - 100.0
      - 0
    * - ``ilm_wstore``
-     - 55
+     - 50
      - 100.0
-     - 8
+     - 0
 
-Verilator counts no ``return`` inside a function, so the arms of a case that returns from a function read as never hit even where the function is called on every cycle. The eight excluded lines of ``ilm_wstore`` are such arms, and the same effect lowers the figures of ``ilm_chase``, ``ilm_llr`` and others, whose level and sign functions have the same form.
+Verilator counts no ``return`` inside a function, so the arms of a case that returns from a function read as never hit even where the function is called on every cycle. This lowers the figures of ``ilm_chase``, ``ilm_llr`` and others, whose level and sign functions have that form. ``ilm_wstore`` decodes its regions from constant tables, which have no such arms.
 
 Directed cases
 --------------
@@ -497,7 +497,7 @@ The figures of one run of ``make coverage`` on the full suite, with no exclusion
      - 55
      - 87.3 (known issue)
 
-The eight points of ``ilm_wstore`` that are not hit are the case arms of its region functions, which Verilator never counts although it counts every entry into the functions (see ``dv/tests/known_issues.txt``). That run had no cover point list yet, so it checked no cover point.
+The eight points of ``ilm_wstore`` that were not hit in that run are the case arms of its former region functions, which Verilator never counted although it counted every entry into the functions. The store now decodes its regions from constant tables, and its figure over ``make test-top`` alone is given above. The full suite has not been run with ``make coverage`` since then. That run had no cover point list yet, so it checked no cover point.
 
 Toggle coverage is not counted, because in one hand-run build of the list-detector bench at the implementation configuration (seed 4) it made the compile 1.7 times and the run 5 times as long as without coverage, against 1.2 and 1.6 times for the line and cover-property counts. A build from clean with ``COVERAGE_FLAGS=--coverage`` adds the toggle counts, which the report gives per group without a limit. The simulations of the formal properties (``make formal``) are built without coverage and are not counted.
 

@@ -115,7 +115,18 @@ package ilm_formal_pkg;
 
   // the write-order proof: ilm_order at the smallest size it builds, 8 ports and 4 layers
 
-  localparam ilm_cfg_t FormalOrderCfg = IlmCfgLayout;
+  localparam ilm_cfg_t FormalOrderCfg = '{
+      ports: 8,
+      layers: 4,
+      prbs: 4,
+      ues: 16,
+      qr_lanes: 2,
+      order_macs: 16,
+      order_detect_macs: 16,
+      order_select_engines: 3,
+      order_sort_engines: 2,
+      prec_macs: 4
+  };
 
   typedef struct packed {
     logic         offer;
