@@ -211,7 +211,7 @@ Initial state
 
 The top-level builds start every flop from a random value (``--x-initial unique``). The seed of these values is derived from the test seed of the case line (splitmix64, folded into 1 to 2^31-1), so the same command repeats a run exactly, initial state included. A run prints the seed on its first line as ``+verilator+seed+N +verilator+rand+reset+2``, and ``+verilator+seed+N`` given on the command line replaces the derived seed (``+verilator+seed+0`` has Verilator draw a new one, which the line shows). A case line may name an initial seed in a third column, and the case is then reported, and listed in ``dv/tests/known_issues.txt``, as ``TEST@N``. ``make test-top-init`` runs the cases of ``dv/tests/cases/top_init.txt`` from the initial seeds 1, 2 and 3 and requires every run to pass with the same output digest, a hash of the cycle and payload of every ``m_axis_llr`` and ``m_axis_tx`` transfer and of every APB read. Equal digests show that these tests behave the same, cycle for cycle, from three different initial states.
 
-``make test-top-sweep``, which ``make test`` does not run, runs every case of ``dv/tests/cases/top_impl.txt`` that names no initial seed of its own from other initial seeds (``SWEEP_SEEDS``, or ``SWEEP_COUNT`` seeds drawn at random, three by default) and prints for each failing run the command and the case line that repeat it. One run with ``SWEEP_COUNT=2`` drew the initial seeds 1435996269 and 988028451 and passed all 166 runs of the 83 cases in 304 CPU-seconds.
+``make test-top-sweep``, which ``make test`` does not run, runs every case of ``dv/tests/cases/top_impl.txt`` that names no initial seed of its own from other initial seeds (``SWEEP_SEEDS``, or ``SWEEP_COUNT`` seeds drawn at random, three by default) and prints for each failing run the command and the case line that repeat it. One run with ``SWEEP_COUNT=2`` drew the initial seeds 1435996269 and 988028451 and passed all 166 runs of the 83 cases in 370 CPU-seconds.
 
 Cover points
 ------------
