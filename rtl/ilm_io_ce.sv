@@ -437,9 +437,11 @@ module ilm_io_ce
       ce_valid && !ce_ready |=> ce_valid && $stable(
       ce_beat
   ));
+  // the rest of a discarded or trimmed block is taken even after its slot has left PENDING
   ilm_io_ce_ready_only_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_ce_tready |-> pending_slot.valid && walk_valid);
+      s_axis_ce_tready && state != CE_DISCARD && state != CE_TRIM |-> state == CE_LOAD
+      && pending_slot.valid && walk_valid && pending_slot.tag == walk_tag);
   ilm_io_ce_header_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_push && out_beat.header |-> column == '0 && beat == '0);

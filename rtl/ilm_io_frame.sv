@@ -223,6 +223,15 @@ module ilm_io_frame
   assign in_symbol = in_beat.user[SymW-1:0];
   assign data = in_beat.data;
 
+  // indices 14 and 15 name no symbol, so they read entry 0 and are refused by in_known
+  logic            in_known;
+  logic [SymW-1:0] in_entry;
+  logic            in_remaining;
+
+  assign in_known = 32'(in_symbol) < NumSymbols;
+  assign in_entry = in_known ? in_symbol : '0;
+  assign in_remaining = in_known && remaining[in_entry];
+
   // position
 
   logic               slot_open;
@@ -309,7 +318,7 @@ module ilm_io_frame
             if (packet_start) begin
               cause = CauseNoSos;
             end
-          end else if (remaining[in_symbol] && in_symbol == expected) begin
+          end else if (in_remaining && in_symbol == expected) begin
             symbol_n = in_symbol;
             tag_symbol = in_symbol;
             state_n = FRAME_DATA;
@@ -331,7 +340,7 @@ module ilm_io_frame
               fill_mode_n = FILL_PAD;
               state_n = FRAME_FILL;
             end
-          end else if (remaining[in_symbol]) begin
+          end else if (in_remaining) begin
             cause = CauseIndex;
             hold_store = 1'b1;
             hold_started = 1'b1;
@@ -640,6 +649,9 @@ module ilm_io_frame
   ilm_io_frame_alloc_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_start && cur_valid |-> next_index <= alloc_end);
+  ilm_io_frame_symbol_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(in_entry) < NumSymbols && 32'(symbol) < NumSymbols && 32'(fill_target) < NumSymbols);
   ilm_io_frame_prb_range :
   assert property (@(posedge clk) disable iff (!rst_n) prb <= PrbW'(Prbs));
   if (Beats == 1) begin : g_one_beat
