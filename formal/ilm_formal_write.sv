@@ -110,12 +110,12 @@ module ilm_formal_write
 
   // the unit under proof
 
-  logic                     ws_write_valid;
-  logic                     ws_write_ready;
+  logic                           ws_write_valid;
+  logic                           ws_write_ready;
   // the proof reads the sequence number, the first words and the job ends only
   // verilator lint_off UNUSEDSIGNAL
-  ilm_ws_write_t            ws_write;
-  logic          [IncW-1:0] sat_inc;
+  ilm_ws_write_t                  ws_write;
+  logic          [WeightIncW-1:0] sat_inc;
   // verilator lint_on UNUSEDSIGNAL
 
   assign ws_write_ready = stim.ready != '0;

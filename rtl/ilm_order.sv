@@ -17,7 +17,7 @@ module ilm_order
     input  logic          ws_write_ready,
     output ilm_ws_write_t ws_write,
 
-    output logic [IncW-1:0] sat_inc
+    output logic [WeightIncW-1:0] sat_inc
 );
 
   localparam int unsigned Layers = Cfg.layers;
@@ -698,17 +698,17 @@ module ilm_order
     end
   end
 
-  logic [IncW-1:0] sel_sat_inc;
-  logic [IncW-1:0] srt_sat_inc;
+  logic [WeightIncW-1:0] sel_sat_inc;
+  logic [WeightIncW-1:0] srt_sat_inc;
 
   always_comb begin
     sel_sat_inc = '0;
     srt_sat_inc = '0;
     for (int engine = 0; engine < SelectEngines; engine++) begin
-      sel_sat_inc += sel_e_sat_inc[engine];
+      sel_sat_inc += WeightIncW'(sel_e_sat_inc[engine]);
     end
     for (int engine = 0; engine < SortEngines; engine++) begin
-      srt_sat_inc += srt_e_sat_inc[engine];
+      srt_sat_inc += WeightIncW'(srt_e_sat_inc[engine]);
     end
   end
 
@@ -897,11 +897,16 @@ module ilm_order
       .sat_inc          (out_sat_inc)
   );
 
+  logic [WeightIncW-1:0] sat_sum;
+
+  assign sat_sum = WeightIncW'(inv_sat_inc) + WeightIncW'(cor_sat_inc) + sel_sat_inc + srt_sat_inc
+      + WeightIncW'(stg_sat_inc) + WeightIncW'(out_sat_inc);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= inv_sat_inc + cor_sat_inc + sel_sat_inc + srt_sat_inc + stg_sat_inc + out_sat_inc;
+      sat_inc <= sat_sum;
     end
   end
 
@@ -922,6 +927,25 @@ module ilm_order
       32'(q_write_slot) < Slots && 32'(q_read_slot) < Slots);
   ilm_order_q_row_range :
   assert property (@(posedge clk) disable iff (!rst_n) take_q |-> 32'(qr_word.row) < Ports);
+
+  // saturation flags of the cycle, summed without a width limit
+  localparam int unsigned SatFlags = order_sat_flags(Cfg);
+
+  int unsigned sat_flags;
+
+  always_comb begin
+    sat_flags = 32'(inv_sat_inc) + 32'(cor_sat_inc) + 32'(stg_sat_inc) + 32'(out_sat_inc);
+    for (int engine = 0; engine < SelectEngines; engine++) begin
+      sat_flags += 32'(sel_e_sat_inc[engine]);
+    end
+    for (int engine = 0; engine < SortEngines; engine++) begin
+      sat_flags += 32'(srt_e_sat_inc[engine]);
+    end
+  end
+
+  ilm_order_sat_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sat_flags <= SatFlags && 32'(sat_sum) == sat_flags);
   ilm_order_job_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       ws_write_valid && ws_write_ready && !ws_write.last |=> !ws_write_valid

@@ -237,6 +237,40 @@ package ilm_pkg;
   function automatic int unsigned ws_words(ilm_cfg_t cfg);
     return cfg.prbs * ws_stride(cfg);
   endfunction
+
+  // saturation flags that can be raised in one cycle, which size the WEIGHT_SAT increment
+  function automatic int unsigned qr_lane_sat_flags(ilm_cfg_t cfg);
+    // clipped parts of every bank, two R parts, C and the rsqrt exponent
+    return 2 * cfg.layers + 4;
+  endfunction
+
+  function automatic int unsigned order_sat_flags(ilm_cfg_t cfg);
+    int unsigned slots;
+    int unsigned inverse;
+    int unsigned correct;
+    int unsigned select;
+    int unsigned sort;
+    int unsigned stage;
+    int unsigned result;
+    slots = cfg.order_detect_macs / cfg.layers;
+    inverse = 2 * cfg.layers + 3;
+    correct = 2 * cfg.layers;
+    select = 2 * slots * cfg.layers;
+    sort = 4 * (slots / 2) * cfg.layers + 1;
+    stage = 2 * cfg.layers + 2;
+    result = 2 * PortsPerBeat + 1;
+    return inverse + correct + cfg.order_select_engines * select + cfg.order_sort_engines * sort
+        + stage + result;
+  endfunction
+
+  function automatic int unsigned prec_sat_flags(ilm_cfg_t cfg);
+    // two parts per solver lane, then every part of a coefficient beat and the shift
+    return 2 * cfg.prec_macs + 2 * PortsPerBeat + 1;
+  endfunction
+
+  function automatic int unsigned weight_sat_flags(ilm_cfg_t cfg);
+    return cfg.qr_lanes * qr_lane_sat_flags(cfg) + order_sat_flags(cfg) + prec_sat_flags(cfg);
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // field codes
@@ -628,13 +662,15 @@ package ilm_pkg;
   } ilm_io_events_t;
 
   localparam int unsigned IncW = 7;
+  // sized for the reference configuration, the largest, and checked by ilm_top for its own
+  localparam int unsigned WeightIncW = $clog2(weight_sat_flags(IlmCfgRef) + 1);
 
   typedef struct packed {
-    logic [IncW-1:0] sfa_sat;
-    logic [IncW-1:0] llr_clip;
-    logic [IncW-1:0] tx_clip;
-    logic [IncW-1:0] weight_sat;
-    logic [IncW-1:0] detect_sat;
+    logic [IncW-1:0]       sfa_sat;
+    logic [IncW-1:0]       llr_clip;
+    logic [IncW-1:0]       tx_clip;
+    logic [WeightIncW-1:0] weight_sat;
+    logic [IncW-1:0]       detect_sat;
   } ilm_count_inc_t;
 
   // reciprocal square root, shared by the QR lanes and used inside ilm_order

@@ -444,10 +444,10 @@ module ilm_regs
 
   assign irq = |(irq_status & irq_enable);
 
-  // saturating counters
+  // saturating counters, with WEIGHT_SAT's increment the widest
 
   function automatic logic [CounterW-1:0] counter_next(logic [CounterW-1:0] value,
-                                                       logic [IncW-1:0] inc, logic clear);
+                                                       logic [WeightIncW-1:0] inc, logic clear);
     logic [CounterW:0] sum;
     sum = {1'b0, value} + (CounterW + 1)'(inc);
     if (clear) begin
@@ -464,14 +464,20 @@ module ilm_regs
       weight_sat <= '0;
       detect_sat <= '0;
     end else begin
-      sfa_sat <= counter_next(sfa_sat, count_inc.sfa_sat, write_en && paddr == AddrSfaSat);
-      llr_clip <= counter_next(llr_clip, count_inc.llr_clip, write_en && paddr == AddrLlrClip);
-      tx_clip <= counter_next(tx_clip, count_inc.tx_clip, write_en && paddr == AddrTxClip);
+      sfa_sat <= counter_next(
+          sfa_sat, WeightIncW'(count_inc.sfa_sat), write_en && paddr == AddrSfaSat
+      );
+      llr_clip <= counter_next(
+          llr_clip, WeightIncW'(count_inc.llr_clip), write_en && paddr == AddrLlrClip
+      );
+      tx_clip <= counter_next(
+          tx_clip, WeightIncW'(count_inc.tx_clip), write_en && paddr == AddrTxClip
+      );
       weight_sat <= counter_next(
           weight_sat, count_inc.weight_sat, write_en && paddr == AddrWeightSat
       );
       detect_sat <= counter_next(
-          detect_sat, count_inc.detect_sat, write_en && paddr == AddrDetectSat
+          detect_sat, WeightIncW'(count_inc.detect_sat), write_en && paddr == AddrDetectSat
       );
     end
   end

@@ -200,9 +200,9 @@ module ilm_top
   logic [Cfg.qr_lanes-1:0] rsqrt_rsp_valid;
   ilm_rsqrt_rsp_t rsqrt_rsp;
 
-  logic [IncW-1:0] qr_sat_inc;
-  logic [IncW-1:0] order_sat_inc;
-  logic [IncW-1:0] prec_sat_inc;
+  logic [WeightIncW-1:0] qr_sat_inc;
+  logic [WeightIncW-1:0] order_sat_inc;
+  logic [      IncW-1:0] prec_sat_inc;
 
   logic [Cfg.qr_lanes-1:0] lane_ce_valid;
   logic [Cfg.qr_lanes-1:0] lane_ce_ready;
@@ -239,7 +239,7 @@ module ilm_top
 
   always_comb begin
     qr_sat_inc = '0;
-    for (int lane = 0; lane < Cfg.qr_lanes; lane++) qr_sat_inc += lane_sat_inc[lane];
+    for (int lane = 0; lane < Cfg.qr_lanes; lane++) qr_sat_inc += WeightIncW'(lane_sat_inc[lane]);
   end
 
   logic         prec_qr_valid;
@@ -498,13 +498,17 @@ module ilm_top
 
   // saturation counters
 
+  if (weight_sat_flags(Cfg) >= 2 ** WeightIncW) begin : g_weight_inc_width
+    $error("ilm_top: WeightIncW is too narrow for the weight engine's saturation flags");
+  end
+
   always_comb begin
     count_inc = '0;
     count_inc.sfa_sat = sfa_sat_inc;
     count_inc.llr_clip = llr_clip_inc;
     count_inc.detect_sat = detect_sat_inc;
     count_inc.tx_clip = tx_clip_inc;
-    count_inc.weight_sat = qr_sat_inc + order_sat_inc + prec_sat_inc;
+    count_inc.weight_sat = qr_sat_inc + order_sat_inc + WeightIncW'(prec_sat_inc);
   end
 
 `ifndef SYNTHESIS
@@ -536,6 +540,25 @@ module ilm_top
   ilm_top_pending_cfg :
   assert property (@(posedge clk) disable iff (!rst_n_sync)
       pending_slot.valid |-> pending_cfg == page_cfg[pending_slot.page]);
+
+  // WEIGHT_SAT increment against the flags raised in the cycle
+  int unsigned weight_flags;
+  logic        weight_source_over;
+
+  always_comb begin
+    weight_flags = 32'(order_sat_inc) + 32'(prec_sat_inc);
+    weight_source_over = 32'(prec_sat_inc) > prec_sat_flags(Cfg);
+    for (int lane = 0; lane < Cfg.qr_lanes; lane++) begin
+      weight_flags += 32'(lane_sat_inc[lane]);
+      weight_source_over |= 32'(lane_sat_inc[lane]) > qr_lane_sat_flags(Cfg);
+    end
+  end
+
+  ilm_top_weight_sat_sources :
+  assert property (@(posedge clk) disable iff (!rst_n_sync) !weight_source_over);
+  ilm_top_weight_sat_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      32'(count_inc.weight_sat) == weight_flags);
 `endif
 
 endmodule

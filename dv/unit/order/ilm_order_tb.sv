@@ -44,7 +44,7 @@ module ilm_order_tb
     output logic [ WordW-1:0] ws_data,
     output logic              ws_last,
 
-    output logic [IncW-1:0] sat_inc,
+    output logic [WeightIncW-1:0] sat_inc,
 
     output logic [PoolUsers-1:0][31:0] pool_grants
 );
