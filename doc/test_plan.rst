@@ -380,6 +380,12 @@ The cases below are set up by the named tests, which check their outcome. They a
    * - Erased vectors and zero-filled symbols
      - ``data_framing``
      - ``make test-top``
+   * - The extra beats of a long estimate block held back until its slot is ACTIVE and no page is PENDING, then trimmed
+     - ``estimate_trim_after_swap``
+     - ``make test-top``
+   * - Symbol indices 14 and 15 on both data ports, with the start of slot and inside the slot
+     - ``data_index_past_map``, ``dl_index_past_map``
+     - ``make test-top``
    * - SIGMA of zero, below the range
      - ``sigma_range``
      - ``make test-top``

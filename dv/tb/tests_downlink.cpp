@@ -568,6 +568,48 @@ ILM_TEST(dl_framing) {
   h.finish();
 }
 
+// Indices 14 and 15 name no symbol of the map, so each packet is discarded, whether it opens
+// the slot or comes inside it. The map ends at 13 so that both look later than every symbol.
+ILM_TEST(dl_index_past_map) {
+  enable_interrupts(h);
+  output_stalls(h);
+  const int n = h.config().prbs;
+
+  DlSpec dl;
+  add_dl(dl, 0, downlink_ue(0, n / 2, 2));
+  add_dl(dl, 1, downlink_ue(n / 2, n - n / 2, 1));
+  SlotPair a = start_pair(h, spec_with(map_of({0, 1, 2, 13}), ILM_GROUP_SIZE_1), dl, false);
+  wait_active(h, a.dl.tag, 400000);
+  std::vector<Packet> packets = layer_packets(h, a.dl);
+
+  auto outside = [](const Packet& like, int index, bool sos) {
+    Packet packet = like;
+    for (Beat& beat : packet.beats) beat.user = uint32_t(index);
+    if (sos) packet.beats.front().user |= 0x10u;
+    return packet;
+  };
+  auto discard = [&](const Packet& packet, const std::string& what) {
+    const size_t mark = h.model().framing().size();
+    push_layer_packets(h, {packet});
+    wait_sources(h, 400000);
+    if (h.model().framing().size() != mark + 1) h.fail(what + ": model reports no single framing event");
+    expect_framing(h, ilm::kFrmDlIndex, what);
+  };
+
+  discard(outside(packets[0], 15, true), "index 15 with the start of slot");
+  discard(outside(packets[0], 14, false), "index 14 ahead of the first symbol");
+  packets[0].beats.front().user &= ~0x10u;
+  push_layer_packets(h, {packets[0], packets[1]});
+  discard(outside(packets[2], 15, false), "index 15 inside the slot");
+  push_layer_packets(h, {packets[2]});
+  discard(outside(packets[3], 14, false), "index 14 ahead of the last symbol");
+  const size_t mark = h.model().framing().size();
+  push_layer_packets(h, {packets[3]});
+  wait_downlink(h, 400000);
+  expect_no_framing(h, mark, "symbols around the discarded ones");
+  h.finish();
+}
+
 // an APB access and a transfer offered on every port in the first cycle after reset ends
 ILM_TEST(dl_first_cycle_after_reset) {
   output_stalls(h);

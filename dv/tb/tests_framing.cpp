@@ -241,6 +241,104 @@ ILM_TEST(data_framing) {
   h.finish();
 }
 
+// The extra beats of the pending slot's last block are held back until that slot is ACTIVE and
+// no page is PENDING, so they are trimmed outside any walk.
+ILM_TEST(estimate_trim_after_swap) {
+  enable_interrupts(h);
+  h.llr.random_stalls(0.8, 0.0, 0, 0);
+  const int n = h.config().prbs;
+
+  // slot a is active and waits for its data, slot b is pending
+  Slot a = plan_slot(h, one_ue(map_of({0, 1}), ILM_GROUP_SIZE_1, 0, 2, ILM_MOD_QAM16, n));
+  commit_slot(h, a);
+  push_estimates(h, a);
+  wait_active(h, a.tag, 400000);
+  Slot b = plan_slot(h, one_ue(map_of({2, 3}), ILM_GROUP_SIZE_2, 1, 2, ILM_MOD_QPSK, n));
+  commit_slot(h, b);
+
+  // three beats past the end of b's last block
+  std::vector<std::vector<Beat>> blocks = estimate_blocks(h, b);
+  size_t regular = 0;
+  for (const auto& block : blocks) regular += block.size();
+  std::vector<Beat>& last = blocks.back();
+  last.back().last = false;
+  for (int extra = 0; extra < 3; ++extra) last.push_back(last[size_t(extra)]);
+  last.back().last = true;
+  h.clear_accepts();
+  h.ce_monitor = [&] {
+    if (h.ce_accepts().size() == regular) h.ce.paused = true;
+  };
+  for (const auto& block : blocks) push_block(h, block);
+  h.wait_until([&] { return h.ce.paused; }, 400000, "the regular beats of slot b");
+  h.ce_monitor = nullptr;
+
+  // a finishes after b's jobs have retired, so the swap leaves no page PENDING
+  push_packets(h, symbol_packets(h, a));
+  expect_slot_bits(h, a);
+  wait_active(h, b.tag, 400000);
+  if (read_status(h) & ILM_STATUS_PENDING_VALID) h.fail("test error: a page is PENDING after the swap");
+  h.run(200);
+  if (h.ce_accepts().size() != regular) h.fail("s_axis_ce took a beat from a paused source");
+
+  h.ce.paused = false;
+  h.wait_until([&] { return h.ce.idle(); }, 100, "the held-back beats of the long block");
+  if (h.ce_accepts().size() != regular + 3)
+    h.fail("s_axis_ce took " + std::to_string(h.ce_accepts().size() - regular) + " held-back beats, expected 3");
+  expect_framing(h, ILM_FRM_CE_LENGTH, "long last block trimmed after the swap");
+  push_packets(h, symbol_packets(h, b));
+  expect_slot_bits(h, b);
+
+  // the next slot's blocks are walked as usual
+  wait_write_page(h, 800000);
+  const size_t mark = h.model().framing().size();
+  start_slot(h, one_ue(map_of({4, 5}), ILM_GROUP_SIZE_4, 2, 3, ILM_MOD_QAM64, n));
+  settle(h);
+  expect_no_framing(h, mark, "slot after the trimmed block");
+  h.finish();
+}
+
+// Indices 14 and 15 name no symbol of the map, so each packet is discarded, whether it opens
+// the slot or comes inside it. The map ends at 13 so that both look later than every symbol.
+ILM_TEST(data_index_past_map) {
+  enable_interrupts(h);
+  h.llr.random_stalls(0.8, 0.0, 0, 0);
+  const int n = h.config().prbs;
+
+  Slot a = plan_slot(h, one_ue(map_of({0, 1, 2, 13}), ILM_GROUP_SIZE_1, 4, 2, ILM_MOD_QAM16, n));
+  commit_slot(h, a);
+  push_estimates(h, a);
+  wait_active(h, a.tag, 400000);
+  std::vector<Packet> packets = symbol_packets(h, a);
+  expect_slot_bits(h, a);
+
+  auto outside = [](const Packet& like, int index, bool sos) {
+    Packet packet = like;
+    for (Beat& beat : packet.beats) beat.user = uint32_t(index);
+    if (sos) packet.beats.front().user |= 0x10u;
+    return packet;
+  };
+  auto discard = [&](const Packet& packet, const std::string& what) {
+    const size_t mark = h.model().framing().size();
+    push_packets(h, {packet});
+    settle(h);
+    if (h.model().framing().size() != mark + 1) h.fail(what + ": model reports no single framing event");
+    expect_framing(h, ILM_FRM_RX_INDEX, what);
+  };
+
+  discard(outside(packets[0], 15, true), "index 15 with the start of slot");
+  discard(outside(packets[0], 14, false), "index 14 ahead of the first symbol");
+  packets[0].beats.front().user &= ~0x10u;
+  push_packets(h, {packets[0], packets[1]});
+  discard(outside(packets[2], 15, false), "index 15 inside the slot");
+  push_packets(h, {packets[2]});
+  discard(outside(packets[3], 14, false), "index 14 ahead of the last symbol");
+  const size_t mark = h.model().framing().size();
+  push_packets(h, {packets[3]});
+  settle(h);
+  expect_no_framing(h, mark, "symbols around the discarded ones");
+  h.finish();
+}
+
 ILM_TEST(reset_traffic) {
   enable_interrupts(h);
   offer_downlink(h, 1);
