@@ -26,7 +26,7 @@ Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz
 
 ## Configurations
 
-The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has three settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 64 order-unit pool multipliers and 8 precoder multipliers) is the product. Its order-unit pool is twice the specification's 32 multipliers, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. The layout configuration (8 ports, 4 layers, 4 PRBs) exists for layout runs of units that do not fit at the implementation configuration. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and `ILM_CFG` selects the configuration of a flow run.
+The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 64 order-unit pool multipliers and 8 precoder multipliers) is the product. Its order-unit pool is twice the specification's 32 multipliers, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and every flow run uses the implementation configuration.
 
 ## Layout
 
@@ -53,7 +53,7 @@ The test command, which `.ci/run` calls after installing what it needs, is:
 make lint elab test coverage mutants
 ```
 
-`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` draws the initial value of every flop from a new seed in each run and prints it (`+verilator+seed+N` replays a run), and `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `ILM_CFG=IlmCfgLayout` selects the layout configuration, and `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` draws the initial value of every flop from a new seed in each run and prints it (`+verilator+seed+N` replays a run), and `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
 A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 6,7 bash .ci/run`), took 3,799 s (63 minutes). Lint took 23 s, elaboration, tests and coverage 2,506 s (4,945 CPU-seconds, of which the reference elaboration took about 1,450 on one core), and the mutants 1,270 s (2,517 CPU-seconds, with 5,730 ccache hits and 1,519 misses). That is within the 90-minute aim for a two-core run. The run ended with exit 1 only because mutant m24 found its line gone after the order unit's widths were named; the row was then dropped, and nothing else in the run failed. The run was made while the rest of the machine was building and testing, so it is not a quiet-machine figure. On all eight cores (`bash .ci/run`, fresh clone, empty HOME) the final tree passed in 1,769 s (29.5 minutes): lint 19 s, elaboration, tests and coverage 1,189 s (5,052 CPU-seconds), mutants 561 s (2,869 CPU-seconds), 46 killed and 2 proved equivalent of 48 run. A first eight-core run found that `test-top` and `test-top-init` could build the shared top-level binary in one folder at once, which the two-core run had missed by its ordering, and `test-top-init` now waits for `test-top`.
 
@@ -112,17 +112,7 @@ Layout (`make pnr-UNIT`, implementation configuration):
 | `ilm_regs` (from the RTL before `pready` was gated by the synchronized reset) | 30,983 instances without fill | +46.6 | +19.5 | 0 | 11.1 GB |
 | `ilm_sched` (from the RTL before `active_cfg` was registered) | 40,569 instances after global routing | -34.7 at the slow corner after global routing (7 endpoints) | +7.7 after global routing | not finished: stopped by hand in detailed routing after 2 h 46 min, with 14,115 violations at its second iteration | 10.2 GB in detailed routing |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. The layout configuration cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. Synthesis at the layout configuration (`make synth-UNIT ILM_CFG=IlmCfgLayout`) gave:
-
-| Unit | Cells | Area (um^2) | Worst setup slack (ps) |
-|---|---|---|---|
-| `ilm_regs` | 25,866 | 3,448 | +543.7 |
-| `ilm_sched` | 40,863 | 5,553 | +126.6 |
-| `ilm_wstore` | 2,163 and 4 `fakeram7_64x256` | 6,362 | +816.2 |
-| `ilm_io` (RTL before the input buffers were resized) | 138,560 and 7 `fakeregfile_128x64` | 20,516 | +570.2 |
-| `ilm_llr` | 83,349 | 10,735 | +540.7 |
-
-So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` cannot be laid out on this machine at any configuration the RTL supports, and only `ilm_regs`, `ilm_sched` and `ilm_wstore` are laid out, at the implementation configuration. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report; it has not yet been run on a finished layout.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` cannot be laid out on this machine at any configuration the RTL supports, and only `ilm_regs`, `ilm_sched` and `ilm_wstore` are laid out, at the implementation configuration. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report; it has not yet been run on a finished layout.
 
 ## Known issues
 
