@@ -27,7 +27,7 @@ $(ORDER_BUILD)/impl/Vilm_order_tb: $(ORDER_DEPS)
 		--Mdir $(ORDER_BUILD)/impl/obj -o ../Vilm_order_tb >$(ORDER_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(ORDER_BUILD)/impl/build.log; exit 1; }
 
-# ORDER_FIRST_FAIL=1 stops at the first seed with a failing case, as a mutant run needs no more
+# ORDER_FIRST_FAIL=1 stops at the first failing case, as a mutant run needs no more
 ORDER_FIRST_FAIL ?=
 
 test-order: $(if $(FIRST_FAIL),,$(ORDER_BUILD)/ref/Vilm_order_tb $(ORDER_BUILD)/impl/Vilm_order_tb)

@@ -8,6 +8,8 @@ limit=${ORDER_TIMEOUT:-1800}
 passed=0
 failed=0
 declare -A configs=()
+first_fail=()
+[ -z "${ORDER_FIRST_FAIL:-}${ILM_FIRST_FAIL:-}" ] || first_fail=(--first-fail)
 cover=${ILM_COVERAGE_DIR:-}
 if [ -n "$cover" ]; then
   rm -rf "$cover/dat/test-order" "$cover/points/test-order"
@@ -30,7 +32,7 @@ while read -r config seed rest; do
   counts=()
   [ -z "$cover" ] || counts=("ILM_COVERAGE_DAT=$cover/dat/test-order/${config}_$seed.dat"
     "ILM_COVER_FILE=$cover/points/test-order/${config}_$seed.txt")
-  timeout "$limit" env "${counts[@]}" "$build/$config/Vilm_order_tb" "--seed=$seed" >"$log" 2>&1
+  timeout "$limit" env "${counts[@]}" "$build/$config/Vilm_order_tb" "--seed=$seed" "${first_fail[@]}" >"$log" 2>&1
   status=$?
   grep -E "^(PASS|FAIL|figure) |^  error: " "$log" | sed "s/^/$config $seed: /"
   case_passes=$(grep -c "^PASS " "$log")

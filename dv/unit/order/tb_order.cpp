@@ -1049,10 +1049,12 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
   std::string only;
+  bool first_fail = false;
   for (int n = 1; n < argc; ++n) {
     std::string arg = argv[n];
     if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
     if (arg.rfind("--case=", 0) == 0) only = arg.substr(7);
+    if (arg == "--first-fail") first_fail = true;
   }
   std::printf("order unit test, %s configuration (%d ports, %d layers), seed %llu\n", kConfigName,
               kPorts, kLayers, (unsigned long long)seed);
@@ -1149,7 +1151,11 @@ int main(int argc, char** argv) {
     }
   };
 
+  // a mutant run needs one failing case, and each further case may run to its watchdog
+  auto stopped = [&] { return first_fail && failed > 0; };
+
   for (Case& test : cases) {
+    if (stopped()) break;
     std::vector<Job> jobs = test.jobs(rng);
     if (!only.empty() && test.name != only) continue;
     number(jobs, seq, rng);
@@ -1163,7 +1169,7 @@ int main(int argc, char** argv) {
   }
 
   // reset in mid-traffic, then a fresh stream
-  if (only.empty() || only == "reset-recovery") {
+  if ((only.empty() || only == "reset-recovery") && !stopped()) {
     std::vector<Job> doomed = random_jobs(4, rng);
     number(doomed, seq, rng);
     bench.start_case();
@@ -1181,7 +1187,7 @@ int main(int argc, char** argv) {
   // sustained rate at the full layer count in every mode, no gaps and no backpressure
   for (int mode : {kLmmse, kDf, kChase}) {
     std::string name = std::string("throughput-") + kModeNames[mode];
-    if (!only.empty() && only != name) continue;
+    if ((!only.empty() && only != name) || stopped()) continue;
     std::vector<Job> jobs = with_mode(throughput_jobs(rng), mode, 8);
     number(jobs, seq, rng);
     bench.start_case();
