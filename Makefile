@@ -93,12 +93,14 @@ $(addprefix lint-,$(CONFIGS)): lint-%: rtl/ilm_%.f
 # elaboration checks
 # The hierarchy is kept and each module is checked on its own, because a flat netlist of the
 # reference configuration needs several times the memory. A combinational loop through module
-# ports is left to lint, where Verilator reports it as UNOPTFLAT.
+# ports is left to lint, where Verilator reports it as UNOPTFLAT. Instance caching, which
+# read_slang leaves off by default, gives instances with identical bodies one shared module,
+# so each body is checked once, in less than half the time.
 elab: $(addprefix elab-,$(CONFIGS))
 
 ELAB_DIR = $(BUILD)/elab/$*
 ELAB_LATCHES = t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-ELAB_SCRIPT = read_slang --best-effort-hierarchy --top $(TOP) -f $< $(wildcard syn/models/*.sv); \
+ELAB_SCRIPT = read_slang --best-effort-hierarchy --disable-instance-caching=false --top $(TOP) -f $< $(wildcard syn/models/*.sv); \
 	hierarchy -check -top $(TOP); proc; opt_clean; \
 	tee -q -o $(ELAB_DIR)/check.log check; \
 	tee -q -o $(ELAB_DIR)/latches.log select -count $(ELAB_LATCHES); \

@@ -132,7 +132,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 |---|---|
 | Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration the configuration states and builds 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. |
 | Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. The third run, alone on the machine, got through techmap at 7.5 GB and was stopped by hand after 1 h 27 min in the final ABC mapping, which ran at about a third of a core. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
-| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took 1,446 CPU-seconds on one core with a 5.6 GB peak in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
+| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
 | Layout of `ilm_sched` | One run, from the RTL before `active_cfg` was registered, reached -34.7 ps of setup slack at the slow corner after global routing, its timing repair leaving 7 endpoints failing, and was stopped by hand in detailed routing with 14,115 violations to free memory for other runs. `ilm_regs` has not been laid out again from the current RTL. |
 | Whole-top synthesis | `make synth-top` modelled four of the ten units in its last run, because `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_sfa`, `ilm_chase` and `ilm_io` have no finished synthesis at the current RTL. No flat synthesis of the top was attempted. |
