@@ -27,8 +27,10 @@ $(ORDER_BUILD)/impl/Vilm_order_tb: $(ORDER_DEPS)
 		--Mdir $(ORDER_BUILD)/impl/obj -o ../Vilm_order_tb >$(ORDER_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(ORDER_BUILD)/impl/build.log; exit 1; }
 
-# ORDER_FIRST_FAIL=1 stops at the first failing case, as a mutant run needs no more
+# ORDER_FIRST_FAIL=1 stops at the first failing case, as a mutant run needs no more, and
+# ORDER_CONFIGS=impl runs the seeds of one configuration
 ORDER_FIRST_FAIL ?=
+ORDER_CONFIGS ?= ref impl
 
-test-order: $(if $(FIRST_FAIL),,$(ORDER_BUILD)/ref/Vilm_order_tb $(ORDER_BUILD)/impl/Vilm_order_tb)
-	ORDER_FIRST_FAIL=$(ORDER_FIRST_FAIL) dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)
+test-order: $(if $(FIRST_FAIL),,$(foreach config,$(ORDER_CONFIGS),$(ORDER_BUILD)/$(config)/Vilm_order_tb))
+	ORDER_FIRST_FAIL=$(ORDER_FIRST_FAIL) ORDER_CONFIGS="$(ORDER_CONFIGS)" dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)

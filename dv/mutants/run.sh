@@ -134,7 +134,8 @@ if [ ${#enabled[@]} -eq 0 ]; then
 fi
 
 # base_passed TARGET succeeds where make test has already passed TARGET on this tree: its marker
-# is newer than every source, and a TB_ONLY test has its own PASS line
+# is newer than every source, a TB_ONLY test has its own PASS line, and ORDER_CONFIGS keeps a
+# subset of the seeds that make test ran
 base_passed() {
   local words arg logs
   read -ra words <<<"$1"
@@ -144,6 +145,7 @@ base_passed() {
   for arg in "${words[@]:1}"; do
     case $arg in
       ORDER_FIRST_FAIL=*) ;;
+      ORDER_CONFIGS=ref | ORDER_CONFIGS=impl) [ "${words[0]}" = test-order ] || return 1 ;;
       TB_ONLY=*) [ -n "$logs" ] && grep -Eq "^PASS ${arg#TB_ONLY=}( |$)" "$logs/${arg#TB_ONLY=}.result" 2>/dev/null || return 1 ;;
       *) return 1 ;;
     esac

@@ -8,6 +8,11 @@ limit=${ORDER_TIMEOUT:-1800}
 passed=0
 failed=0
 declare -A configs=()
+# ORDER_CONFIGS keeps the seeds of the configurations it names
+wanted=" ${ORDER_CONFIGS:-ref impl} "
+for config in $wanted; do
+  [[ "$config" =~ ^(ref|impl)$ ]] || { echo "order: no such test configuration '$config'"; exit 1; }
+done
 first_fail=()
 [ -z "${ORDER_FIRST_FAIL:-}${ILM_FIRST_FAIL:-}" ] || first_fail=(--first-fail)
 cover=${ILM_COVERAGE_DIR:-}
@@ -23,6 +28,7 @@ while read -r config seed rest; do
     failed=$((failed + 1))
     continue
   fi
+  [[ "$wanted" == *" $config "* ]] || continue
   # a mutant run builds a configuration when its first seed comes up
   if [ -n "${ILM_BUILD_ON_DEMAND:-}" ] && [ -z "${configs[$config]:-}" ]; then
     $ILM_BUILD_ON_DEMAND "$build/$config/Vilm_order_tb" || exit 1
@@ -60,7 +66,7 @@ while read -r config seed rest; do
   fi
 done <"$cases"
 
-for config in ref impl; do
+for config in $wanted; do
   if [ -z "${configs[$config]:-}" ]; then
     echo "FAIL $cases: no seed for the $config configuration"
     failed=$((failed + 1))
