@@ -1,6 +1,6 @@
 # Illimani-MIMO
 
-Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz NR TDD carrier on a 32T32R radio. In uplink symbols it combines 32 receive ports into up to 8 layers, detects them by linear MMSE, BLAST-ordered MMSE decision feedback or Chase list detection, and returns soft bits up to 256QAM to the LDPC decoder. In downlink symbols the same complex multiply array applies a regularized zero-forcing precoder to up to 8 layers and drives 32 ports. Weights are computed a slot ahead from the channel estimates, per PRB group, into two weight banks that swap at slot boundaries. The block runs on one 368.64 MHz clock and takes one 32-port vector every 4 cycles.
+Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz NR TDD carrier on a 32T32R radio. In uplink symbols it combines 32 receive ports into up to 8 layers, detects them by linear MMSE, BLAST-ordered MMSE decision feedback or Chase list detection, and returns soft bits up to 256QAM to the LDPC decoder. In downlink symbols the same complex multiply array applies a regularized zero-forcing precoder to up to 8 layers and drives 32 ports. Weights are computed a slot ahead from the channel estimates, per PRB group, into two weight banks that swap at slot boundaries. The block runs on one 368.64 MHz clock and takes one 32-port vector every 4 cycles. This is release 1.0, and the ID register reads 0x494C4D10.
 
 ```
             APB ──► ilm_regs ──► ilm_sched ─────────────────────────────────┐ slot and job control
@@ -124,17 +124,18 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. The third run, alone on the machine, got through techmap at 7.5 GB and was stopped by hand after 1 h 27 min in the final ABC mapping, which ran at about a third of a core. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
-| Layout of `ilm_sched` | One run, from the RTL before `active_cfg` was registered, reached -34.7 ps of setup slack at the slow corner after global routing, its timing repair leaving 7 endpoints failing, and was stopped by hand in detailed routing with 14,115 violations to free memory for other runs. `ilm_regs` has not been laid out again from the current RTL. |
+| Layout of `ilm_sched` | Two runs at the implementation configuration, neither finished. The first, from the RTL before `active_cfg` was registered, reached -34.7 ps of setup slack at the slow corner after global routing and was stopped in detailed routing with 14,115 violations. The second, from the current RTL, met setup (+0.55 ps) and hold (+8.57 ps) at both corners after global routing with 41,563 instances, and was stopped by hand in the first iteration of detailed routing (90 % done, 9,429 violations, 12.7 GB peak) to free memory for other runs. Its routed slack and DRC count are therefore unknown. |
 | Whole-top synthesis | `make synth-top` modelled four of the ten units in its last run, because `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_sfa`, `ilm_chase` and `ilm_io` have no finished synthesis at the current RTL. No flat synthesis of the top was attempted. |
 | Datapath units not re-synthesized | `ilm_sfa`, `ilm_chase` and `ilm_llr` were widened for the 19-bit combiner output and the 24-bit pre-clip word (17-bit to 20-bit squares, 17 x 16 to 21 x 16 weight products, 33-bit to 39-bit stage-0 distances), and the split weight store was not synthesized either. Whether they still meet the clock is unknown. One `make synth-ilm_chase` run was stopped in ABC mapping. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` lists the outputs that arrive later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
 | Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
-| Formal environment | The lane turns of the estimate walk are proved (abc pdr). That the order unit writes jobs in the order it took their headers, and that the datapath has no refill open when it reports a slot done, are concurrent assertions checked in every top-level test and in no proof, because `ilm_order` and the drain path are too large for SymbiYosys. That each QR lane returns its own jobs in order has no assertion. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
+| Formal environment | The lane turns of the estimate walk are proved (abc pdr), and the order unit's write order is proved with its arithmetic sections cut away, under section contracts that a second proof discharges. That each QR lane returns its own jobs in order is the assertion `ilm_qr_lane_order`, checked in every QR unit and top-level test and in no proof. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
-| Coverage | Toggle coverage is not run in CI. Verilator counts the calls of the weight store's region functions but no arm of their case statements, so `ilm_wstore`'s line and branch figure is low for a reason of the tool and the unit is listed in `dv/tests/known_issues.txt`. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
+| Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
+| Saturation counts inside the order unit's engines | Each selection and sort engine sums its own saturation flags in 7 bits. Their limits (64 and 65 flags per cycle) fit, so nothing wraps, but no assertion checks it, unlike the unit's total and the top-level `WEIGHT_SAT` sum. Found by reasoning. |
 | Downlink record word | The fields of `ilm_dl_rec_t` add up to 287 bits against the 288-bit store word. Found by reasoning; no test shows a fault from it. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
