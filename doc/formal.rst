@@ -1,9 +1,9 @@
 Formal proofs of bank handover and job retirement
 ==================================================
 
-The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The estimate walk of ``ilm_io_ce`` is proved to hand jobs to the QR lanes in turn, and ``ilm_order`` is proved to write jobs to the weight store in the order it took their headers. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route and lane proofs are described after the retirement properties.
+The weight-bank handover and the retirement of weight jobs are proved with SymbiYosys on the scheduler (``ilm_sched`` with ``ilm_sched_commit``) and the weight store (``ilm_wstore``), and the order in which QR results leave the two lanes is proved on ``ilm_qr_route``. The estimate walk of ``ilm_io_ce`` is proved to hand jobs to the QR lanes in turn, ``ilm_order`` is proved to write jobs to the weight store in the order it took their headers, and the local rules behind the refill drain are proved on the two coefficient caches and the framing walk. The scheduler and the weight store are wired as in ``ilm_top`` inside ``ilm_formal_bench``, at a configuration of 8 ports, 2 layers and 4 PRBs (``FormalCfg``). Counter and field widths are those of the package and do not shrink with the configuration. The handover and retirement proofs are wrapper modules that instantiate the bench and add their own reference counters and properties. The route and lane proofs are described after the retirement properties.
 
-Every property is written twice in its wrapper. Under ``FORMAL`` it is a clocked ``assert property`` of one expression, which Yosys reads. Otherwise it is a concurrent assertion with ``disable iff (!rst_n)``, which runs in a Verilator simulation of the same wrapper along with the units' own assertions.
+Every property is written twice in its wrapper. Under ``FORMAL`` it is a clocked ``assert property`` of one expression, which Yosys reads. Otherwise it is a concurrent assertion with ``disable iff (!rst_n)``, which runs in a Verilator simulation of the same wrapper along with the units' own assertions. The refill proofs are the exception. Their rules are concurrent assertions of the units, and their wrappers hold only the clocked twins.
 
 Environment
 -----------
@@ -164,10 +164,82 @@ Each cut section is constrained only by a contract over its own ports (``ilm_for
 
 In simulation the wrapper runs the real ``ilm_order``, with every section, the pool and the multipliers. A driver sends whole jobs as ``ilm_qr_out`` does (a header, one R row per layer, then the eight Q rows) with random data and headers folded to legal values (1 to 4 layers, the three modes, list sizes 1 to 8, a permuted layer order). Every contract is checked there as an assertion on the real sections, together with the order properties and the ``states`` lemma.
 
+Refill drain
+------------
+
+The bank swap takes ``active_done`` as proof that neither coefficient cache has a refill of the active slot outstanding (``ilm_top_done_drained``). A proof of the whole path from reset is out of reach (see Assumptions), so the rule is split into local rules of the units that produce the refill requests and the vectors behind them. Each local rule is a concurrent assertion at the end of its unit, so it runs in every top-level test. The rules of the two caches and of the framing walk are also proved, each on its own unit.
+
+The rules use the following terms, counted at a cache's ports since its last flush (``swap`` of the cache, which is ``sfa_flush`` for the combiner's cache and ``swap`` for the list detector's).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Term
+     - Meaning
+   * - opening vector
+     - A vector that reaches the cache (``arrive``) as the first one since the flush, or with a group other than that of the vector before it.
+   * - request
+     - A prefetch, or an opening vector that names a next group other than its own. The group asked for last is that of the latest request.
+   * - refilling
+     - ``ws_req_valid`` is high, or an accepted request has not yet delivered its last word. This is the quantity that ``ilm_top_done_drained`` counts at the weight store.
+   * - stale
+     - The cache was refilling at its last flush and has not been idle since.
+
+.. list-table:: Local rules
+   :header-rows: 1
+   :widths: 35 35 30
+
+   * - Rule
+     - Assertion in the RTL
+     - Proof
+   * - A cache is refilling only while a group has been asked for since the flush and the cache does not hold the group asked for last, or while it is stale.
+     - ``ilm_coef_cache_drained``, ``ilm_chase_fill_drained``
+     - ``cache.sby``
+   * - A group that a cache holds stays held until a flush or an opening vector of another group.
+     - ``ilm_coef_cache_kept_0`` and ``_1``, ``ilm_chase_fill_kept_0`` and ``_1``
+     - ``cache.sby``
+   * - In each direction the slot's last allocated vector names no group but its own, and its group is the one the walk named last, by the prefetch or by an opening vector.
+     - ``ilm_io_frame_last_named``
+     - ``frame.sby``
+   * - No allocated vector of the slot follows that vector.
+     - ``ilm_io_frame_none_after_last``
+     - ``frame.sby``
+   * - A vector reaches a cache only for a group the cache holds.
+     - ``ilm_coef_entries_arrive_cached``, ``ilm_sfa_group_cached``
+     - none
+   * - Each cache is prefetched at most once per flush, in no flush cycle and before any vector of the slot.
+     - ``ilm_io_sfa_prefetch_first``, ``ilm_io_llr_prefetch_first``
+     - none
+   * - The first vector of a group is admitted only once both caches hold the group.
+     - ``ilm_io_admit_cached``
+     - none
+
+The cache proof (``ilm_formal_cache``) runs ``ilm_coef_cache`` (2 filter and 2 precoder words, direction free) and ``ilm_chase_fill`` (2 feedback words, hold free) side by side, each with its own copy of ``ilm_formal_fill``. That environment is built from registers and has no assumptions. It flushes at any time, sends vectors only of groups the cache shows as held, with any next group, and sends one prefetch of any group at most, before the first vector after a flush. Its weight-store model answers each accepted request in order, from the next cycle on, with a stream of any length that ends with ``last``, so short streams are covered. Groups are 9 bits wide, as in the package. The lemmas ``entries`` tie the entry states, the current entry and the fill machine of ``ilm_coef_entries`` to the environment's counts.
+
+The walk proof (``ilm_formal_frame``) runs three walks of ``ilm_io_frame`` side by side, each with its own copy of ``ilm_formal_walk``: the downlink and the uplink walk at ``FormalCfg`` (8 ports, 4 PRBs) and the uplink walk at ``FormalWideCfg`` (16 ports, so two beats per vector). The admission FIFOs are modelled as counters that are popped at any time. The slot and an allocation table of four entries are taken at a swap, which comes only while no symbol of a slot remains, and a slot can start only in the cycle after a swap. Entries are expanded as ``ilm_sched_commit`` expands them. The stream, ``wait_turn`` and the idle timeout (0 to 3 cycles) are free, except that symbol indices stay below 14. The proof assumes the allocation rules of the commit checks. Every entry of the slot is in range, starts on a group boundary and is a whole number of groups long unless it ends at the last PRB, and the entries of each direction are in PRB order without overlap. The lemmas ``walk`` place the walk against the table and state which group the caches are to see next.
+
+Both proofs are unbounded by k-induction with k = 4 (``smtbmc yices``). Their wrappers are read by Yosys only and have no simulation, because the rules they prove are the units' own assertions.
+
+Composition
+~~~~~~~~~~~
+
+Take a cycle in which ``active_done`` is high. ``ul_done`` needs ``last_seen``, so the LLRs of the uplink vector marked ``last_of_slot`` have left ``ilm_llr``, and that vector has passed both caches (the first item taken on trust below). When it reached each cache, the group asked for last was its own (``last_named``) and the cache held it (arrival rule). After it, no allocated vector of the slot follows (``none_after_last``) and no prefetch comes before the next flush (prefetch rule), so there is no further request and the group stays held (``kept``). By ``drained`` the cache is then refilling only while stale. A slot without uplink vectors raises no uplink prefetch and no request at all.
+
+A cache is stale only if it was refilling when it was flushed. The list detector's cache is flushed only by a swap, which needs ``active_done`` (``swap_rule``) or comes before the first slot, when nothing has been requested. By this same argument at the earlier swap it was not refilling then. The combiner's cache is also flushed at the end of the downlink part (``dl_finish``). The argument is the same there, applied to the downlink walk, since ``dl_finish`` comes after the last downlink vector was written to the transmit FIFO. Neither cache is therefore stale, and neither is refilling. The cache rules count exactly the handshakes that ``ilm_top`` counts, so ``ilm_top_done_drained`` follows.
+
+The composition takes the following on trust.
+
+* Every vector that ``ilm_io`` admits reaches the combiner's cache one cycle later and the list detector's cache later, in admission order, and none is lost or belongs to another slot. The requests a cache counts are then those that the walk counts. The last uplink vector leaves ``ilm_llr`` only after it reached both caches, and the last downlink vector is written to the transmit FIFO only after it reached the combiner's cache. These pipeline orders and latencies are not proved.
+* The arrival, prefetch and admission rules are assertions in simulation only. The arrival rule itself rests on admission, on ``kept`` and on the pipeline order.
+* The weight store answers each accepted request with one stream in order, ending with ``last`` and starting a cycle later at the earliest, as the environment models it. The caches' own assertions (``ilm_coef_cache_rsp_pending``, ``ilm_chase_fill_rsp_pending``) check this in simulation, and ``ilm_wstore`` is not proved against it.
+* The allocation rules of the walk proof are asserted, for the allocations a walk uses, by ``ilm_io_frame_alloc_legal`` and ``ilm_io_frame_alloc_order``, and not proved on the scheduler. The walk's group size (``group_size`` of the slot) and the expansion's (``group_code`` of the page) are assumed to agree, as ``ilm_sched`` derives one from the other.
+* Both proofs run at small sizes (regions of 2 words, 4 PRBs, 4 allocations, one or two beats per uplink vector). The walks of 24 and 32 ports (three and four beats) and of more PRBs are not proved.
+
 Assumptions
 -----------
 
-The environments and lane models stand for units that are left out of the proofs. Three of the four rules they rely on are written as concurrent assertions at the end of the unit that produces them, so they run in every top-level test, where the harness builds with ``--assert``. The lane rule and the order unit's part of the sequence rule are also proved.
+The environments and lane models stand for units that are left out of the proofs. Three of the four rules they rely on are written as concurrent assertions at the end of the unit that produces them, so they run in every top-level test, where the harness builds with ``--assert``. The lane rule, the order unit's part of the sequence rule and the cache and walk parts of the drain rule are also proved.
 
 .. list-table::
    :header-rows: 1
@@ -187,12 +259,12 @@ The environments and lane models stand for units that are left out of the proofs
      - The ``ilm_order`` part is proved unbounded at 8 ports and 4 layers with the arithmetic sections cut away (``write.sby``, under the section contracts that ``sections.sby`` proves, both k-induction). ``ilm_prec`` and ``ilm_ws_merge`` are not proved and rest on ``ilm_ws_merge_in_order`` in simulation. Together with ``take_order`` of the route proof these give the order at the store. Held in every test of ``make test-top`` and ``make test-top-ref``.
    * - ``active_done`` is high only while no refill is requested and every accepted refill has delivered its last word
      - ``ilm_top_done_drained``
-     - Simulation only. The rule is expected to hold because each refill fetches either the slot's first group, prefetched at its start, or the next group named by a vector that opens a group, ``ilm_io`` admits the first vector of a group only once both caches hold it, and the last group names no next group. That argument spans the scheduler, the frame walk and admission of ``ilm_io``, both coefficient caches, the combiner and list-detector pipelines, the LLR packer and the weight store, and it has no proof. A bounded check of that path from reset, at 8 ports, 4 layers and 2 PRBs with the register file, the weight engine and the arithmetic cut, took about 50 seconds per step by its 25th step in a trial run that is not kept as a target, while a slot with a single uplink symbol admits 24 vectors at one every 4 cycles, so no useful depth is in reach. Held in every test of ``make test-top`` and ``make test-top-ref``.
+     - Split into local rules (see Refill drain). The rules of both coefficient caches and of the framing walk are proved unbounded on their own units (``cache.sby``, ``frame.sby``, k-induction). The arrival, prefetch and admission rules, the pipeline order from ``ilm_io`` to both caches and ``ilm_llr``, and the weight store's stream contract are held in simulation only. A bounded check of the whole path from reset, at 8 ports, 4 layers and 2 PRBs, reached only its 25th step at about 50 seconds per step in a trial run that is not kept as a target. Held in every test of ``make test-top`` and ``make test-top-ref``.
 
 Results
 -------
 
-The handover, retirement, route, write-order and section proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded, and every assumption other than the reset of the first step with the proof that discharges it. A proof with such an assumption and no discharging proof named in its ``.sby`` file fails. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
+The handover, retirement, route, write-order, section, cache and walk proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded, and every assumption other than the reset of the first step with the proof that discharges it, or with the RTL assertions that check it in the top-level tests (``frame.sby``). A proof with such an assumption and neither named in its ``.sby`` file, or that names an RTL assertion the RTL does not contain, fails. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -245,18 +317,27 @@ The handover, retirement, route, write-order and section proofs are unbounded, b
      - 27 and the order unit's own
      - no failure in 4 seeds of 200,000 cycles
      - ``make formal-sim-write``
+   * - ``cache.sby``
+     - 6
+     - proved, unbounded
+     - ``make formal-prove-cache``
+   * - ``frame.sby``
+     - 9, under 3 table assumptions
+     - proved, unbounded
+     - ``make formal-prove-frame``
 
-``make formal`` runs all eleven. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, for the lanes, 50 jobs on each lane and 50 walks, and for the write order, 50 jobs written, 50 detection jobs written and 50 jobs written with four more in the unit), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+``make formal`` runs all thirteen. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, for the lanes, 50 jobs on each lane and 50 walks, and for the write order, 50 jobs written, 50 detection jobs written and 50 jobs written with four more in the unit), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
 
-One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). Run one at a time on the same machine, ``write.sby`` took 54 CPU-seconds, ``sections.sby`` 78, the Verilator build of the write-order twins 74 and its four seeds 17, so the write order adds about 225 CPU-seconds to the earlier proofs. Most of each new proof is spent reading the whole of ``ilm_order`` before the cut, and the solver takes under 20 seconds.
+One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). Run one at a time on the same machine, ``write.sby`` took 54 CPU-seconds, ``sections.sby`` 78, the Verilator build of the write-order twins 74 and its four seeds 17, so the write order adds about 225 CPU-seconds to the earlier proofs. Most of each new proof is spent reading the whole of ``ilm_order`` before the cut, and the solver takes under 20 seconds. The refill proofs add about 20 CPU-seconds. Run alone on a loaded machine, ``cache.sby`` took 2 CPU-seconds and ``frame.sby`` 18, and a whole ``make formal`` with an empty formal build folder but a warm compiler cache took 343.
 
 Limits
 ------
 
-* The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count. Upstream of the store ``ilm_qr_route``, ``ilm_io_ce`` and the write order of ``ilm_order`` are proved. The order kept by ``ilm_prec`` and ``ilm_ws_merge`` and the drain rule behind ``active_done`` rest on their assertions in simulation (see Assumptions).
+* The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count. Upstream of the store ``ilm_qr_route``, ``ilm_io_ce`` and the write order of ``ilm_order`` are proved. The order kept by ``ilm_prec`` and ``ilm_ws_merge`` rests on its assertions in simulation, and the drain rule behind ``active_done`` is proved only in its cache and walk parts (see Refill drain).
 * The write-order proof compares the sequence numbers of the words only, at 8 ports and 4 layers. Their count per job, word indices and data are not checked, and the configurations with more ports or layers, whose glue logic is the same code at other widths, are not proved.
 * The section contracts are proved with every section input free, so they hold whatever the pool, the reciprocal square root and the neighbouring sections do. The proofs do not show that a section finishes a job.
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
-* No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached.
+* No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached. Likewise the drain rules do not show that a refill ends or that the first vector of a group is ever admitted.
+* The walk proof keeps symbol indices below 14. A beat with index 14 or 15 reads the slot's symbol mask out of range in ``ilm_io_frame``, which the language leaves undefined. Where that read gives 1, the walk fills the remaining symbols and then fills symbol 0 again without end, so the slot never finishes (see the README's known issues).
 * Yosys defines ``SYNTHESIS``, so the proofs see the RAM wrapper's macro path with the simulation model of ``fakeram7_64x256``, and they do not see the units' own concurrent assertions. The Verilator twins use the flop path and run those assertions. The write-order and section proofs make ``ilm_ram_1r1w`` a black box.

@@ -1,6 +1,8 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := handover order route lanes write sections
-# sections.sby proves the contracts that write.sby assumes, and the write simulation runs both
+FORMAL_PROOFS := handover order route lanes write sections cache frame
+# sections.sby proves the contracts that write.sby assumes, and the write simulation runs both.
+# The refill proofs (cache, frame) have no simulation of their own, because their rules are
+# concurrent assertions of the units and run in every top-level test.
 FORMAL_SIMS := handover order route lanes write
 FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv \
 	rtl/ilm_skid.sv rtl/ilm_qr_route.sv rtl/ilm_fifo.sv rtl/ilm_io_ce.sv
@@ -40,6 +42,15 @@ $(addprefix formal-prove-,$(FORMAL_BENCH_PROOFS)): formal-prove-%: formal/%.sby 
 
 formal-prove-write formal-prove-sections: formal-prove-%: formal/%.sby $(FORMAL_ORDER_RTL) \
 		$(FORMAL_ORDER_BENCH) syn/models/fakeregfile_128x64.sv
+	formal/prove.sh $< $(FORMAL_BUILD)/$*
+
+formal-prove-cache: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_coef_entries.sv \
+		rtl/ilm_coef_cache.sv rtl/ilm_chase_fill.sv formal/ilm_formal_pkg.sv formal/ilm_formal_fill.sv \
+		formal/ilm_formal_cache.sv
+	formal/prove.sh $< $(FORMAL_BUILD)/$*
+
+formal-prove-frame: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_io_frame.sv \
+		formal/ilm_formal_pkg.sv formal/ilm_formal_walk.sv formal/ilm_formal_frame.sv
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 # the files of each simulation, ahead of its wrapper

@@ -130,6 +130,75 @@ package ilm_formal_pkg;
   localparam int unsigned WriteStimW = $bits(ilm_formal_write_stim_t);
   localparam int unsigned WriteStimWords = (WriteStimW + 31) / 32;
 
+  // the refill proofs: both coefficient caches with small regions, and the framing walk
+
+  localparam int unsigned FormalFilterWords = 2;
+  localparam int unsigned FormalPrecoderWords = 2;
+  localparam int unsigned FormalFeedbackWords = 2;
+
+  // the entry states of ilm_coef_entries, which the lemmas read through the hierarchy
+  localparam logic [1:0] EntryFreeCode = 2'd0;
+  localparam logic [1:0] EntryWantedCode = 2'd1;
+  localparam logic [1:0] EntryLoadingCode = 2'd2;
+  localparam logic [1:0] EntryValidCode = 2'd3;
+
+  typedef struct packed {
+    logic              flush;
+    logic              prefetch_go;
+    logic              arrive_go;
+    logic              pick;
+    logic              next_valid;
+    logic [GroupW-1:0] next_group;
+    logic [GroupW-1:0] group;
+    logic [1:0]        busy;
+    logic              ready;
+    logic              rsp_go;
+    logic              last;
+    logic [6:0]        word;
+  } ilm_formal_fill_stim_t;
+
+  // the walk at four PRBs, with a table of four allocations
+
+  localparam int unsigned FormalAllocs = 4;
+
+  // two beats per uplink vector
+  localparam ilm_cfg_t FormalWideCfg = '{
+      ports: 16,
+      layers: 2,
+      prbs: 4,
+      ues: 16,
+      qr_lanes: 1,
+      order_macs: 4,
+      order_detect_macs: 4,
+      order_select_engines: 3,
+      order_sort_engines: 2,
+      prec_macs: 2
+  };
+  localparam int unsigned FormalDataDepth = 4;
+  localparam int unsigned FormalTagDepth = 3;
+
+  typedef struct packed {
+    logic [1:0] start;
+    logic [2:0] count;
+  } ilm_formal_span_t;
+
+  typedef struct packed {
+    logic                                swap;
+    logic                                slot_start;
+    logic                                wait_turn;
+    logic [2:0]                          alloc_count;
+    logic [2:0]                          ul_alloc_first;
+    logic [2:0]                          group_size;
+    logic [NumSymbols-1:0][1:0]          symbol_map;
+    ilm_formal_span_t [FormalAllocs-1:0] spans;
+    logic                                valid;
+    logic [RxUserW-1:0]                  user;
+    logic                                last;
+    logic [1:0]                          timeout;
+    logic                                data_pop;
+    logic                                tag_pop;
+  } ilm_formal_walk_stim_t;
+
   typedef struct packed {
     logic [15:0] commits;
     logic [15:0] swaps;

@@ -35,17 +35,29 @@ fi
 
 # any assumption beyond the reset of the first step must name the proof that discharges it
 source=$(awk '/^# assumptions are proved by / { print $NF }' "$sby_file")
+# or by concurrent assertions of the RTL, which run in every top-level test
+asserted=$(sed -n 's/^# assumptions are asserted by //p' "$sby_file")
 assumed=$(grep 'cell \$assume' "$work/run/model/design_prep.il" | sed 's/.*\\//' | grep -v '^_witness_' | sort)
-if [ -n "$assumed" ] && [ -z "$source" ]; then
+if [ -n "$assumed" ] && [ -z "$source" ] && [ -z "$asserted" ]; then
   echo "FAIL $proof: assumptions that no proof discharges"
   echo "$assumed" | sed 's/^/  /'
   exit 1
 fi
+for name in $(echo "$asserted" | grep -o 'ilm_[a-z0-9_]*'); do
+  if ! grep -q "^ *$name :" ../rtl/*.sv; then
+    echo "FAIL $proof: no RTL assertion $name"
+    exit 1
+  fi
+done
 
 echo "PASS $proof: $asserts assertions proved, $reach ($engine)"
 grep 'cell \$assert' "$work/run/model/design_prep.il" | sed 's/.*\\//' | sort |
   while read -r name; do echo "  $name: proved, $reach ($engine)"; done
 
-if [ -n "$assumed" ]; then
+if [ -n "$assumed" ] && [ -n "$source" ]; then
   echo "$assumed" | while read -r name; do echo "  $name: assumed, proved by $source"; done
+elif [ -n "$assumed" ]; then
+  echo "$assumed" | while read -r name; do
+    echo "  $name: assumed, asserted in the top-level tests by $asserted"
+  done
 fi

@@ -307,6 +307,28 @@ module ilm_io
   end
 
 `ifndef SYNTHESIS
+  // each cache is asked for the slot's first group before any vector of the slot reaches it
+  logic sfa_flush_q;
+  logic ul_admitted;
+  logic ul_prefetched;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sfa_flush_q   <= 1'b0;
+      ul_admitted   <= 1'b0;
+      ul_prefetched <= 1'b0;
+    end else begin
+      sfa_flush_q <= sfa_flush;
+      if (swap) begin
+        ul_admitted   <= 1'b0;
+        ul_prefetched <= 1'b0;
+      end else begin
+        ul_admitted   <= ul_admitted || rx_vec_valid;
+        ul_prefetched <= ul_prefetched || prefetch.valid;
+      end
+    end
+  end
+
   ilm_io_one_direction :
   assert property (@(posedge clk) disable iff (!rst_n) !(rx_vec_valid && dl_vec_valid));
   ilm_io_prefetch_one :
@@ -315,6 +337,12 @@ module ilm_io
   assert property (@(posedge clk) disable iff (!rst_n) ul_start |-> !dl_running);
   ilm_io_tx_in_part :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid |-> dl_running);
+  ilm_io_sfa_prefetch_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sfa_prefetch.valid |-> sfa_flush_q && !sfa_flush && !vec_valid);
+  ilm_io_llr_prefetch_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prefetch.valid |-> !swap && !ul_admitted && !ul_prefetched && !rx_vec_valid);
   ilm_io_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n) events.framing == (events.cause != ILM_FRM_NONE));
 `endif

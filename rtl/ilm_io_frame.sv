@@ -617,6 +617,51 @@ module ilm_io_frame
   assign slot_has_vectors = has_groups && symbol_mask != '0;
 
 `ifndef SYNTHESIS
+  // groups named to the coefficient caches since the slot started
+
+  logic              arrival;
+  logic              opens;
+  logic              names;
+  logic              slot_last;
+  logic              arrived;
+  logic [GroupW-1:0] arrived_group;
+  logic              named;
+  logic [GroupW-1:0] named_group;
+  logic              last_arrived;
+
+  // only allocated vectors read coefficients, and the caches see them in this order
+  assign arrival = tag_push && allocated;
+  assign opens = arrival && (!arrived || group != arrived_group);
+  assign names = opens && tag.next_valid && tag.next_group != group;
+  assign slot_last = arrival && last_allocated && !later_symbols;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived <= 1'b0;
+      arrived_group <= '0;
+      named <= 1'b0;
+      named_group <= '0;
+      last_arrived <= 1'b0;
+    end else if (slot_start) begin
+      arrived <= 1'b0;
+      named <= prefetch.valid;
+      named_group <= prefetch.group;
+      last_arrived <= 1'b0;
+    end else begin
+      if (arrival) begin
+        arrived <= 1'b1;
+        arrived_group <= group;
+      end
+      if (names) begin
+        named <= 1'b1;
+        named_group <= tag.next_group;
+      end
+      if (slot_last) begin
+        last_arrived <= 1'b1;
+      end
+    end
+  end
+
   ilm_io_frame_hold_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(axis_take && hold_valid));
   ilm_io_frame_take_framed :
@@ -637,11 +682,25 @@ module ilm_io_frame
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_start && (Downlink ? state != FRAME_WAIT : !wait_turn) && cur_valid && next_exists
       |-> next_span.prb_start >= cur.prb_end);
+  // Each allocation the walk takes is in range and aligned to the group size. A slot with no
+  // symbol of this direction can leave an entry of the other direction or none in cur.
+  ilm_io_frame_alloc_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !slot_start && cur_valid && remaining != '0
+      |-> cur.prb_start < cur.prb_end && cur.prb_end <= PrbW'(Prbs)
+      && (cur.prb_start & ((PrbW'(1) << group_shift) - 1'b1)) == '0
+      && ((cur.prb_end & ((PrbW'(1) << group_shift) - 1'b1)) == '0 || cur.prb_end == PrbW'(Prbs)));
   ilm_io_frame_alloc_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       !slot_start && cur_valid |-> next_index <= alloc_end);
   ilm_io_frame_prb_range :
   assert property (@(posedge clk) disable iff (!rst_n) prb <= PrbW'(Prbs));
+  // the slot's last vector names no group beyond its own, which the caches were asked for last
+  ilm_io_frame_last_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_last |-> !names && named && named_group == group);
+  ilm_io_frame_none_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) arrival |-> !last_arrived);
   if (Beats == 1) begin : g_one_beat
     ilm_io_frame_one_beat :
     assert property (@(posedge clk) disable iff (!rst_n) beat_index == '0);

@@ -78,7 +78,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 99.47 % of 6,880,000 (99.19 % over every SNR point of the sweeps); largest pre-clip value 386,952 in a 24-bit word | `make accuracy` |
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
-| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit | proved | 58 assertions proved unbounded by k-induction (k = 4) and one by abc pdr, at small sizes, of which 20 prove the section contracts that the write-order proof assumes; 376 CPU-seconds with the simulation twins | `make formal` |
+| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 73 assertions proved unbounded by k-induction (k = 4) and one by abc pdr, at small sizes, of which 20 prove the section contracts that the write-order proof assumes; 376 CPU-seconds with the simulation twins before the refill proofs, which add about 20 | `make formal` |
 | Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
 | Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
 | Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %; `ilm_wstore` 83.1 %, listed | `make coverage` |
@@ -141,10 +141,11 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
 | Random initial state | Every `make test-top` run draws its initial flop values from a new seed, so a failure of a CI or mutant run is repeated only by passing the printed seed back (`+verilator+seed+N`). Only the twelve cases of `make test-top-init` compare outputs across initial seeds. |
-| Formal environment | The lane turns of the estimate walk are proved (abc pdr). That the order unit writes jobs in the order it took their headers, and that the datapath has no refill open when it reports a slot done, are concurrent assertions checked in every top-level test and in no proof, because `ilm_order` and the drain path are too large for SymbiYosys. That each QR lane returns its own jobs in order has no assertion. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
+| Formal environment | The lane turns of the estimate walk are proved (abc pdr). That the datapath has no refill open when it reports a slot done (`ilm_top_done_drained`) is proved only in parts. The rules of the two coefficient caches and of the framing walk are proved on those units, while the arrival, prefetch and admission rules, the pipeline order from `ilm_io` to both caches and `ilm_llr`, and the weight store's stream contract are held in simulation only (`doc/formal.rst`, Refill drain). That each QR lane returns its own jobs in order has no assertion. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | Coverage | Toggle coverage is not run in CI. Verilator counts the calls of the weight store's region functions but no arm of their case statements, so `ilm_wstore`'s line and branch figure is low for a reason of the tool and the unit is listed in `dv/tests/known_issues.txt`. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
+| Symbol index 14 or 15 | A beat whose symbol field is 14 or 15 makes `ilm_io_frame` read its 14-bit symbol mask out of range (`remaining[in_symbol]`), which the language leaves undefined. Where the read gives 1, the walk takes the beat as a skipped-to symbol that it never reaches, fills the remaining symbols, then fills symbol 0 again without end, so `tready` stays low and the slot never finishes. Found by the walk proof (`make formal-prove-frame`), which therefore keeps indices below 14. No test sends such an index, and the RTL is unchanged. |
 | Downlink record word | The fields of `ilm_dl_rec_t` add up to 287 bits against the 288-bit store word. Found by reasoning; no test shows a fault from it. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
