@@ -165,8 +165,7 @@ module ilm_formal_cache
       logic [1:0][1:0] state, logic [1:0][GroupW-1:0] group, logic current, logic current_valid,
       logic fill_busy, logic fill_entry, logic [GroupW-1:0] fill_group, logic discard,
       logic first_request, logic arrived, logic [GroupW-1:0] arrived_group, logic asked,
-      logic [GroupW-1:0] asked_group, logic stale, logic [GroupW-1:0] valid_group_0,
-      logic [GroupW-1:0] valid_group_1);
+      logic [GroupW-1:0] asked_group, logic stale);
     logic [1:0] loading;
     logic [1:0] pending;
     logic       ok;
@@ -184,7 +183,7 @@ module ilm_formal_cache
       ok &= !pending[e] || (asked && group[e] == asked_group);
     end
     ok &= !(fill_busy && discard && !stale) || (asked && (state[0] != EntryValidCode ||
-        valid_group_0 != asked_group) && (state[1] != EntryValidCode || valid_group_1 != asked_group));
+        group[0] != asked_group) && (state[1] != EntryValidCode || group[1] != asked_group));
     // a fill dropped at a group change leaves only the current entry valid until it ends
     ok &= !(fill_busy && discard && !stale) || (current_valid && state[!current] != EntryValidCode);
     ok &= !first_request || (state == '0 && !arrived && !asked);
@@ -201,7 +200,7 @@ module ilm_formal_cache
       u_sfa_cache.u_entries.entry_group,
       u_sfa_cache.u_entries.current,
       u_sfa_cache.u_entries.current_valid,
-      u_sfa_cache.fill_state != 2'd0,
+      u_sfa_cache.fill_state != FillIdleCode,
       u_sfa_cache.u_entries.fill_entry,
       u_sfa_cache.u_entries.fill_group,
       u_sfa_cache.u_entries.fill_discard,
@@ -210,16 +209,14 @@ module ilm_formal_cache
       u_sfa_env.arrived_group,
       u_sfa_env.asked,
       u_sfa_env.asked_group,
-      u_sfa_env.stale,
-      u_sfa_cache.u_entries.entry_group[0],
-      u_sfa_cache.u_entries.entry_group[1]
+      u_sfa_env.stale
   );
   assign chase_lemma = entries_ok(
       u_chase_fill.u_entries.entry_state,
       u_chase_fill.u_entries.entry_group,
       u_chase_fill.u_entries.current,
       u_chase_fill.u_entries.current_valid,
-      u_chase_fill.fill_state != 2'd0,
+      u_chase_fill.fill_state != FillIdleCode,
       u_chase_fill.u_entries.fill_entry,
       u_chase_fill.u_entries.fill_group,
       u_chase_fill.u_entries.fill_discard,
@@ -228,18 +225,16 @@ module ilm_formal_cache
       u_chase_env.arrived_group,
       u_chase_env.asked,
       u_chase_env.asked_group,
-      u_chase_env.stale,
-      u_chase_fill.u_entries.entry_group[0],
-      u_chase_fill.u_entries.entry_group[1]
+      u_chase_env.stale
   );
 
   // open streams against the fill machines' states
-  assign sfa_ports = u_sfa_env.queued == 2'(u_sfa_cache.fill_state == 2'd2) &&
-      u_sfa_cache.fill_state != 2'd3;
+  assign sfa_ports = u_sfa_env.queued == 2'(u_sfa_cache.fill_state == CacheWaitCode) &&
+      u_sfa_cache.fill_state <= CacheWaitCode;
   assign chase_ports = u_chase_env.queued ==
-      (u_chase_fill.fill_state == 2'd0 || u_chase_fill.fill_state == 2'd1 ? 2'd0 :
-       2'(u_chase_fill.fill_state == 2'd3) + 2'(!u_chase_fill.fill_record)) &&
-      (u_chase_fill.fill_state != 2'd1 || !u_chase_fill.fill_record);
+      (u_chase_fill.fill_state == FillIdleCode || u_chase_fill.fill_state == ChaseFeedbackCode ?
+       2'd0 : 2'(u_chase_fill.fill_state == ChaseWaitCode) + 2'(!u_chase_fill.fill_record)) &&
+      (u_chase_fill.fill_state != ChaseFeedbackCode || !u_chase_fill.fill_record);
 
   // the solver starts from any register values, so the first step is held in reset
   logic formal_started = 1'b0;

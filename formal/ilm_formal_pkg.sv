@@ -142,6 +142,12 @@ package ilm_formal_pkg;
   localparam logic [1:0] EntryLoadingCode = 2'd2;
   localparam logic [1:0] EntryValidCode = 2'd3;
 
+  // the fill states of ilm_coef_cache and ilm_chase_fill
+  localparam logic [1:0] FillIdleCode = 2'd0;
+  localparam logic [1:0] CacheWaitCode = 2'd2;
+  localparam logic [1:0] ChaseFeedbackCode = 2'd1;
+  localparam logic [1:0] ChaseWaitCode = 2'd3;
+
   typedef struct packed {
     logic              flush;
     logic              prefetch_go;
