@@ -209,6 +209,17 @@ Initial state
 
 The top-level builds start every flop from a random value (``--x-initial unique``). Each run draws a new seed for these values unless ``+verilator+seed+N`` is given, and prints it on its first line as ``+verilator+seed+N +verilator+rand+reset+2``, so a failing run can be replayed with those two arguments. The stimulus still comes from the fixed seed of the case list. ``make test-top-init`` runs the cases of ``dv/tests/cases/top_init.txt`` from the initial seeds 1, 2 and 3 and requires every run to pass with the same output digest, a hash of the cycle and payload of every ``m_axis_llr`` and ``m_axis_tx`` transfer and of every APB read. Equal digests show that these tests behave the same, cycle for cycle, from three different initial states.
 
+Gate-level runs
+---------------
+
+``make gate``, outside CI, runs each unit's synthesized netlist (``1_2_yosys.v`` of its ``make synth-UNIT`` run, at the implementation configuration) in two ways. ``GATE_UNITS`` names the units, by default all ten, and ``GATE_NETLIST_DIR`` the results folder of the synthesis runs (by default ``build/syn/results``). A unit whose netlist is missing fails. The target ends with one row per unit and fails unless every unit passed both checks. Every file made from a netlist is written under ``build/gate``.
+
+In the top-level harness, the unit's RTL file is taken out of ``rtl/ilm_impl.f`` and its netlist is built in its place with the ASAP7 combinational cell models, the RAM models of ``syn/models`` and the rest of the RTL. The netlist's packed ports connect by width to the struct ports of ``ilm_top``. Submodules that a hierarchical synthesis keeps are renamed with the unit's name as a prefix (``dv/gate/param_netlist.py``), and a second definition of any module stops the build. The harness runs ``ul_dl_short`` (``GATE_TEST``), a four-PRB LMMSE slot of one uplink symbol followed by a slot of one downlink symbol, and compares every output beat with the model as in ``make test-top``. The run must also end with the output digest of the same case on the RTL, which ``make gate`` runs first, so the netlist matches the RTL cycle for cycle on every transfer and APB read. The library's flop models keep their state in UDP tables, whose outputs Verilator updates at once on the clock edge, so an RTL flop clocked on the same edge can take the new value. The Verilator builds therefore use the flop models of ``dv/gate/asap7_seq.v``, which assign nonblocking.
+
+In Icarus (``iverilog -g2012``), with the library's own cell models, every flop and RAM word starts from X. A bench generated from the netlist's ports (``dv/gate/reset_bench.py``) holds every input at 0 and ``rst_n`` low for 8 cycles, releases ``rst_n`` between clock edges and samples the unit's control outputs in each of the next 32 cycles. The check fails on any X or Z bit. An output counts as control when the unit or pin that receives it acts on it in every cycle without a valid of the same interface to qualify it. These are the handshakes, ``irq``, event strobes, the saturation counts (added every cycle), and the slot, page, bank and register state that other units read. ``dv/gate/control.txt`` lists them per unit, with the struct fields that count in a mixed port (``ce_beat.lane`` of ``ilm_io``, which ``ilm_top`` uses to select ``ce_ready`` for any beat on offer, valid or not). Data under a valid (``prdata``, read data, ``out``, ``ws_write``, the AXI payload) is left out. The bench also prints, for the record, every output that is still X at the end and the number of flops with and without reset.
+
+``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
+
 Cover points
 ------------
 

@@ -279,6 +279,26 @@ ILM_TEST(ul_dl_special_back_to_back) {
   h.expect_irq(0, "after four slots of both directions");
 }
 
+// A four-PRB LMMSE slot of one uplink symbol, then a slot of one downlink symbol. It is kept short
+// because make gate runs it with unit netlists in place of their RTL.
+ILM_TEST(ul_dl_short) {
+  enable_interrupts(h);
+
+  SlotSpec up = spec_with(map_of({}, {2}), ILM_GROUP_SIZE_1);
+  add_ue(up, 0, uplink_mixed(0, 4, {ILM_MOD_QAM16, ILM_MOD_QPSK}));
+  up.snr_db = 36;
+  start_pair(h, up, DlSpec{});
+
+  wait_write_page(h, 400000);
+  SlotSpec down_map = spec_with(dl_range(1, 1), ILM_GROUP_SIZE_1);
+  DlSpec down;
+  add_dl(down, 1, downlink_ue(4, 4, 2));
+  start_pair(h, down_map, down);
+  wait_downlink(h, 400000);
+  h.finish();
+  h.expect_irq(0, "after an uplink and a downlink slot");
+}
+
 // reset in the middle of a downlink symbol, with the upstream source not reset
 ILM_TEST(dl_reset_mid_symbol) {
   enable_interrupts(h);

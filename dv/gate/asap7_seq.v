@@ -1,0 +1,83 @@
+// flop models for Verilator gate builds
+// The library's models keep their state in UDP tables, whose outputs Verilator updates at once on
+// the clock edge, so an RTL flop on the same edge can take the new value. These models assign
+// nonblocking instead. Icarus runs the library's own models.
+
+module DFFHQNx1_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input CLK
+);
+  always @(posedge CLK) QN <= ~D;
+endmodule
+
+module DFFHQNx2_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input CLK
+);
+  always @(posedge CLK) QN <= ~D;
+endmodule
+
+module DFFHQNx3_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input CLK
+);
+  always @(posedge CLK) QN <= ~D;
+endmodule
+
+module DFFHQx4_ASAP7_75t_R (
+    output reg Q,
+    input D,
+    input CLK
+);
+  always @(posedge CLK) Q <= D;
+endmodule
+
+module DFFLQNx1_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input CLK
+);
+  always @(negedge CLK) QN <= ~D;
+endmodule
+
+module DFFLQNx2_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input CLK
+);
+  always @(negedge CLK) QN <= ~D;
+endmodule
+
+module DFFLQNx3_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input CLK
+);
+  always @(negedge CLK) QN <= ~D;
+endmodule
+
+module DFFLQx4_ASAP7_75t_R (
+    output reg Q,
+    input D,
+    input CLK
+);
+  always @(negedge CLK) Q <= D;
+endmodule
+
+// SETN wins when both are low, as in the library's table
+module DFFASRHQNx1_ASAP7_75t_R (
+    output reg QN,
+    input D,
+    input RESETN,
+    input SETN,
+    input CLK
+);
+  always @(posedge CLK or negedge RESETN or negedge SETN) begin
+    if (!SETN) QN <= 1'b0;
+    else if (!RESETN) QN <= 1'b1;
+    else QN <= ~D;
+  end
+endmodule
