@@ -76,7 +76,7 @@ TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 .PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 help:
-	@echo "targets: lint elab test coverage mutants synth pnr clean"
+	@echo "targets: lint elab test coverage mutants synth pnr gate clean"
 	@echo "tests: $(TESTS)"
 
 # lint

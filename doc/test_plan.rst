@@ -220,6 +220,105 @@ In Icarus (``iverilog -g2012``), with the library's own cell models, every flop 
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
+Results of ``make gate`` at the implementation configuration follow. The netlists were made by ``make synth-UNIT`` from the RTL as it stood before the register fields of ``ilm_regs`` and ``ilm_pkg`` took named constants. That change leaves the ports alone but moves the ID register from 0x494C4D01 to 0x494C4D10, so the ``ilm_regs`` row holds for the earlier RTL until its netlist is made again. Times are wall-clock on a shared machine, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist, each kept submodule counted once per instance. The RTL run of ``ul_dl_short`` ended with digest 0xb1a28e52f8c5901f at cycle 2685, and every unit that passed ended with the same digest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 12 13 9 12 12 12
+
+   * - Unit
+     - Cells
+     - ``ul_dl_short``
+     - Verilator build
+     - Harness run
+     - Reset check
+     - Icarus compile
+     - Icarus run
+   * - ``ilm_regs``
+     - 23,869
+     - PASS, RTL digest
+     - 208 s, 0.61 GB
+     - 0.5 s
+     - PASS, 8 outputs
+     - 6.2 s, 0.35 GB
+     - 6.2 s, 0.14 GB
+   * - ``ilm_sched``
+     - 40,784
+     - PASS, RTL digest
+     - 211 s, 0.82 GB
+     - 0.5 s
+     - PASS, 18 outputs
+     - 5.6 s, 0.42 GB
+     - 4.5 s, 0.15 GB
+   * - ``ilm_wstore``
+     - 3,098
+     - PASS, RTL digest
+     - 94 s, 0.43 GB
+     - 0.2 s
+     - PASS, 4 outputs
+     - 0.6 s, 0.06 GB
+     - 0.3 s, 0.02 GB
+   * - ``ilm_llr``
+     - 85,099
+     - PASS, RTL digest
+     - 382 s, 1.69 GB
+     - 0.9 s
+     - PASS, 2 outputs
+     - 11 s, 0.86 GB
+     - 7.1 s, 0.31 GB
+   * - ``ilm_sfa``
+     - 128,030
+     - PASS, RTL digest
+     - 538 s, 2.57 GB
+     - 1.1 s
+     - PASS, 6 outputs
+     - 13 s, 1.29 GB
+     - 11 s, 0.48 GB
+   * - ``ilm_chase``
+     - 274,898
+     - PASS, RTL digest
+     - 2,026 s, 5.35 GB
+     - 2.1 s
+     - PASS, 4 outputs
+     - 31 s, 2.79 GB
+     - 26 s, 1.02 GB
+   * - ``ilm_prec``
+     - 326,259
+     - not run
+     -
+     -
+     - not run
+     -
+     -
+   * - ``ilm_qr``
+     -
+     - not run
+     -
+     -
+     - not run
+     -
+     -
+   * - ``ilm_io``
+     -
+     - not run
+     -
+     -
+     - not run
+     -
+     -
+   * - ``ilm_order``
+     -
+     - not run
+     -
+     -
+     - not run
+     -
+     -
+
+``ilm_qr`` and ``ilm_io`` had no netlist when these runs ended, and the synthesis of ``ilm_order`` had not finished, so the three were not run. The ``ilm_prec`` netlist appeared late, and its runs had not finished within the time given to this work. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 11.5 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` was not run because no ``make synth-top`` glue netlist had been made, so no check started the whole block from X.
+
+Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
+
 Cover points
 ------------
 

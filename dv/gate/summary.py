@@ -15,7 +15,8 @@ def timing(path):
         return '-', '-'
     # GNU time leaves a status line ahead of its figures when the command failed
     seconds, kilobytes = text.strip().splitlines()[-1].split()
-    return f'{float(seconds):.0f} s', f'{int(kilobytes) / 1048576:.2f} GB'
+    seconds = float(seconds)
+    return (f'{seconds:.1f} s' if seconds < 10 else f'{seconds:.0f} s'), f'{int(kilobytes) / 1048576:.2f} GB'
 
 
 def cell_count(folder, unit):
