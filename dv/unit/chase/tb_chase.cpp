@@ -615,6 +615,9 @@ class Bench {
                                   p.group) != store_.combiner_loaded.end();
         if (!p.first || (cached && combiner)) {
           if (store_.shared && p.first && p.next >= 0) combiner_want(p.next);
+          // ilm_io ends its prefetch before the first vector, and the refill rule of the cache
+          // takes a prefetch beside a vector as the last request
+          top_->prefetch_valid = 0;
           top_->in_valid = 1;
           top_->in_group = uint32_t(p.group);
           top_->in_next_valid = p.next >= 0;
