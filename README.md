@@ -104,15 +104,14 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run had models of `ilm_regs`, `ilm_sched`, `ilm_wstore` and `ilm_llr` only (`TOP_UNTIMED` named the other six, which have no finished synthesis at the current RTL), so it exits with an error by design. In that run the worst top-level path (`paddr[3]` to `prdata[1]`) met with +520.5 ps, the path from the now registered `active_cfg` to `ilm_llr` met with +1,269 ps (+334 ps before), and the modelled parts add up to 182,781 cells. A flat synthesis of the whole top was not attempted.
 
-Layout (`make pnr-UNIT`, implementation configuration):
+Layout (`make pnr-UNIT`, implementation configuration, current RTL). No layout of the current RTL has completed:
 
-| Unit | Cells after layout | Setup slack (ps) | Hold slack (ps) | Routing DRC | Peak memory |
-|---|---|---|---|---|---|
-| `ilm_wstore` (before each bank was split into one store per reader) | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
-| `ilm_regs` (from the RTL before `pready` was gated by the synchronized reset) | 30,983 instances without fill | +46.6 | +19.5 | 0 | 11.1 GB |
-| `ilm_sched` (from the RTL before `active_cfg` was registered) | 40,569 instances after global routing | -34.7 at the slow corner after global routing (7 endpoints) | +7.7 after global routing | not finished: stopped by hand in detailed routing after 2 h 46 min, with 14,115 violations at its second iteration | 10.2 GB in detailed routing |
+| Unit | Instances | Setup slack (ps) | Hold | Routing DRC | Peak memory | Result |
+|---|---|---|---|---|---|---|
+| `ilm_regs` | 28,156 after global routing, 3,647 um^2 at 43 % utilization | +68.9 after global routing, both corners, 0 violations | met at both corners after global routing, 0 violations | not finished: detailed routing reached its second iteration (1,435 violations at 40 %) | 9.3 GB | two runs, both ended by signal 9 in detailed routing when other builds beside them took the rest of the machine's memory |
+| `ilm_sched` | 41,563 after global routing | +0.55 after global routing, both corners | +8.57 after global routing | not finished: stopped by hand in the first iteration of detailed routing (90 %, 9,429 violations) to free memory | 12.7 GB | second of two runs; the first, from the RTL before `active_cfg` was registered, reached -34.7 ps after global routing |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` cannot be laid out on this machine at any configuration the RTL supports, and only `ilm_regs`, `ilm_sched` and `ilm_wstore` are laid out, at the implementation configuration. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report; it has not yet been run on a finished layout.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are not laid out at any configuration, and no trial of `ilm_io` or `ilm_llr` with fewer threads was made, because a 28,000-instance run already needed 9.3 GB. `ilm_wstore` and the top-level glue have not been laid out from the current RTL. Earlier layouts of `ilm_regs` and `ilm_wstore` completed with no violation, but from RTL that has since changed, so they are not reported. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report. It has not been run, because no run finished.
 
 ## Known issues
 
@@ -124,7 +123,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. The third run, alone on the machine, got through techmap at 7.5 GB and was stopped by hand after 1 h 27 min in the final ABC mapping, which ran at about a third of a core. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
-| Layout of `ilm_sched` | Two runs at the implementation configuration, neither finished. The first, from the RTL before `active_cfg` was registered, reached -34.7 ps of setup slack at the slow corner after global routing and was stopped in detailed routing with 14,115 violations. The second, from the current RTL, met setup (+0.55 ps) and hold (+8.57 ps) at both corners after global routing with 41,563 instances, and was stopped by hand in the first iteration of detailed routing (90 % done, 9,429 violations, 12.7 GB peak) to free memory for other runs. Its routed slack and DRC count are therefore unknown. |
+| Layout | No layout of the current RTL completed. `ilm_regs` was killed twice by the memory of other builds in detailed routing, after meeting setup (+68.9 ps) and hold at both corners after global routing. `ilm_sched` met setup (+0.55 ps) and hold (+8.57 ps) after global routing in its second run and was stopped in detailed routing with 9,429 violations to free memory, and its first run, from older RTL, missed setup by 34.7 ps. Their routed slack and DRC counts are unknown. `ilm_wstore` and the glue were not laid out from the current RTL, and the arithmetic units do not fit (see Units too large for layout). |
 | Whole-top synthesis | `make synth-top` modelled four of the ten units in its last run, because `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_sfa`, `ilm_chase` and `ilm_io` have no finished synthesis at the current RTL. No flat synthesis of the top was attempted. |
 | Datapath units not re-synthesized | `ilm_sfa`, `ilm_chase` and `ilm_llr` were widened for the 19-bit combiner output and the 24-bit pre-clip word (17-bit to 20-bit squares, 17 x 16 to 21 x 16 weight products, 33-bit to 39-bit stage-0 distances), and the split weight store was not synthesized either. Whether they still meet the clock is unknown. One `make synth-ilm_chase` run was stopped in ABC mapping. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` lists the outputs that arrive later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
