@@ -73,7 +73,7 @@ TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
 .PHONY: help lint elab test coverage mutants synth pnr clean
 .PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
-.PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
+.PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sections-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 help:
 	@echo "targets: lint elab test coverage mutants synth pnr clean"
@@ -190,6 +190,14 @@ synth:
 $(addprefix synth-,$(SYN_UNITS)): synth-%: syn/%/config.mk
 	@mkdir -p $(BUILD)/syn
 	$(ORFS) synth-report
+
+# sections of a unit whose synthesis keeps its hierarchy, from the netlist of its synth-UNIT run
+$(addprefix synth-sections-,$(SYN_UNITS)): synth-sections-%:
+	@test -f $(BUILD)/syn/results/asap7/$*/base/1_2_yosys.v || { echo "no netlist of $*, run make synth-$*"; exit 1; }
+	LIBS="$(TOP_LIBS)" SDC=syn/constraint.sdc UNIT=$* NETLIST=$(BUILD)/syn/results/asap7/$*/base/1_2_yosys.v \
+		$(STA) -no_init -exit syn/sections.tcl >$(BUILD)/syn/reports/asap7/$*/base/sections.rpt 2>&1 \
+		|| { tail -n 20 $(BUILD)/syn/reports/asap7/$*/base/sections.rpt; exit 1; }
+	$(PYTHON) syn/report.py --sections $(BUILD)/syn $*
 
 pnr:
 	for unit in $(SYN_UNITS); do $(MAKE) --no-print-directory pnr-$$unit; done

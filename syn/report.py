@@ -7,6 +7,7 @@ from pathlib import Path
 
 UNIT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(ilm_\w+)\s*$", re.M)
 LATE_OUTPUT = re.compile(r"^late output (\S+) (\d+) ps ([\d.]+) of the period$", re.M)
+SECTION = re.compile(r"^section (\S+) cells (\d+) area ([\d.]+) slack (\S+)$", re.M)
 OUTPUT_SUMMARY = re.compile(r"^outputs timed (\d+), late (\d+), share (\d+) ps$", re.M)
 
 
@@ -20,32 +21,94 @@ def value(path, pattern):
 def synthesis(work, unit, timing="1_Post_synthesis.rpt"):
     reports = work / "reports" / "asap7" / unit / "base"
     stat = reports / "synth_stat.txt"
-    cells = value(stat, r"^\s*(\d+)\s+[\d.eE+-]+\s+cells\s*$") or value(stat, r"Number of cells:\s*(\d+)")
-    area = value(stat, r"Chip area for (?:top )?module.*?:\s*([\d.]+)")
+    text = stat.read_text() if stat.exists() else ""
+
+    # a netlist that keeps its hierarchy has the totals in the last section
+    hierarchy = text.rfind("=== design hierarchy ===")
+    if hierarchy >= 0:
+        text = text[hierarchy:]
+    cells = re.search(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells\s*$", text, re.M) or re.search(
+        r"Number of cells:\s*(\d+)", text
+    )
+    area = re.search(r"Chip area for (?:top )?module.*?:\s*([\d.]+)", text)
     slack = value(reports / timing, r"^worst slack max\s+(-?[\d.]+)")
-    boxes = sum(int(count) for count, _ in UNIT_CELL.findall(stat.read_text())) if stat.exists() else 0
-    return (int(cells) - boxes if cells else None), area, slack
+    boxes = sum(int(count) for count, _ in UNIT_CELL.findall(text))
+    return (
+        int(cells.group(1)) - boxes if cells else None,
+        area.group(1) if area else None,
+        slack,
+    )
 
 
-def multipliers(work, unit):
-    netlist = work / "results" / "asap7" / unit / "base" / "mem.json"
-    if not netlist.exists():
-        return None
-    products = 0
-    constant = 0
-    for module in json.loads(netlist.read_text())["modules"].values():
-        for cell in module.get("cells", {}).values():
+def products(modules, name, memo):
+    if name not in memo:
+        total = constant = 0
+        for cell in modules[name].get("cells", {}).values():
+            if cell["type"] in modules:
+                below = products(modules, cell["type"], memo)
+                total += below[0]
+                constant += below[1]
+                continue
             if cell["type"] == "$mul":
                 count = 1
             elif cell["type"].startswith("$macc"):
                 count = int(cell["parameters"].get("NPRODUCTS", "0"), 2)
             else:
                 continue
-            products += count
+            total += count
             operands = [cell["connections"].get(port, ["x"]) for port in ("A", "B")]
             if any(all(bit in ("0", "1") for bit in operand) for operand in operands):
                 constant += count
-    return f"{products} ({constant} const)"
+        memo[name] = (total, constant)
+    return memo[name]
+
+
+def netlist_modules(work, unit):
+    netlist = work / "results" / "asap7" / unit / "base" / "mem.json"
+    if not netlist.exists():
+        return None, None
+    modules = json.loads(netlist.read_text())["modules"]
+    top = next((name for name, module in modules.items() if module.get("attributes", {}).get("top")), unit)
+    return modules, top
+
+
+def multipliers(work, unit):
+    modules, top = netlist_modules(work, unit)
+    if modules is None:
+        return None
+    total, constant = products(modules, top, {})
+    return f"{total} ({constant} const)"
+
+
+def sections(work, unit):
+    report = work / "reports" / "asap7" / unit / "base" / "sections.rpt"
+    modules, top = netlist_modules(work, unit)
+    if modules is None or not report.exists():
+        print(f"{unit}: no sections report or no mem.json")
+        return False
+    memo = {}
+    found = {}
+    for instance, cell in modules[top].get("cells", {}).items():
+        if cell["type"] in modules:
+            found[instance] = products(modules, cell["type"], memo)
+    top_total = products(modules, top, memo)
+    loose = (top_total[0] - sum(p[0] for p in found.values()), top_total[1] - sum(p[1] for p in found.values()))
+    found["(top)"] = loose
+
+    lines = SECTION.findall(report.read_text())
+    if not lines:
+        print(f"{unit}: no section lines in {report}")
+        return False
+    print(f"{'section':<24} {'cells':>9} {'area um2':>12} {'wc setup slack ps':>18} {'multipliers':>16}")
+    matched = True
+    for name, cells, area, slack in lines:
+        if name in found:
+            total, constant = found[name]
+            print(f"{name:<24} {cells:>9} {area:>12} {slack:>18} {f'{total} ({constant} const)':>16}")
+        else:
+            print(f"{name:<24} {cells:>9} {area:>12} {slack:>18} {'missing':>16}")
+            matched = False
+    return matched
 
 
 def late_outputs(work, unit):
@@ -76,6 +139,8 @@ def row(name, cells, area, slack, products=None):
 
 
 def main():
+    if sys.argv[1] == "--sections":
+        sys.exit(0 if sections(Path(sys.argv[2]), sys.argv[3]) else 1)
     top = sys.argv[1] == "--top"
     arguments = sys.argv[2:] if top else sys.argv[1:]
     work = Path(arguments[0])
