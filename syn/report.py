@@ -8,6 +8,7 @@ from pathlib import Path
 UNIT_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(ilm_\w+)\s*$", re.M)
 LATE_OUTPUT = re.compile(r"^late output (\S+) (\d+) ps ([\d.]+) of the period$", re.M)
 SECTION = re.compile(r"^section (\S+) cells (\d+) area ([\d.]+) slack (\S+)$", re.M)
+SECTION_PATH = re.compile(r"^path (\S+) from (\S+) to (\S+) slack (\S+)$", re.M)
 OUTPUT_SUMMARY = re.compile(r"^outputs timed (\d+), late (\d+), share (\d+) ps$", re.M)
 
 
@@ -95,7 +96,8 @@ def sections(work, unit):
     loose = (top_total[0] - sum(p[0] for p in found.values()), top_total[1] - sum(p[1] for p in found.values()))
     found["(top)"] = loose
 
-    lines = SECTION.findall(report.read_text())
+    text = report.read_text()
+    lines = SECTION.findall(text)
     if not lines:
         print(f"{unit}: no section lines in {report}")
         return False
@@ -108,6 +110,10 @@ def sections(work, unit):
         else:
             print(f"{name:<24} {cells:>9} {area:>12} {slack:>18} {'missing':>16}")
             matched = False
+
+    print()
+    for name, start, end, slack in SECTION_PATH.findall(text):
+        print(f"{name}: {start} to {end}, {slack} ps")
     return matched
 
 

@@ -24,6 +24,7 @@ foreach cell [get_cells -hierarchical *] {
 
 # worst setup slack of the register and macro endpoints in each section
 set slack [dict create]
+set worst_pin [dict create]
 foreach pin [all_registers -data_pins] {
   set path [split [get_full_name $pin] /]
   set section [expr {[llength $path] > 2 ? [lindex $path 0] : "(top)"}]
@@ -33,6 +34,7 @@ foreach pin [all_registers -data_pins] {
   }
   if {![dict exists $slack $section] || $pin_slack < [dict get $slack $section]} {
     dict set slack $section $pin_slack
+    dict set worst_pin $section $pin
   }
 }
 
@@ -43,4 +45,12 @@ foreach section [lsort [dict keys $cells]] {
   }
   puts [format "section %s cells %d area %.1f slack %s" $section [dict get $cells $section] \
     [dict get $area $section] $worst]
+}
+
+# worst path of each section
+foreach section [lsort [dict keys $worst_pin]] {
+  set path [lindex [find_timing_paths -to [dict get $worst_pin $section] -path_delay max] 0]
+  puts [format "path %s from %s to %s slack %.1f" $section \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]] \
+    [get_property $path slack]]
 }
