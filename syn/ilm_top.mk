@@ -1,6 +1,7 @@
 # top level with the units as timing models, outside CI
-# Each unit comes from its own synth-UNIT run. TOP_UNTIMED names units left without a model, whose
-# ports are then not timed, and the report lists them.
+# Each unit comes from its own synth-UNIT run, whose report step is repeated only for a newer
+# netlist. TOP_UNTIMED names units left without a model, whose ports are then not timed, and the
+# report lists them.
 TOP_UNITS := ilm_regs ilm_sched ilm_qr ilm_order ilm_prec ilm_wstore ilm_sfa ilm_chase ilm_llr ilm_io
 TOP_UNTIMED ?=
 STA ?= sta
@@ -15,7 +16,11 @@ TOP_MODELLED = $(filter-out $(TOP_UNTIMED),$(TOP_UNITS))
 
 .PHONY: synth-top
 synth-top:
-	for unit in $(TOP_MODELLED); do $(MAKE) --no-print-directory synth-$$unit; done
+	for unit in $(TOP_MODELLED); do \
+		$(TOP_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk synth; \
+		test $(TOP_WORK)/reports/asap7/$$unit/base/1_Post_synthesis.rpt -nt $(TOP_WORK)/results/asap7/$$unit/base/1_synth.odb \
+		|| $(MAKE) --no-print-directory synth-$$unit; \
+	done
 	@mkdir -p $(TOP_MODELS) $(TOP_REPORT)
 	for unit in $(TOP_MODELLED); do \
 		LIBS="$(TOP_LIBS)" SDC=syn/constraint.sdc UNIT=$$unit \

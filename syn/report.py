@@ -158,14 +158,22 @@ def main():
     total_area = 0.0
     slacks = []
 
+    # the total counts a unit once per instance in the glue netlist, such as each QR lane
+    instances = {}
+    if top:
+        stat = work / "reports" / "asap7" / "ilm_top_glue" / "base" / "synth_stat.txt"
+        if stat.exists():
+            for count, unit in UNIT_CELL.findall(stat.read_text()):
+                instances[unit] = int(count)
+
     print(f"{'unit':<12} {'cells':>9} {'area um2':>12} {'wc setup slack ps':>18} {'multipliers':>16}")
     for unit in units:
         cells, area, slack = synthesis(work, unit)
         if cells is None or area is None or slack is None:
             failures += 1
         else:
-            total_cells += cells
-            total_area += float(area)
+            total_cells += cells * instances.get(unit, 1)
+            total_area += float(area) * instances.get(unit, 1)
             slacks.append(float(slack))
         row(unit, cells, area, slack, multipliers(work, unit))
 
