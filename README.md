@@ -86,23 +86,25 @@ Each figure is the one printed by the make target named beside it, at the config
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`). Multipliers are counted as generic `$mul` cells or by hand from the RTL where no synthesis ran:
+Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, every unit from the current RTL). Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of one run on a machine shared with other builds:
 
-| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Layout |
-|---|---|---|---|---|---|
-| `ilm_qr` (one lane) | 293,691 | 35,043 | +233 | 122 real (48 MAC slices, 48 squarer products, 16 constant, 10 others) | does not fit |
-| `ilm_order` | not obtained: the last run reached the final ABC mapping and was stopped after 1 h 27 min with a 7.83 GB peak, and two earlier runs stopped near 8 GB | | | 16 complex in the shared pool (64 at the reference configuration); the coarse netlist has 170 generic multiplier products, 2 by constants | does not fit |
-| `ilm_prec` | 330,255 | 41,407 | +451 | 4 complex (16 real 32 x 25) in the solver, 16 real 27 x 30 and one 42 x 26 in the scaling section | does not fit |
-| `ilm_chase` | 238,938 (measured before the combiner output was widened to 19 bits) | 31,750 | +699 | not counted; each of the eight stages has two candidate lanes with their cancellation, square and metric products | does not fit |
-| `ilm_sfa` | 129,055 (measured before the combiner output was widened to 19 bits) | 16,484 | +673 | 8 complex MACs (32 real 16 x 18) and 8 real 19 x 16 for the downlink scale | does not fit |
-| `ilm_io` | 123,402 after the input buffers were sized from what the framing needs (138,560 for the RTL before, at the layout configuration, whose PRB count changes only compare constants; the earlier 84,163 predates the shared framing module) | 17,393 | not recorded | none | does not fit |
-| `ilm_sched` | 40,839 | 5,620 | +169.3 | 3 real, one by a constant | implementation configuration, run from the RTL before `active_cfg` was registered (see below) |
-| `ilm_llr` | 83,349 (measured before the 24-bit pre-clip word) | 10,735 | +541 | 27 real | does not fit |
-| `ilm_regs` | 26,618 | 3,488 | +542 | none | completed at the implementation configuration |
-| `ilm_wstore` | 4,026 and 8 `fakeram7_256x256` (measured before each bank was split into one store per reader) | 22,465 | +575 | 2 by constants | completed at the implementation configuration |
-| top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 27,099 | 3,731 | +334 | 5 real | not run |
+| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Wall time | Peak memory |
+|---|---|---|---|---|---|---|
+| `ilm_qr` (two lanes) | 293,691 | 35,043 | +232.9 | 122 (16) | 47 min | 1.8 GB |
+| `ilm_order` | not obtained | | | 16 complex in the shared pool by configuration | over 3 h | 4.9 GB |
+| `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 37 min | 2.0 GB |
+| `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 41 min | 1.8 GB |
+| `ilm_sfa` | 128,030 | 16,407 | +693.6 | 40 | 18 min | 1.0 GB |
+| `ilm_io` | 122,845 and 3 `fakeregfile_128x64` | 17,335 | +661.0 | none | 14 min | 1.0 GB |
+| `ilm_llr` | 85,099 | 10,973 | +443.2 | 27 | 8 min | 0.7 GB |
+| `ilm_sched` | 40,784 | 5,599 | +163.6 | 3 (1) | 6 min | 0.5 GB |
+| `ilm_regs` | 25,522 | 3,488 | +543.2 | none | 2 min | 0.5 GB |
+| `ilm_wstore` | 3,098 and 8 `fakeram7_256x256` | 22,406 | +951.5 | 4 (4) | under 1 min | 0.3 GB |
+| top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 26,267 | 3,638 | not reported | 5 | | |
 
-Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run had models of `ilm_regs`, `ilm_sched`, `ilm_wstore` and `ilm_llr` only (`TOP_UNTIMED` named the other six, which have no finished synthesis at the current RTL), so it exits with an error by design. In that run the worst top-level path (`paddr[3]` to `prdata[1]`) met with +520.5 ps, the path from the now registered `active_cfg` to `ilm_llr` met with +1,269 ps (+334 ps before), and the modelled parts add up to 182,781 cells. A flat synthesis of the whole top was not attempted.
+`ilm_order` is synthesized with its hierarchy kept (`SYNTH_HIERARCHICAL = 1`, `SYNTH_MINIMUM_KEEP_SIZE = 1000`), so that ABC maps one section at a time, after three flat runs stopped in the final mapping near 8 GB. The hierarchical run of this release was still mapping the selection engines after more than three hours, and its RTL predates the widening of the unit's saturation count to 9 bits, so no figure of it is given. `make synth-sections-ilm_order` reports cells, area and the worst path of each section from such a netlist.
+
+Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It needs the netlists of all ten units and has not run with the current RTL, because `ilm_order` has none. A flat synthesis of the whole top was not attempted.
 
 Layout (`make pnr-UNIT`, implementation configuration, current RTL). No layout of the current RTL has completed:
 
@@ -120,13 +122,12 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Item | Reason |
 |---|---|
 | Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration the configuration states and builds 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. |
-| Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. The third run, alone on the machine, got through techmap at 7.5 GB and was stopped by hand after 1 h 27 min in the final ABC mapping, which ran at about a third of a core. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
+| Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. Three flat runs stopped in the final ABC mapping near 8 GB, and the hierarchical run of this release was still in its per-section mapping after more than three hours. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
 | Layout | No layout of the current RTL completed. `ilm_regs` was killed twice by the memory of other builds in detailed routing, after meeting setup (+68.9 ps) and hold at both corners after global routing. `ilm_sched` met setup (+0.55 ps) and hold (+8.57 ps) after global routing in its second run and was stopped in detailed routing with 9,429 violations to free memory, and its first run, from older RTL, missed setup by 34.7 ps. Their routed slack and DRC counts are unknown. `ilm_wstore` and the glue were not laid out from the current RTL, and the arithmetic units do not fit (see Units too large for layout). |
-| Whole-top synthesis | `make synth-top` modelled four of the ten units in its last run, because `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_sfa`, `ilm_chase` and `ilm_io` have no finished synthesis at the current RTL. No flat synthesis of the top was attempted. |
-| Datapath units not re-synthesized | `ilm_sfa`, `ilm_chase` and `ilm_llr` were widened for the 19-bit combiner output and the 24-bit pre-clip word (17-bit to 20-bit squares, 17 x 16 to 21 x 16 weight products, 33-bit to 39-bit stage-0 distances), and the split weight store was not synthesized either. Whether they still meet the clock is unknown. One `make synth-ilm_chase` run was stopped in ABC mapping. |
-| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` lists the outputs that arrive later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
+| Whole-top synthesis | `make synth-top` has not run with timing models of all ten units, because `ilm_order` has no netlist. No flat synthesis of the top was attempted. |
+| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. The last `make synth-top` run, with models of four units and made before the current RTL of `ilm_regs` and `ilm_wstore`, listed these outputs as arriving later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
 | Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
