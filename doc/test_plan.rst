@@ -220,7 +220,7 @@ In Icarus (``iverilog -g2012``), with the library's own cell models, every flop 
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
-Results of ``make gate`` at the implementation configuration follow. The netlists were made by ``make synth-UNIT`` from the RTL as it stood before the register fields of ``ilm_regs`` and ``ilm_pkg`` took named constants. That change leaves the ports alone but moves the ID register from 0x494C4D01 to 0x494C4D10, so the ``ilm_regs`` row holds for the earlier RTL until its netlist is made again. Times are wall-clock on a shared machine, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist, each kept submodule counted once per instance. The RTL run of ``ul_dl_short`` ended with digest 0xb1a28e52f8c5901f at cycle 2685, and every unit that passed ended with the same digest.
+Results of ``make gate`` at the implementation configuration follow. The netlists were made by ``make synth-UNIT`` from the RTL of commit 3c50ffb, but the harness around each one and the RTL reference run were built from the RTL of commit 6308bc8. Between the two, ``ilm_regs``, ``ilm_sched``, ``ilm_wstore``, ``ilm_llr``, ``ilm_sfa_dl``, ``ilm_prec_solve``, ``ilm_qr``, ``ilm_order`` and the package changed, and the ``ilm_chase`` files did not. Only the ``ilm_chase`` row therefore compares a netlist with its own RTL. The other rows show that each netlist gave the outputs of the 6308bc8 RTL in this case. The RTL has changed again since, so every row is to be repeated with netlists and harness from one tree. Times are wall-clock on a shared machine, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist, each kept submodule counted once per instance. The RTL run of ``ul_dl_short`` ended with digest 0xb1a28e52f8c5901f at cycle 2685, and every unit that passed ended with the same digest.
 
 .. list-table::
    :header-rows: 1
@@ -284,12 +284,12 @@ Results of ``make gate`` at the implementation configuration follow. The netlist
      - 26 s, 1.02 GB
    * - ``ilm_prec``
      - 326,259
-     - not run
-     -
-     -
-     - not run
-     -
-     -
+     - PASS, RTL digest
+     - 2,930 s, 6.17 GB
+     - 6.9 s
+     - PASS, 3 outputs
+     - 51 s, 3.21 GB
+     - 49 s, 1.17 GB
    * - ``ilm_qr``
      -
      - not run
@@ -315,7 +315,7 @@ Results of ``make gate`` at the implementation configuration follow. The netlist
      -
      -
 
-``ilm_qr`` and ``ilm_io`` had no netlist when these runs ended, and the synthesis of ``ilm_order`` had not finished, so the three were not run. The ``ilm_prec`` netlist appeared late, and its runs had not finished within the time given to this work. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 11.5 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` was not run because no ``make synth-top`` glue netlist had been made, so no check started the whole block from X.
+The ``ilm_qr`` and ``ilm_io`` netlists appeared while ``ilm_prec`` was still being built, and their runs did not fit in the time given to this work. The synthesis of ``ilm_order`` had not finished. These three units were not run. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 17.6 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` needs all ten unit netlists and was not run, so no check started the whole block from X.
 
 Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
 
