@@ -1,6 +1,6 @@
 # Illimani-MIMO
 
-Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz NR TDD carrier on a 32T32R radio. In uplink symbols it combines 32 receive ports into up to 8 layers, detects them by linear MMSE, BLAST-ordered MMSE decision feedback or Chase list detection, and returns soft bits up to 256QAM to the LDPC decoder. In downlink symbols the same complex multiply array applies a regularized zero-forcing precoder to up to 8 layers and drives 32 ports. Weights are computed a slot ahead from the channel estimates, per PRB group, into two weight banks that swap at slot boundaries. The block runs on one 368.64 MHz clock and takes one 32-port vector every 4 cycles.
+Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz NR TDD carrier on a 32T32R radio. In uplink symbols it combines 32 receive ports into up to 8 layers, detects them by linear MMSE, BLAST-ordered MMSE decision feedback or Chase list detection, and returns soft bits up to 256QAM to the LDPC decoder. In downlink symbols the same complex multiply array applies a regularized zero-forcing precoder to up to 8 layers and drives 32 ports. Weights are computed a slot ahead from the channel estimates, per PRB group, into two weight banks that swap at slot boundaries. The block runs on one 368.64 MHz clock and takes one 32-port vector every 4 cycles. This is release 1.0, and the ID register reads 0x494C4D10.
 
 ```
             APB ──► ilm_regs ──► ilm_sched ─────────────────────────────────┐ slot and job control
@@ -26,7 +26,7 @@ Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz
 
 ## Configurations
 
-The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has three settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 64 order-unit pool multipliers and 8 precoder multipliers) is the product. Its order-unit pool is twice the specification's 32 multipliers, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. The layout configuration (8 ports, 4 layers, 4 PRBs) exists for layout runs of units that do not fit at the implementation configuration. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and `ILM_CFG` selects the configuration of a flow run.
+The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 64 order-unit pool multipliers and 8 precoder multipliers) is the product. Its order-unit pool is twice the specification's 32 multipliers, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and every flow run uses the implementation configuration.
 
 ## Layout
 
@@ -53,7 +53,7 @@ The test command, which `.ci/run` calls after installing what it needs, is:
 make lint elab test coverage mutants
 ```
 
-`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` draws the initial value of every flop from a new seed in each run and prints it (`+verilator+seed+N` replays a run), and `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `ILM_CFG=IlmCfgLayout` selects the layout configuration, and `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
+`make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` derives the initial value of every flop from each case's seed and prints that seed (`+verilator+seed+N` replaces it), so a command repeats its run exactly. `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs, and `make test-top-sweep`, outside CI, runs the implementation case list from new initial seeds and prints the command that repeats each failure. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
 A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 6,7 bash .ci/run`), took 3,799 s (63 minutes). Lint took 23 s, elaboration, tests and coverage 2,506 s (4,945 CPU-seconds, of which the reference elaboration took about 1,450 on one core), and the mutants 1,270 s (2,517 CPU-seconds, with 5,730 ccache hits and 1,519 misses). That is within the 90-minute aim for a two-core run. The run ended with exit 1 only because mutant m24 found its line gone after the order unit's widths were named; the row was then dropped, and nothing else in the run failed. The run was made while the rest of the machine was building and testing, so it is not a quiet-machine figure. On all eight cores (`bash .ci/run`, fresh clone, empty HOME) the final tree passed in 1,769 s (29.5 minutes): lint 19 s, elaboration, tests and coverage 1,189 s (5,052 CPU-seconds), mutants 561 s (2,869 CPU-seconds), 46 killed and 2 proved equivalent of 48 run. A first eight-core run found that `test-top` and `test-top-init` could build the shared top-level binary in one folder at once, which the two-core run had missed by its ordering, and `test-top-init` now waits for `test-top`.
 
@@ -78,7 +78,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 99.47 % of 6,880,000 (99.19 % over every SNR point of the sweeps); largest pre-clip value 386,952 in a 24-bit word | `make accuracy` |
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
-| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk | proved | 31 assertions proved unbounded by k-induction (k = 4) and one by abc pdr, at small sizes; 132 CPU-seconds with the simulation twins | `make formal` |
+| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 73 assertions proved unbounded by k-induction (k = 4) and one by abc pdr, at small sizes, of which 20 prove the section contracts that the write-order proof assumes; 376 CPU-seconds with the simulation twins before the refill proofs, which add about 20 | `make formal` |
 | Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
 | Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
 | Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %; `ilm_wstore` 83.1 %, listed | `make coverage` |
@@ -104,25 +104,14 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run had models of `ilm_regs`, `ilm_sched`, `ilm_wstore` and `ilm_llr` only (`TOP_UNTIMED` named the other six, which have no finished synthesis at the current RTL), so it exits with an error by design. In that run the worst top-level path (`paddr[3]` to `prdata[1]`) met with +520.5 ps, the path from the now registered `active_cfg` to `ilm_llr` met with +1,269 ps (+334 ps before), and the modelled parts add up to 182,781 cells. A flat synthesis of the whole top was not attempted.
 
-Layout (`make pnr-UNIT`, implementation configuration):
+Layout (`make pnr-UNIT`, implementation configuration, current RTL). No layout of the current RTL has completed:
 
-| Unit | Cells after layout | Setup slack (ps) | Hold slack (ps) | Routing DRC | Peak memory |
-|---|---|---|---|---|---|
-| `ilm_wstore` (before each bank was split into one store per reader) | 10,996 instances without fill, 8 macros | +292.6 | +16.0 | 0 | 11.4 GB |
-| `ilm_regs` (from the RTL before `pready` was gated by the synchronized reset) | 30,983 instances without fill | +46.6 | +19.5 | 0 | 11.1 GB |
-| `ilm_sched` (from the RTL before `active_cfg` was registered) | 40,569 instances after global routing | -34.7 at the slow corner after global routing (7 endpoints) | +7.7 after global routing | not finished: stopped by hand in detailed routing after 2 h 46 min, with 14,115 violations at its second iteration | 10.2 GB in detailed routing |
+| Unit | Instances | Setup slack (ps) | Hold | Routing DRC | Peak memory | Result |
+|---|---|---|---|---|---|---|
+| `ilm_regs` | 28,156 after global routing, 3,647 um^2 at 43 % utilization | +68.9 after global routing, both corners, 0 violations | met at both corners after global routing, 0 violations | not finished: detailed routing reached its second iteration (1,435 violations at 40 %) | 9.3 GB | two runs, both ended by signal 9 in detailed routing when other builds beside them took the rest of the machine's memory |
+| `ilm_sched` | 41,563 after global routing | +0.55 after global routing, both corners | +8.57 after global routing | not finished: stopped by hand in the first iteration of detailed routing (90 %, 9,429 violations) to free memory | 12.7 GB | second of two runs; the first, from the RTL before `active_cfg` was registered, reached -34.7 ps after global routing |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. The layout configuration cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. Synthesis at the layout configuration (`make synth-UNIT ILM_CFG=IlmCfgLayout`) gave:
-
-| Unit | Cells | Area (um^2) | Worst setup slack (ps) |
-|---|---|---|---|
-| `ilm_regs` | 25,866 | 3,448 | +543.7 |
-| `ilm_sched` | 40,863 | 5,553 | +126.6 |
-| `ilm_wstore` | 2,163 and 4 `fakeram7_64x256` | 6,362 | +816.2 |
-| `ilm_io` (RTL before the input buffers were resized) | 138,560 and 7 `fakeregfile_128x64` | 20,516 | +570.2 |
-| `ilm_llr` | 83,349 | 10,735 | +540.7 |
-
-So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` cannot be laid out on this machine at any configuration the RTL supports, and only `ilm_regs`, `ilm_sched` and `ilm_wstore` are laid out, at the implementation configuration. `ilm_regs` completed on its sixth run, after five were stopped in detailed routing. Clock-tree hold repair of `ilm_wstore` added 1,117 buffers on 635 endpoints, most of them into the RAM macros, whose clock pins sit about 82 ps later on the tree. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report; it has not yet been run on a finished layout.
+About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are not laid out at any configuration, and no trial of `ilm_io` or `ilm_llr` with fewer threads was made, because a 28,000-instance run already needed 9.3 GB. `ilm_wstore` and the top-level glue have not been laid out from the current RTL. Earlier layouts of `ilm_regs` and `ilm_wstore` completed with no violation, but from RTL that has since changed, so they are not reported. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report. It has not been run, because no run finished.
 
 ## Known issues
 
@@ -132,19 +121,20 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 |---|---|
 | Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration the configuration states and builds 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. |
 | Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. The third run, alone on the machine, got through techmap at 7.5 GB and was stopped by hand after 1 h 27 min in the final ABC mapping, which ran at about a third of a core. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
-| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own. `make elab-ref` took 1,446 CPU-seconds on one core with a 5.6 GB peak in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
+| Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
-| Layout of `ilm_sched` | One run, from the RTL before `active_cfg` was registered, reached -34.7 ps of setup slack at the slow corner after global routing, its timing repair leaving 7 endpoints failing, and was stopped by hand in detailed routing with 14,115 violations to free memory for other runs. `ilm_regs` has not been laid out again from the current RTL. |
+| Layout | No layout of the current RTL completed. `ilm_regs` was killed twice by the memory of other builds in detailed routing, after meeting setup (+68.9 ps) and hold at both corners after global routing. `ilm_sched` met setup (+0.55 ps) and hold (+8.57 ps) after global routing in its second run and was stopped in detailed routing with 9,429 violations to free memory, and its first run, from older RTL, missed setup by 34.7 ps. Their routed slack and DRC counts are unknown. `ilm_wstore` and the glue were not laid out from the current RTL, and the arithmetic units do not fit (see Units too large for layout). |
 | Whole-top synthesis | `make synth-top` modelled four of the ten units in its last run, because `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_sfa`, `ilm_chase` and `ilm_io` have no finished synthesis at the current RTL. No flat synthesis of the top was attempted. |
 | Datapath units not re-synthesized | `ilm_sfa`, `ilm_chase` and `ilm_llr` were widened for the 19-bit combiner output and the 24-bit pre-clip word (17-bit to 20-bit squares, 17 x 16 to 21 x 16 weight products, 33-bit to 39-bit stage-0 distances), and the split weight store was not synthesized either. Whether they still meet the clock is unknown. One `make synth-ilm_chase` run was stopped in ABC mapping. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` lists the outputs that arrive later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
-| Random initial state | Every `make test-top` run draws its initial flop values from a new seed, so a failure of a CI or mutant run is repeated only by passing the printed seed back (`+verilator+seed+N`). Only the twelve cases of `make test-top-init` compare outputs across initial seeds. |
-| Formal environment | The lane turns of the estimate walk are proved (abc pdr). That the order unit writes jobs in the order it took their headers, and that the datapath has no refill open when it reports a slot done, are concurrent assertions checked in every top-level test and in no proof, because `ilm_order` and the drain path are too large for SymbiYosys. That each QR lane returns its own jobs in order has no assertion. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
+| Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
+| Formal environment | The lane turns of the estimate walk are proved (abc pdr), and the order unit's write order is proved with its arithmetic sections cut away, under section contracts that a second proof discharges. That the datapath has no refill open when it reports a slot done (`ilm_top_done_drained`) is proved only in parts. The rules of the two coefficient caches and of the framing walk are proved on those units, while the arrival, prefetch and admission rules, the pipeline order from `ilm_io` to both caches and `ilm_llr`, and the weight store's stream contract are held in simulation only (`doc/formal.rst`, Refill drain). That each QR lane returns its own jobs in order is asserted (`ilm_qr_lane_order`) and not proved. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
-| Coverage | Toggle coverage is not run in CI. Verilator counts the calls of the weight store's region functions but no arm of their case statements, so `ilm_wstore`'s line and branch figure is low for a reason of the tool and the unit is listed in `dv/tests/known_issues.txt`. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
+| Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
+| Saturation counts inside the order unit's engines | Each selection and sort engine sums its own saturation flags in 7 bits. Their limits (64 and 65 flags per cycle) fit, so nothing wraps, but no assertion checks it, unlike the unit's total and the top-level `WEIGHT_SAT` sum. Found by reasoning. |
 | Downlink record word | The fields of `ilm_dl_rec_t` add up to 287 bits against the 288-bit store word. Found by reasoning; no test shows a fault from it. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
