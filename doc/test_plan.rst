@@ -224,7 +224,7 @@ In Icarus (``iverilog -g2012``), with the library's own cell models, every flop 
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
-Results of ``make gate`` at the implementation configuration follow. The netlists were made by ``make synth-UNIT`` from the RTL of commit 3c50ffb, but the harness around each one and the RTL reference run were built from the RTL of commit 6308bc8. Between the two, ``ilm_regs``, ``ilm_sched``, ``ilm_wstore``, ``ilm_llr``, ``ilm_sfa_dl``, ``ilm_prec_solve``, ``ilm_qr``, ``ilm_order`` and the package changed, and the ``ilm_chase`` files did not. Only the ``ilm_chase`` row therefore compares a netlist with its own RTL. The other rows show that each netlist gave the outputs of the 6308bc8 RTL in this case. The RTL has changed again since, so every row is to be repeated with netlists and harness from one tree. Times are wall-clock on a shared machine, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist, each kept submodule counted once per instance. The RTL run of ``ul_dl_short`` ended with digest 0xb1a28e52f8c5901f at cycle 2685, and every unit that passed ended with the same digest.
+Results of ``make gate`` at the implementation configuration follow. The ``ilm_regs`` row comes from a netlist of the current RTL, run in a harness built from the same tree. The other rows come from netlists of an earlier tree (commit 3c50ffb), run in a harness built from a still earlier one (commit 6308bc8). Between those two, ``ilm_regs``, ``ilm_sched``, ``ilm_wstore``, ``ilm_llr``, ``ilm_sfa_dl``, ``ilm_prec_solve``, ``ilm_qr``, ``ilm_order`` and the package changed, and the ``ilm_chase`` files did not, so of these rows only ``ilm_chase`` compares a netlist with its own RTL, and the others show that each netlist gave the outputs of the older RTL in this case. The synthesized logic of ``ilm_sched``, ``ilm_wstore``, ``ilm_llr``, ``ilm_sfa``, ``ilm_chase`` and ``ilm_prec`` has not changed since their netlists were made, but their rows have not been repeated in one tree. Times are wall-clock on a shared machine, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist, each kept submodule counted once per instance. The RTL run of ``ul_dl_short`` ended with digest 0xb1a28e52f8c5901f at cycle 2685, and every unit that passed ended with the same digest.
 
 .. list-table::
    :header-rows: 1
@@ -239,13 +239,13 @@ Results of ``make gate`` at the implementation configuration follow. The netlist
      - Icarus compile
      - Icarus run
    * - ``ilm_regs``
-     - 23,869
+     - 25,522
      - PASS, RTL digest
-     - 208 s, 0.61 GB
-     - 0.5 s
+     - 230 s, 0.72 GB
+     - 0.4 s
      - PASS, 8 outputs
-     - 6.2 s, 0.35 GB
-     - 6.2 s, 0.14 GB
+     - 4.4 s, 0.37 GB
+     - 6.5 s, 0.15 GB
    * - ``ilm_sched``
      - 40,784
      - PASS, RTL digest
@@ -303,13 +303,13 @@ Results of ``make gate`` at the implementation configuration follow. The netlist
      -
      -
    * - ``ilm_io``
-     -
-     - not run
-     -
-     -
-     - not run
-     -
-     -
+     - 122,845
+     - PASS, RTL digest
+     - 736 s, 2.29 GB
+     - 0.9 s
+     - FAIL, ``ce_beat.lane`` unknown in 32 of 32 cycles
+     - 19 s, 1.17 GB
+     - 16 s, 0.42 GB
    * - ``ilm_order``
      -
      - not run
@@ -319,7 +319,7 @@ Results of ``make gate`` at the implementation configuration follow. The netlist
      -
      -
 
-The ``ilm_qr`` and ``ilm_io`` netlists appeared while ``ilm_prec`` was still being built, and their runs did not fit in the time given to this work. The synthesis of ``ilm_order`` had not finished. These three units were not run. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 17.6 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` needs all ten unit netlists and was not run, so no check started the whole block from X.
+The ``ilm_io`` row comes, like the ``ilm_regs`` row, from a netlist of the current RTL in a harness of the same tree. Its reset check fails because the lane field of ``ce_beat`` is a data register without reset, while ``ilm_top`` selects ``ce_ready`` with it whether or not ``ce_valid`` is high (``assign ce_ready = lane_ce_ready[ce_beat.lane]``). No transfer depends on that ready while ``ce_valid`` is low, so the case passes on the netlist, but the rule that every control output is known after reset is missed, and the finding is listed as a known issue. The ``ilm_qr`` netlist was not run for lack of time, and the synthesis of ``ilm_order`` had not finished, so these two units were not run. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 17.6 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` needs all ten unit netlists and was not run, so no check started the whole block from X.
 
 Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
 
