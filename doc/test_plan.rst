@@ -554,7 +554,7 @@ A point counts once per source location, so it is hit when any instance in any c
 
 The report is ``build/coverage/report/report.md``. The points not hit are listed per group in ``build/coverage/report/GROUP.txt``, and ``build/coverage/report/annotated`` holds the annotated sources.
 
-The figures of one run of ``make coverage`` on the full suite, with no exclusions, are:
+The figures of the ``make coverage`` run of a six-core ``.ci/run`` of the final tree, over every unit and top-level test, with no exclusions, are below. The same run hit every one of the 109 cover points of ``dv/tests/cases/cover_points.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -565,55 +565,53 @@ The figures of one run of ``make coverage`` on the full suite, with no exclusion
      - Hit
      - Hit (%)
    * - ``common``
-     - 121
-     - 121
+     - 127
+     - 127
      - 100.0
    * - ``ilm_chase``
-     - 293
-     - 276
-     - 94.2
+     - 307
+     - 290
+     - 94.5
    * - ``ilm_io``
-     - 425
-     - 415
-     - 97.6
+     - 452
+     - 444
+     - 98.2
    * - ``ilm_llr``
      - 191
      - 184
      - 96.3
    * - ``ilm_order``
-     - 1,242
-     - 1,179
-     - 94.9
+     - 1,259
+     - 1,196
+     - 95.0
    * - ``ilm_prec``
-     - 380
+     - 381
      - 373
-     - 98.2
+     - 97.9
    * - ``ilm_qr``
-     - 447
-     - 435
-     - 97.3
+     - 456
+     - 444
+     - 97.4
    * - ``ilm_regs``
-     - 105
-     - 103
-     - 98.1
+     - 111
+     - 109
+     - 98.2
    * - ``ilm_sched``
-     - 201
-     - 201
+     - 205
+     - 205
      - 100.0
    * - ``ilm_sfa``
      - 168
      - 164
      - 97.6
    * - ``ilm_top``
-     - 1,098
-     - 1,098
+     - 1,104
+     - 1,104
      - 100.0
    * - ``ilm_wstore``
-     - 63
-     - 55
-     - 87.3 (known issue)
-
-The eight points of ``ilm_wstore`` that were not hit in that run are the case arms of its former region functions, which Verilator never counted although it counted every entry into the functions. The store now decodes its regions from constant tables, and its figure over ``make test-top`` alone is given above. The full suite has not been run with ``make coverage`` since then. That run had no cover point list yet, so it checked no cover point.
+     - 50
+     - 50
+     - 100.0
 
 Toggle coverage is not counted, because in one hand-run build of the list-detector bench at the implementation configuration (seed 4) it made the compile 1.7 times and the run 5 times as long as without coverage, against 1.2 and 1.6 times for the line and cover-property counts. A build from clean with ``COVERAGE_FLAGS=--coverage`` adds the toggle counts, which the report gives per group without a limit. The simulations of the formal properties (``make formal``) are built without coverage and are not counted.
 
