@@ -55,7 +55,7 @@ make lint elab test coverage mutants
 
 `make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` derives the initial value of every flop from each case's seed and prints that seed (`+verilator+seed+N` replaces it), so a command repeats its run exactly. `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs, and `make test-top-sweep`, outside CI, runs the implementation case list from new initial seeds and prints the command that repeats each failure. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
-A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 6,7 bash .ci/run`), took 3,799 s (63 minutes). Lint took 23 s, elaboration, tests and coverage 2,506 s (4,945 CPU-seconds, of which the reference elaboration took about 1,450 on one core), and the mutants 1,270 s (2,517 CPU-seconds, with 5,730 ccache hits and 1,519 misses). That is within the 90-minute aim for a two-core run. The run ended with exit 1 only because mutant m24 found its line gone after the order unit's widths were named; the row was then dropped, and nothing else in the run failed. The run was made while the rest of the machine was building and testing, so it is not a quiet-machine figure. On all eight cores (`bash .ci/run`, fresh clone, empty HOME) the final tree passed in 1,769 s (29.5 minutes): lint 19 s, elaboration, tests and coverage 1,189 s (5,052 CPU-seconds), mutants 561 s (2,869 CPU-seconds), 46 killed and 2 proved equivalent of 48 run. A first eight-core run found that `test-top` and `test-top-init` could build the shared top-level binary in one folder at once, which the two-core run had missed by its ordering, and `test-top-init` now waits for `test-top`.
+A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 0,1 bash .ci/run`), passed in 4,034 s (67 minutes): lint 19 s, elaboration, tests and coverage 2,666 s (5,163 CPU-seconds), and the mutants 1,338 s (2,638 CPU-seconds, with 5,690 ccache hits and 1,519 misses), 46 killed and 2 proved equivalent of 48 run. That is within the 90-minute aim for a two-core run. At the same time a second fresh clone on the other six cores (`taskset -c 2-7 bash .ci/run`) passed in 2,819 s (47 minutes): lint 19 s, elaboration, tests and coverage 1,878 s (5,266 CPU-seconds), mutants 913 s (2,941 CPU-seconds). Both ran while synthesis and gate-level builds used the machine, so neither is a quiet-machine figure, and no eight-core run of the final tree was made. Both ran the tree before the last README, test plan and synthesis-script changes.
 
 ## Measured results
 
