@@ -24,10 +24,12 @@ def synthesis(work, unit, timing="1_Post_synthesis.rpt"):
     stat = reports / "synth_stat.txt"
     text = stat.read_text() if stat.exists() else ""
 
-    # a netlist that keeps its hierarchy has the totals in the last section
+    # A netlist that keeps its hierarchy has the totals over all leaf cells in the last block of
+    # the design hierarchy. Its list of modules above that block would count as unit boxes.
     hierarchy = text.rfind("=== design hierarchy ===")
     if hierarchy >= 0:
         text = text[hierarchy:]
+        text = text[text.rfind("Count including submodules") :]
     cells = re.search(r"^\s*(\d+)\s+(?:[\d.eE+-]+\s+)?cells\s*$", text, re.M) or re.search(
         r"Number of cells:\s*(\d+)", text
     )
