@@ -93,7 +93,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Wall time | Peak memory |
 |---|---|---|---|---|---|---|
 | `ilm_qr` (two lanes) | 293,691 | 35,043 | +232.9 | 122 (16) | 47 min | 1.8 GB |
-| `ilm_order` | not obtained | | | 16 complex in the shared pool by configuration | over 3 h | 4.9 GB |
+| `ilm_order` | not obtained from the current RTL (one run from the RTL before the 9-bit saturation sums misses by 356.6 ps, see the known issues) | | | 16 complex in the shared pool by configuration | 4 h 30 min | 8.7 GB |
 | `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 37 min | 2.0 GB |
 | `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 41 min | 1.8 GB |
 | `ilm_sfa` | 128,030 | 16,407 | +693.6 | 40 | 18 min | 1.0 GB |
@@ -104,9 +104,9 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 | `ilm_wstore` | 3,098 and 8 `fakeram7_256x256` | 22,406 | +951.5 | 4 (4) | under 1 min | 0.3 GB |
 | top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 26,267 | 3,638 | not reported | 5 | | |
 
-`ilm_order` is synthesized with its hierarchy kept (`SYNTH_HIERARCHICAL = 1`, `SYNTH_MINIMUM_KEEP_SIZE = 1000`), so that ABC maps one section at a time, after three flat runs stopped in the final mapping near 8 GB. The hierarchical run of this release was still mapping the selection engines after more than three hours, and its RTL predates the widening of the unit's saturation count to 9 bits, so no figure of it is given. `make synth-sections-ilm_order` reports cells, area and the worst path of each section from such a netlist.
+`ilm_order` is synthesized with its hierarchy kept (`SYNTH_HIERARCHICAL = 1`, `SYNTH_MINIMUM_KEEP_SIZE = 1000`), so that ABC maps one section at a time, after three flat runs stopped in the final mapping near 8 GB. The hierarchical run of this release finished, but from the RTL before the unit's saturation sums were widened to 9 bits, and it misses the clock in its selection and sort engines (see the known issues). `make synth-sections-ilm_order` reports cells, area and the worst path of each section from such a netlist.
 
-Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It needs the netlists of all ten units and has not run with the current RTL, because `ilm_order` has none. A flat synthesis of the whole top was not attempted.
+Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It needs the netlists of all ten units and has run once, from the RTL before the last `ilm_io` and saturation-sum changes (see the known issues). A flat synthesis of the whole top was not attempted.
 
 Layout (`make pnr-UNIT`, implementation configuration, current RTL). No layout of the current RTL has completed:
 
@@ -124,11 +124,11 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Item | Reason |
 |---|---|
 | Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration the configuration states and builds 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. |
-| Synthesis of `ilm_order` | No synthesis of `ilm_order` has finished. Three flat runs stopped in the final ABC mapping near 8 GB, and the hierarchical run of this release was still in its per-section mapping after more than three hours. Its cells, area and slack are unknown, so the pool's grant (a walk over ten requesters in one cycle) and its operand multiplexer have never been timed. |
+| Synthesis of `ilm_order` | The hierarchical run of this release finished after 4 h 30 min with an 8.7 GB peak, but from the RTL before the unit's saturation sums were widened to 9 bits, so it is not a row of the synthesis table. It gave 1,572,558 cells, 174 multiplier products (2 by constants) and a worst setup slack of -356.6 ps. By `make synth-sections-ilm_order` the shared pool meets timing (+614.0 ps), and the selection engines (worst `r1_cand[1]` to `work_im[0][62]` in `g_select[2]`, -356.6 ps, the others -154.2 and -143.1 ps) and the sort engines (worst `u_pool/rsp_im[710]` to `sum_im[3][51]`, -225.4 and -205.1 ps) miss. Their RTL has not been pipelined further. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
 | Layout | No layout of the current RTL completed. `ilm_regs` was killed twice by the memory of other builds in detailed routing, after meeting setup (+68.9 ps) and hold at both corners after global routing. `ilm_sched` met setup (+0.55 ps) and hold (+8.57 ps) after global routing in its second run and was stopped in detailed routing with 9,429 violations to free memory, and its first run, from older RTL, missed setup by 34.7 ps. Their routed slack and DRC counts are unknown. `ilm_wstore` and the glue were not laid out from the current RTL, and the arithmetic units do not fit (see Units too large for layout). |
-| Whole-top synthesis | `make synth-top` has not run with timing models of all ten units, because `ilm_order` has no netlist. No flat synthesis of the top was attempted. |
+| Whole-top synthesis | `make synth-top` ran once with timing models of all ten units, but from netlists of the RTL before the `ilm_io` index guard and the 9-bit saturation sums, so its figures are for that RTL. The worst top-level path met with +186.3 ps (`ilm_sched` `active_slot` through `ilm_io` and `active_alloc` to the `ilm_sfa` prefetch), and the glue met with +186.3 ps. It has not been repeated with the current netlists of `ilm_io` and `ilm_regs`. No flat synthesis of the top was attempted. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. The last `make synth-top` run, with models of four units and made before the current RTL of `ilm_regs` and `ilm_wstore`, listed these outputs as arriving later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
