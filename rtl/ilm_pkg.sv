@@ -8,10 +8,11 @@ package ilm_pkg;
     int unsigned prbs;
     int unsigned ues;
     int unsigned qr_lanes;
-    int unsigned order_macs;
-    int unsigned order_detect_macs;
-    int unsigned order_select_engines;
-    int unsigned order_sort_engines;
+    int unsigned order_fill_lanes;
+    int unsigned order_front_lanes;
+    int unsigned order_select_lanes;
+    int unsigned order_sort_lanes;
+    int unsigned order_filter_lanes;
     int unsigned prec_macs;
   } ilm_cfg_t;
 
@@ -21,10 +22,11 @@ package ilm_pkg;
       prbs: 273,
       ues: 16,
       qr_lanes: 2,
-      order_macs: 64,
-      order_detect_macs: 32,
-      order_select_engines: 3,
-      order_sort_engines: 2,
+      order_fill_lanes: 8,
+      order_front_lanes: 8,
+      order_select_lanes: 8,
+      order_sort_lanes: 8,
+      order_filter_lanes: 16,
       prec_macs: 8
   };
   // the reference build leaves this unused, as ILM_CFG_IMPL or the flow's top parameter selects it
@@ -35,10 +37,11 @@ package ilm_pkg;
       prbs: 24,
       ues: 16,
       qr_lanes: 2,
-      order_macs: 16,
-      order_detect_macs: 16,
-      order_select_engines: 3,
-      order_sort_engines: 2,
+      order_fill_lanes: 1,
+      order_front_lanes: 1,
+      order_select_lanes: 1,
+      order_sort_lanes: 1,
+      order_filter_lanes: 1,
       prec_macs: 4
   };
   /* verilator lint_on UNUSEDPARAM */
@@ -230,23 +233,14 @@ package ilm_pkg;
     return 2 * cfg.layers + 4;
   endfunction
 
+  // each step of the order unit raises at most two flags per lane and four of its own a cycle
+  function automatic int unsigned order_step_sat_flags(int unsigned lanes);
+    return 2 * lanes + 4;
+  endfunction
+
   function automatic int unsigned order_sat_flags(ilm_cfg_t cfg);
-    int unsigned slots;
-    int unsigned inverse;
-    int unsigned correct;
-    int unsigned select;
-    int unsigned sort;
-    int unsigned stage;
-    int unsigned result;
-    slots = cfg.order_detect_macs / cfg.layers;
-    inverse = 2 * cfg.layers + 3;
-    correct = 2 * cfg.layers;
-    select = 2 * slots * cfg.layers;
-    sort = 4 * (slots / 2) * cfg.layers + 1;
-    stage = 2 * cfg.layers + 2;
-    result = 2 * PortsPerBeat + 1;
-    return inverse + correct + cfg.order_select_engines * select + cfg.order_sort_engines * sort
-        + stage + result;
+    return order_step_sat_flags(cfg.order_front_lanes) + order_step_sat_flags(cfg.order_select_lanes)
+        + order_step_sat_flags(2 * cfg.order_sort_lanes) + order_step_sat_flags(cfg.order_filter_lanes);
   endfunction
 
   function automatic int unsigned prec_sat_flags(ilm_cfg_t cfg);
@@ -472,6 +466,67 @@ package ilm_pkg;
     ilm_qr_header_t                       header;
     logic                                 last;
   } ilm_qr_word_t;
+
+  // order unit: the job token passed from step to step, and the rows the steps share
+
+  localparam int unsigned OrderSteps = 5;
+  localparam int unsigned OrderQSlots = OrderSteps;
+  localparam int unsigned OrderRSlots = 2;
+  localparam int unsigned OrderRowSlots = 3;
+  localparam int unsigned OrderPsiSlots = 2;
+  localparam int unsigned OrderStageSlots = 2;
+  localparam int unsigned OrderHW = 10;
+  localparam int unsigned OrderMuW = 33;
+  localparam int unsigned OrderGainW = 25;
+  localparam int unsigned OrderRowExpW = 11;
+  localparam int unsigned OrderPsiW = 32;
+  localparam int unsigned OrderXiW = 32;
+
+  typedef struct packed {
+    ilm_job_t                                job;
+    logic signed [ExpW-1:0]                  exponent;
+    logic [MaxLayers-1:0][LayerW-1:0]        perm;
+    logic [QrW-1:0]                          sigma;
+    logic [MaxLayers-1:0][QrW-1:0]           inv_r_mant;
+    logic [MaxLayers-1:0][ExpW-1:0]          inv_r_exp;
+    logic                                    singular;
+    logic [MaxLayers-1:0][OrderHW-1:0]       row_h;
+    logic [MaxLayers-1:0][OrderMuW-1:0]      row_mu;
+    logic                                    first_valid;
+    logic [LayerW-1:0]                       first;
+    logic [MaxLayers-1:0][LayerW-1:0]        pivot;
+    logic [MaxLayers-1:0]                    row_live;
+    logic [MaxLayers-1:0][LayerW-1:0]        row_layer;
+    logic [MaxLayers-1:0][OrderGainW-1:0]    row_gain;
+    logic [MaxLayers-1:0][OrderRowExpW-1:0]  row_exp;
+    logic [MaxLayers-1:0][WeightMantW-1:0]   w_mant;
+    logic [MaxLayers-1:0][WeightShiftW-1:0]  w_shift;
+    logic [MaxLayers-1:0][WeightMantW-1:0]   v_mant;
+    logic [MaxLayers-1:0][WeightShiftW-1:0]  v_shift;
+    logic [MaxLayers-1:0][OrderGainW-1:0]    fb_gain;
+    logic [MaxLayers-1:0][ExpW-1:0]          fb_exp;
+  } ilm_order_token_t;
+
+  // word widths of the shared row RAMs, entry j of a word at [j*2*W +: 2*W], real part low
+  function automatic int unsigned order_gram_w(ilm_cfg_t cfg);
+    return 2 * QrW + 1 + $clog2(cfg.ports);
+  endfunction
+
+  function automatic int unsigned order_q_word_w(ilm_cfg_t cfg);
+    return cfg.layers * 2 * QrW;
+  endfunction
+
+  function automatic int unsigned order_gram_word_w(ilm_cfg_t cfg);
+    return cfg.layers * 2 * order_gram_w(cfg);
+  endfunction
+
+  function automatic int unsigned order_psi_word_w(ilm_cfg_t cfg);
+    return cfg.layers * 2 * OrderPsiW;
+  endfunction
+
+  function automatic int unsigned order_xi_word_w(ilm_cfg_t cfg);
+    return cfg.layers * 2 * OrderXiW;
+  endfunction
 
   // precoder: a solved job, handed from the back-substitution to the scaling section
 

@@ -22,18 +22,11 @@ rtl/ilm_chase.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
-rtl/ilm_order_mult.sv
-rtl/ilm_order_cmult.sv
-rtl/ilm_order_correct.sv
-rtl/ilm_order_filter.sv
-rtl/ilm_order_gram.sv
-rtl/ilm_order_weight.sv
-rtl/ilm_order_inverse.sv
-rtl/ilm_order_pool.sv
+rtl/ilm_order_fill.sv
+rtl/ilm_order_front.sv
 rtl/ilm_order_select.sv
 rtl/ilm_order_sort.sv
-rtl/ilm_order_stage.sv
-rtl/ilm_order_output.sv
+rtl/ilm_order_filter.sv
 rtl/ilm_rsqrt_table.sv
 rtl/ilm_rsqrt.sv
 rtl/ilm_order.sv
