@@ -9,10 +9,11 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 1,
-      order_macs: 4,
-      order_detect_macs: 4,
-      order_select_engines: 3,
-      order_sort_engines: 2,
+      order_fill_lanes: 1,
+      order_front_lanes: 1,
+      order_select_lanes: 1,
+      order_sort_lanes: 1,
+      order_filter_lanes: 1,
       prec_macs: 2
   };
 
@@ -54,10 +55,11 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 2,
-      order_macs: 4,
-      order_detect_macs: 4,
-      order_select_engines: 3,
-      order_sort_engines: 2,
+      order_fill_lanes: 1,
+      order_front_lanes: 1,
+      order_select_lanes: 1,
+      order_sort_lanes: 1,
+      order_filter_lanes: 1,
       prec_macs: 2
   };
 
@@ -121,10 +123,11 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 2,
-      order_macs: 16,
-      order_detect_macs: 16,
-      order_select_engines: 3,
-      order_sort_engines: 2,
+      order_fill_lanes: 1,
+      order_front_lanes: 1,
+      order_select_lanes: 1,
+      order_sort_lanes: 1,
+      order_filter_lanes: 1,
       prec_macs: 4
   };
 
@@ -185,10 +188,11 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 1,
-      order_macs: 4,
-      order_detect_macs: 4,
-      order_select_engines: 3,
-      order_sort_engines: 2,
+      order_fill_lanes: 1,
+      order_front_lanes: 1,
+      order_select_lanes: 1,
+      order_sort_lanes: 1,
+      order_filter_lanes: 1,
       prec_macs: 2
   };
   localparam int unsigned FormalDataDepth = 4;
