@@ -366,9 +366,73 @@ struct OrderResult {
   int saturations;  // counted into WEIGHT_SAT
 };
 
-OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8]);
+// Every intermediate of one order job, grouped by the step of the order unit that computes it.
+// Pairs [..][2] are real, imaginary. Entries at or above the job's L are zero. Rows r of the row
+// view, stage rows and filter rows are sorted rows k in LMMSE and stages s in DF and Chase.
+struct OrderTrace {
+  // inputs
+  QrResult qr{};
+  int ports = 0;
+  int layers = 0;
+  int layer_code[8] = {};
+  int mode = 0;
+  int list_size = 0;
+  bool singular = false;  // some f_k >= 24, or mode 1 or 2 and sigma-hat = 0
+
+  // fill
+  int64_t gram[8][8][2] = {};  // exact G_ab for a <= b, zero below the diagonal
+
+  // front
+  int64_t t[8][8][2] = {};
+  int64_t tau[8][8][2] = {};
+  int h[8] = {};
+  int64_t zeta[8][8][2] = {};
+  int64_t dev[8][8][2] = {};        // D, both triangles
+  int64_t corrected[8][8][2] = {};  // tau' in LMMSE, omega in DF and Chase
+  int64_t row_mu[8] = {};           // LMMSE mu_k
+  // The model runs the selection for Chase with q >= 2 at every L >= 1, so Psi and its
+  // saturations also appear for L = 1.
+  bool psi_valid = false;
+  int64_t psi[8][8][2] = {};  // upper triangle
+  int sat_front = 0;
+
+  // select
+  int first = -1;
+  int64_t metric[8] = {};  // Lambda_k of each candidate
+  int sat_select = 0;
+
+  // sort
+  int pivot[8] = {};
+  int64_t stage_mu[8] = {};
+  int64_t stage_omega[8][8][2] = {};  // filter row r: tau'_k in LMMSE, omega^s in DF and Chase
+  int64_t stage_xi[8][8][2] = {};     // xi^s, entry b = sorted row b
+  bool row_live[8] = {};
+  int row_layer[8] = {};
+  int64_t row_gain[8] = {};
+  int row_exp[8] = {};
+  int w_mant[8] = {};
+  int w_shift[8] = {};
+  int v_mant[8] = {};
+  int v_shift[8] = {};
+  int64_t fb_gain[8] = {};
+  int fb_exp[8] = {};
+  int sat_sort = 0;
+
+  // filter
+  int64_t phi[8][32][2] = {};
+  int filter_shift = 0;
+  int feedback_shift = 0;
+  int64_t eta[8][8][2] = {};  // [s][t], t < s, live stages
+  int eta_exp[8][8] = {};
+  int filter[8][32][2] = {};  // row r, port p
+  int feedback[8][8][2] = {};
+  int sat_filter = 0;
+};
+
+OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8],
+                        OrderTrace* trace = nullptr);
 OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer_code[8], int mode,
-                      int list_size);
+                      int list_size, OrderTrace* trace = nullptr);
 
 struct LmmseFloat {
   int layers = 0;

@@ -46,6 +46,7 @@ int floor_log2(wide value) {
 wide abs_wide(wide value) { return value < 0 ? -value : value; }
 
 struct Front {
+  WideC t[8][8];
   WideC tau[8][8];
   int h[8] = {};
   WideC zeta[8][8];
@@ -60,7 +61,7 @@ struct Front {
 void order_front(const QrResult& qr, int ports, int layers, Front& f) {
   int& count = f.count;
   // triangular inverse, one scale per row
-  WideC t[8][8];
+  auto& t = f.t;
   for (int k = 0; k < layers; ++k) {
     t[k][k].re = rnd(wide(qr.inv_r_mant[k]), 5);
     for (int j = k + 1; j < layers; ++j) {
@@ -168,21 +169,67 @@ void order_front(const QrResult& qr, int ports, int layers, Front& f) {
 
 }
 
+void trace_matrix(const WideC (&from)[8][8], int64_t (&to)[8][8][2]) {
+  for (int i = 0; i < 8; ++i)
+    for (int j = 0; j < 8; ++j) {
+      to[i][j][0] = int64_t(from[i][j].re);
+      to[i][j][1] = int64_t(from[i][j].im);
+    }
+}
+
+// inputs and the exact Gram matrix, which the fill step forms for every job
+void trace_inputs(OrderTrace* trace, const QrResult& qr, int ports, int layers, const int layer_code[8],
+                  int mode, int list_size, bool singular) {
+  *trace = OrderTrace{};
+  trace->qr = qr;
+  trace->ports = ports;
+  trace->layers = layers;
+  for (int k = 0; k < 8; ++k) trace->layer_code[k] = layer_code[k];
+  trace->mode = mode;
+  trace->list_size = list_size;
+  trace->singular = singular;
+  for (int a = 0; a < layers; ++a)
+    for (int b = a; b < layers; ++b)
+      for (int p = 0; p < ports; ++p) {
+        int64_t are = qr.q1[p][a].real();
+        int64_t aim = qr.q1[p][a].imag();
+        int64_t bre = qr.q1[p][b].real();
+        int64_t bim = qr.q1[p][b].imag();
+        trace->gram[a][b][0] += are * bre + aim * bim;
+        trace->gram[a][b][1] += are * bim - aim * bre;
+      }
+  for (int k = 0; k < layers; ++k) trace->row_layer[k] = qr.perm[k] & 7;
+}
+
+void trace_front(OrderTrace* trace, const Front& f, int layers) {
+  trace_matrix(f.t, trace->t);
+  trace_matrix(f.tau, trace->tau);
+  trace_matrix(f.zeta, trace->zeta);
+  trace_matrix(f.dev, trace->dev);
+  for (int k = 0; k < layers; ++k) trace->h[k] = f.h[k];
+  trace->sat_front = f.count;
+}
+
 }  // namespace
 
-OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8]) {
+OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8],
+                        OrderTrace* trace) {
   OrderResult out{};
   out.mode = 0;
   out.layers = layers;
   for (int k = 0; k < 8; ++k) out.perm[k] = qr.perm[k] & 7;
   out.filter.assign(size_t(layers) * ports, cint(0, 0));
 
+  bool singular = false;
   for (int k = 0; k < layers; ++k)
-    if (qr.inv_r_exp[k] >= 24) return out;
+    if (qr.inv_r_exp[k] >= 24) singular = true;
+  if (trace) trace_inputs(trace, qr, ports, layers, layer_code, 0, 0, singular);
+  if (singular) return out;
 
   Front f;
   order_front(qr, ports, layers, f);
   int count = f.count;
+  if (trace) trace_front(trace, f, layers);
   auto& tau = f.tau;
   auto& h = f.h;
   auto& dev = f.dev;
@@ -192,6 +239,7 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
   }
 
   // MSE, dead rows and weights
+  int weights_start = count;
   const wide one32 = wide(1) << 32;
   int lambda = qr.sigma > 0 ? leading_zeros24(qr.sigma) : 0;
   wide normalized = wide(qr.sigma) << lambda;
@@ -214,6 +262,10 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     }
     d[k] = one32 - mu;
     live[k] = code >= 1 && code <= 4 && d[k] >= (wide(1) << 24);
+    if (trace) {
+      trace->row_mu[k] = int64_t(mu);
+      trace->row_live[k] = live[k];
+    }
     if (!live[k]) continue;
 
     ModConst mc = mod_const(code);
@@ -239,7 +291,16 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     }
   }
 
+  if (trace) {
+    trace->sat_sort = count - weights_start;
+    for (int k = 0; k < layers; ++k) {
+      trace->w_mant[k] = w_m[k];
+      trace->w_shift[k] = w_s[k];
+    }
+  }
+
   // corrected rows tau (I - D), every row below L
+  int corrected_start = count;
   WideC corrected[8][8];
   for (int k = 0; k < layers; ++k) {
     for (int b = 0; b < layers; ++b) {
@@ -259,6 +320,13 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     }
   }
 
+  int filter_start = count;
+  if (trace) {
+    trace->sat_front += count - corrected_start;
+    trace_matrix(corrected, trace->corrected);
+    trace_matrix(corrected, trace->stage_omega);
+  }
+
   // unbiased filter rows
   wide phi[8][32][2] = {};
   int c[8] = {};
@@ -270,6 +338,10 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
     wide g1 = rnd(wide(b.mant) * b.mant, 24);
     wide g = rnd(g1 * mc.big_k, 24);
     c[k] = 2 * b.exponent + 54 - mc.small_k - qr.exponent + h[k];
+    if (trace) {
+      trace->row_gain[k] = int64_t(g);
+      trace->row_exp[k] = c[k];
+    }
     for (int p = 0; p < ports; ++p) {
       WideC acc;
       for (int j = 0; j < layers; ++j) {
@@ -316,9 +388,17 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
         wide clipped = sat(value, 18);
         if (clipped != value) ++count;
         parts[i] = int32_t(clipped);
+        if (trace) trace->filter[k][p][i] = parts[i];
       }
       sorted_filter[size_t(k) * ports + p] = cint(parts[0], parts[1]);
     }
+  }
+  if (trace) {
+    for (int k = 0; k < layers; ++k)
+      for (int p = 0; p < ports; ++p)
+        for (int i = 0; i < 2; ++i) trace->phi[k][p][i] = int64_t(phi[k][p][i]);
+    trace->filter_shift = shift_f;
+    trace->sat_filter = count - filter_start;
   }
 
   // sorted rows back to natural layers
@@ -403,7 +483,8 @@ Projection projection(const WideC& value, const Rsqrt& root) {
 
 // list-layer selection on the MSE matrix, Schur complement per candidate
 int select_list_row(const WideC omega[8][8], int layers, const int perm[8], const int layer_code[8],
-                    int list_size, int& count) {
+                    int list_size, int& count, OrderTrace* trace) {
+  int psi_start = count;
   WideC psi[8][8];
   for (int i = 0; i < layers; ++i)
     for (int j = i; j < layers; ++j) {
@@ -422,6 +503,15 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
       psi[i][j] = WideC{result[0], result[1]};
       psi[j][i] = WideC{result[0], -result[1]};
     }
+  int schur_start = count;
+  if (trace) {
+    trace->psi_valid = true;
+    for (int i = 0; i < layers; ++i)
+      for (int j = i; j < layers; ++j) {
+        trace->psi[i][j][0] = int64_t(psi[i][j].re);
+        trace->psi[i][j][1] = int64_t(psi[i][j].im);
+      }
+  }
 
   int best = 0;
   wide best_metric = 0;
@@ -492,16 +582,25 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
   }
   for (int k = 0; k < layers; ++k)
     if (k != best && metrics[k] == best_metric) cover_job_point("tie_selection");
+  if (trace) {
+    trace->sat_front += schur_start - psi_start;
+    trace->sat_select = count - schur_start;
+    for (int k = 0; k < layers; ++k) trace->metric[k] = int64_t(metrics[k]);
+  }
   return best;
 }
 
 }  // namespace
 
 OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer_code[8], int mode,
-                      int list_size) {
+                      int list_size, OrderTrace* trace) {
   if (mode != 1 && mode != 2) {
-    OrderResult lmmse = order_lmmse(qr, ports, layers, layer_code);
+    OrderResult lmmse = order_lmmse(qr, ports, layers, layer_code, trace);
     lmmse.list_size = list_size;
+    if (trace) {
+      trace->mode = mode;
+      trace->list_size = list_size;
+    }
     return lmmse;
   }
 
@@ -516,11 +615,13 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
   bool singular = qr.sigma == 0;
   for (int k = 0; k < layers; ++k)
     if (qr.inv_r_exp[k] >= 24) singular = true;
+  if (trace) trace_inputs(trace, qr, ports, layers, layer_code, mode, list_size, singular);
   if (singular) return out;
 
   Front f;
   order_front(qr, ports, layers, f);
   int count = f.count;
+  if (trace) trace_front(trace, f, layers);
   for (int k = 0; k < 8; ++k) {
     out.inverse_exp[k] = f.inverse_exp[k];
     for (int j = 0; j < 8; ++j) out.inverse[k][j] = f.inverse[k][j];
@@ -547,9 +648,15 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
       omega[k][b] = WideC{result[0], result[1]};
     }
 
+  if (trace) {
+    trace->sat_front = count;
+    trace_matrix(omega, trace->corrected);
+  }
   int first = -1;
   if (mode == 2 && list_size >= 2 && layers > 0)
-    first = select_list_row(omega, layers, qr.perm, layer_code, list_size, count);
+    first = select_list_row(omega, layers, qr.perm, layer_code, list_size, count, trace);
+  if (trace) trace->first = first;
+  int sort_start = count;
 
   // post-sort, least remaining norm first
   WideC xi[8][8];
@@ -616,6 +723,15 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
     order[s] = qr.perm[pivot[s]] & 7;
     out.perm[s] = order[s];
   }
+  if (trace) {
+    trace_matrix(omega_stage, trace->stage_omega);
+    trace_matrix(xi_stage, trace->stage_xi);
+    for (int s = 0; s < layers; ++s) {
+      trace->pivot[s] = pivot[s];
+      trace->stage_mu[s] = int64_t(mu[s]);
+      trace->row_layer[s] = order[s];
+    }
+  }
   out.list_layer = order[0];
 
   // stages: weights and unbiased gains
@@ -660,6 +776,19 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
     out.v_m[s] = uint16_t(shr(e, 32 + mc.small_v - shift_v));
     out.v_sh[s] = shift_v;
   }
+  int filter_start = count;
+  if (trace) {
+    trace->sat_sort = count - sort_start;
+    for (int s = 0; s < layers; ++s) {
+      trace->row_live[s] = live[s];
+      trace->w_mant[s] = w_m[s];
+      trace->w_shift[s] = w_s[s];
+      trace->v_mant[s] = out.v_m[s];
+      trace->v_shift[s] = out.v_sh[s];
+      trace->fb_gain[s] = int64_t(gain[s]);
+      trace->fb_exp[s] = gain_exp[s];
+    }
+  }
 
   // filter rows of the live stages
   Rsqrt noise = rsqrt(uint64_t(wide(qr.sigma) * qr.sigma));
@@ -671,6 +800,10 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
     ModConst mc = mod_const(layer_code[order[s]]);
     wide big_g = rnd(gain[s] * noise.mant, 24);
     c_exp[s] = 2 * gain_exp[s] + 56 - mc.small_k - qr.exponent + noise.exponent;
+    if (trace) {
+      trace->row_gain[s] = int64_t(big_g);
+      trace->row_exp[s] = c_exp[s];
+    }
     for (int p = 0; p < ports; ++p) {
       WideC acc;
       for (int j = 0; j < layers; ++j) {
@@ -715,6 +848,7 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
         wide clipped = sat(value, 18);
         if (clipped != value) ++count;
         parts[i] = int32_t(clipped);
+        if (trace) trace->filter[s][p][i] = parts[i];
       }
       out.filter[size_t(n) * ports + p] = cint(parts[0], parts[1]);
     }
@@ -767,6 +901,22 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
       }
       out.feedback[s][t] = cint(result[0], result[1]);
     }
+  }
+  if (trace) {
+    for (int s = 0; s < layers; ++s) {
+      for (int p = 0; p < ports; ++p)
+        for (int i = 0; i < 2; ++i) trace->phi[s][p][i] = int64_t(phi[s][p][i]);
+      for (int t = 0; t < s; ++t) {
+        trace->eta[s][t][0] = int64_t(eta[s][t].re);
+        trace->eta[s][t][1] = int64_t(eta[s][t].im);
+        trace->eta_exp[s][t] = e_exp[s][t];
+        trace->feedback[s][t][0] = out.feedback[s][t].real();
+        trace->feedback[s][t][1] = out.feedback[s][t].imag();
+      }
+    }
+    trace->filter_shift = shift_f;
+    trace->feedback_shift = shift_b;
+    trace->sat_filter = count - filter_start;
   }
 
   out.saturations = count;
