@@ -7,7 +7,7 @@ ORDER_DEPS := $(ORDER_TB) $(ORDER_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
 # -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
 ORDER_VERILATOR_FLAGS = --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique $(COVERAGE_FLAGS) $(INLINE_FLAGS) \
-	--top-module ilm_order_tb -Wno-fatal \
+	--top-module $(or $(2),ilm_order_tb) -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/model $(1)" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
@@ -34,3 +34,37 @@ ORDER_CONFIGS ?= ref impl
 
 test-order: $(if $(FIRST_FAIL),,$(foreach config,$(ORDER_CONFIGS),$(ORDER_BUILD)/$(config)/Vilm_order_tb))
 	ORDER_FIRST_FAIL=$(ORDER_FIRST_FAIL) ORDER_CONFIGS="$(ORDER_CONFIGS)" dv/unit/order/run.sh $(ORDER_BUILD) $(ORDER_CASES)
+
+# Step benches. dv/unit/order/step_<step>/ holds the bench top ilm_order_<step>_tb.sv, its C++
+# harness tb_<step>.cpp and rtl.f, the RTL files the step needs, so that a step builds without
+# the others. test-order-<step> builds and runs both configurations with ORDER_STEP_SEED.
+ORDER_STEPS := fill front select sort filter
+ORDER_STEP_SEED ?= 1
+ORDER_MODEL_CPP := $(abspath $(wildcard dv/model/ilm_*.cpp))
+
+.PHONY: $(addprefix test-order-,$(ORDER_STEPS))
+
+define ORDER_STEP_RULES
+$(BUILD)/order_$(1)/$(2)/Vilm_order_$(1)_tb: $$(wildcard dv/unit/order/step_$(1)/*) $$(wildcard dv/model/*.h rtl/*.sv) $$(ORDER_MODEL_CPP)
+	@mkdir -p $(BUILD)/order_$(1)/$(2)
+	$$(VERILATOR) $$(call ORDER_VERILATOR_FLAGS,$(3),ilm_order_$(1)_tb) $(if $(3),+define+ILM_CFG_IMPL) \
+		-f dv/unit/order/step_$(1)/rtl.f dv/unit/order/step_$(1)/ilm_order_$(1)_tb.sv \
+		$(abspath dv/unit/order/step_$(1)/tb_$(1).cpp) $$(ORDER_MODEL_CPP) \
+		--Mdir $(BUILD)/order_$(1)/$(2)/obj -o ../Vilm_order_$(1)_tb >$(BUILD)/order_$(1)/$(2)/build.log 2>&1 \
+		|| { tail -n 40 $(BUILD)/order_$(1)/$(2)/build.log; exit 1; }
+endef
+
+define ORDER_STEP_TEST
+test-order-$(1): $(BUILD)/order_$(1)/ref/Vilm_order_$(1)_tb $(BUILD)/order_$(1)/impl/Vilm_order_$(1)_tb
+	@status=0; for config in ref impl; do \
+		$(BUILD)/order_$(1)/$$$$config/Vilm_order_$(1)_tb --seed=$$(ORDER_STEP_SEED) \
+			>$(BUILD)/order_$(1)/$$$$config/run.log 2>&1 || status=1; \
+		grep -E "^(PASS|FAIL|figure) |^  error: |^[0-9]+ passed" $(BUILD)/order_$(1)/$$$$config/run.log \
+			| sed "s/^/$$$$config: /"; \
+		grep -qE "^[0-9]+ passed, 0 failed$$$$" $(BUILD)/order_$(1)/$$$$config/run.log || status=1; \
+	done; exit $$$$status
+endef
+
+$(foreach step,$(ORDER_STEPS),$(eval $(call ORDER_STEP_RULES,$(step),ref,)))
+$(foreach step,$(ORDER_STEPS),$(eval $(call ORDER_STEP_RULES,$(step),impl,-DILM_CFG_IMPL)))
+$(foreach step,$(ORDER_STEPS),$(eval $(call ORDER_STEP_TEST,$(step))))
