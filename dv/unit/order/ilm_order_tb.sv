@@ -2,11 +2,10 @@ module ilm_order_tb
   import ilm_pkg::*;
 #(
 `ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl,
+    parameter ilm_cfg_t Cfg = IlmCfgImpl
 `else
-    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter ilm_cfg_t Cfg = IlmCfgRef
 `endif
-    localparam int unsigned PoolUsers = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,9 +43,7 @@ module ilm_order_tb
     output logic [ WordW-1:0] ws_data,
     output logic              ws_last,
 
-    output logic [WeightIncW-1:0] sat_inc,
-
-    output logic [PoolUsers-1:0][31:0] pool_grants
+    output logic [WeightIncW-1:0] sat_inc
 );
 
   ilm_qr_word_t  word;
@@ -97,16 +94,5 @@ module ilm_order_tb
   assign ws_word  = write.word;
   assign ws_data  = write.data;
   assign ws_last  = write.last;
-
-  // grants of each pool requester, for the bench's load figures
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_grants <= '0;
-    end else begin
-      for (int user = 0; user < PoolUsers; user++) begin
-        pool_grants[user] <= pool_grants[user] + 32'(u_order.pool_req_ready[user]);
-      end
-    end
-  end
 
 endmodule
