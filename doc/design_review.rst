@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. Each row gives the failing case, its severity, the fix now in the design, the test or run that shows the fixed behaviour, and the last result of that test or run. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
+The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. DR-19 to DR-22 come from a review of the plan for the rebuilt order unit, whose steps each hold one job and run a fixed program per mode and layer count, by a reader who had no part in that plan. Each row gives the failing case, its severity, the fix now in the design, the test or run that shows the fixed behaviour, and the last result of that test or run. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -121,3 +121,27 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - Each stage's metric also subtracts ``v |u|^2``, with the energy weight ``v = (1 - MSE) / c_M`` stored in the stage's own feedback field. Slicing and the fallback are unchanged.
      - ``make test-model``: ``check_detect.py`` compares float64 candidate costs with the ML metric (within 2e-11) and the bit-accurate list detector with a NumPy list detector. ``detect_two_layer_ml`` and ``detect_modes`` at the top level.
      - ``make test-model`` passed in its last run, and ``detect_two_layer_ml`` and ``detect_modes`` passed in the last ``make test-top`` run.
+   * - DR-19
+     - Chase at 8 layers and 32 ports: a row operation holds ``L = 8`` lanes however few entries are live, so the Schur recursion costs 2,240 lane-cycles instead of 672 and a Chase job about 5,900. On 32 shared lanes one job's filter phase collides with the next job's recursion, the job period stretches to about 240 to 250 cycles, and 273 jobs take about 66,500 cycles from the first accepted estimate beat.
+     - critical
+     - At most 48 lanes at the reference configuration, a Chase budget stated in lane-cycles (about 62 % busy), and four job contexts: one filling, two in compute and one draining.
+     - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) from the first and the last accepted estimate beat.
+     - Not yet run against the rebuilt unit, whose steps are still being written.
+   * - DR-20
+     - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.
+     - major
+     - The selection step owns one 1R1W wrapper of ``L`` words and one permutation register per candidate. The context holds ``R`` and five ``L x L`` matrices, and ``F`` overwrites ``Q1`` row by row and stays until its job retires.
+     - ``chase-distinct-candidate-orders`` in ``make test-order``: Chase jobs at the configuration's largest layer count in which every candidate except the one the free recursion starts with orders the remaining rows differently from the free order, bit-exact. RAM-port assertions of the selection step.
+     - Not yet run against the rebuilt unit.
+   * - DR-21
+     - Chase with list size 1 run through the Chase program ties the score of Selection Algorithm #1 exactly when two orders detect the weakest layer last (three layers, ``G = [[10, 5, 0.5], [5, 12, 0.5], [0.5, 0.5, 1.2]]``, ``σ^2 = 1``), and then puts layer 1 first where decision feedback puts layer 2, so list size 1 differs from decision feedback.
+     - major
+     - A Chase job with list size 0 or 1 runs the decision-feedback program. Score ties follow the rule of the numerics specification in the RTL and both models.
+     - ``chase-list-one-is-df`` in ``make test-order``: random channels and the three-layer case, each QR result once in decision-feedback mode and once as Chase with list size 1, every word equal apart from the group record's mode and list size. The two scores are equal in exact arithmetic, while in the model's integers they differ by a few units in most placements of the channel on the ports, so the tests draw random isometries onto the ports until the model's scores are equal. ``list_one_equals_df_tie`` (``make test-top``): the same slot in both modes with the three-layer case on a quarter of its PRBs, LLRs equal beat for beat.
+     - Not yet run against the rebuilt unit.
+   * - DR-22
+     - With two jobs interleaved on shared lanes, an LMMSE job started 200 cycles after a Chase job waits about 20 cycles for lanes, so a cycle count fixed per mode and layer count does not hold.
+     - minor
+     - The specification states a bound per mode and layer count that depends on no data value, at most 200 cycles between job starts.
+     - ``make test-order``: ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full`` and ``interval-random-mix-*``, every interval against the bound of the job that opens it.
+     - Not yet run against the rebuilt unit.

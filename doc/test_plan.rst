@@ -19,8 +19,8 @@ Invariants
      - Model QR against ``numpy.linalg.qr`` with the bound checked on every dumped case. The RTL QR lanes, bit-exact against the model and checked against NumPy, including tied norms and identical users.
      - ``make test-model``, ``make test-qr``
    * - List size 1 reproduces the ordered MMSE-DF decision
-     - Model Chase with one candidate equals decision feedback word for word, and list size 1 against a NumPy decision-feedback detector. ``list_one_equals_df`` detects one slot in decision-feedback mode and again, from the same estimates and samples, in Chase mode with list size 1, checks both against the model and requires equal LLRs from the block.
-     - ``make test-model``, ``make test-top``
+     - Model Chase with one candidate equals decision feedback word for word, and list size 1 against a NumPy decision-feedback detector. ``list_one_equals_df`` detects one slot in decision-feedback mode and again, from the same estimates and samples, in Chase mode with list size 1, checks both against the model and requires equal LLRs from the block. ``list_one_equals_df_tie`` does the same with the three-layer case of DR-21 on a quarter of the PRBs. The order unit test runs each QR result of random channels and of the three-layer case in both modes and requires equal weight-store words apart from the group record's mode and list size.
+     - ``make test-model``, ``make test-top``, ``make test-order``
    * - Two layers with a full list equal exhaustive ML
      - NumPy exhaustive ML on the model's two-layer full-list cases, and on four-layer 16QAM with a list of 8. ``detect_two_layer_ml`` compares the model's decision with exhaustive ML on every vector and the block's LLRs with the model.
      - ``make test-model``, ``make test-top``, ``make test-top-ref``
@@ -91,6 +91,9 @@ Targets
    * - Uplink weights ready within 64,000 cycles of the last estimate beat
      - ``ref_weight_latency``, ``ref_weight_latency_pause``
      - ``make test-top-ref``
+   * - Order unit: at most 200 cycles from one job start to the next in every mode, list size and layer count
+     - ``interval-*`` cases of the order unit test (see Order unit)
+     - ``make test-order``
    * - Uncoded BER within 0.25 dB of float64 (16QAM 8 layers, 64QAM 4 layers, ``sigma_phi`` 4 degrees and wider)
      - BER sweeps of ``dv/tests/cases/accuracy.txt``
      - ``make accuracy``
@@ -105,6 +108,34 @@ Targets
      - ``make accuracy-dl``
 
 The throughput tests run at the implementation configuration too, where they check the same rule at 24 PRBs. Only ``make test-top-ref`` runs the specification's full-size case.
+
+Order unit
+----------
+
+``make test-order`` compares every weight-store word that ``ilm_order`` writes, and its saturation total, with the model's ``order_job``. The cases below were added for the rebuilt unit, whose steps run a fixed program per mode and layer count.
+
+A job starts when its header word is accepted. In every case that offers QR words without gaps and keeps the weight store ready, the bench measures the cycles from each job start to the next and charges them to the earlier job. The bound comes from one table in the bench, by program and layer count, and is the specification's 200 cycles in every entry. Programs are LMMSE (mode 0 and 3), decision feedback, and Chase with list sizes 0 to 1, 2, 3, 4 to 7 and 8 to 15. The run ends with one ``figure`` line per program and layer count giving the worst and the average interval. About one job in ten is singular (zero estimates or ``SIGMA`` of zero).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Stimulus
+   * - ``interval-PROGRAM-layers-L``
+     - Ten jobs of one program (LMMSE, decision feedback, Chase with list sizes 1, 2, 4 and 8) at one layer count, for every layer count of the configuration.
+   * - ``interval-lmmse-after-chase``, ``interval-df-after-chase``
+     - Chase with a list of 8 at the largest layer count, each followed by an LMMSE or decision-feedback job at the same layer count.
+   * - ``interval-one-layer-after-full``
+     - Every program at the largest layer count, each followed by a one-layer job in LMMSE, decision-feedback or Chase mode.
+   * - ``interval-random-mix-0``, ``interval-random-mix-1``
+     - 48 jobs each, every mode including 3, every list size field value and random layer counts.
+   * - ``chase-distinct-candidate-orders``
+     - Four Chase jobs at the largest layer count with lists of 2 to 8, back to back. Every candidate of the list-layer selection other than the one that the free Schur recursion starts with must order the remaining rows differently from the free order with its own row taken out, so no permutation is shared between candidates. The bench draws channels with column norms 10 to 40 dB apart and random mixing between columns, takes ``Ψ`` from the model's ``OrderTrace``, and runs the recursion of each candidate in float64 on it. A channel is kept only when no later pivot lies within rounding of another row and the float64 metrics agree with the trace's candidate metrics, and the candidate orders are printed with the model's ``k*``.
+   * - ``chase-list-one-is-df``
+     - Eight QR results (random channels, the largest layer count under correlation, and two of the three-layer case of DR-21), each run in decision-feedback mode with another list size and then as Chase with a list of one. Every word must match the model and its twin apart from the group record's mode and list size. The three-layer case is ``H = σ U C`` with ``C^H C = G - I`` and ``U`` a random isometry onto the configuration's ports. The model runs no selection for a list of one, so the bench takes the list-size-1 scores from a Chase job with a list of two and every layer code 0, whose list gain is that of a list of one, draws isometries until the two strong layers tie exactly, and prints the scores.
+
+``list_one_equals_df_tie`` in ``make test-top`` places the same three-layer case, with the same tie condition, on a quarter of the PRBs of an implementation-configuration slot, detects the slot in decision-feedback mode and again as Chase with list size 1, and requires equal LLR beats besides the comparison of both slots with the model.
 
 Design review
 -------------
@@ -167,6 +198,18 @@ Design review
    * - DR-17
      - ``data_framing``
      - ``make test-top``
+   * - DR-19
+     - ``interval-*`` cases at both configurations. ``ref_weight_latency`` from the first and the last accepted estimate beat.
+     - ``make test-order``, ``make test-top-ref``
+   * - DR-20
+     - ``chase-distinct-candidate-orders``
+     - ``make test-order``
+   * - DR-21
+     - ``chase-list-one-is-df``, ``list_one_equals_df_tie``
+     - ``make test-order``, ``make test-top``
+   * - DR-22
+     - ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full``, ``interval-random-mix-*``
+     - ``make test-order``
 
 Reset
 -----

@@ -41,16 +41,43 @@ constexpr int kRecordBase = kFilterWords + kLayers;
 constexpr int kDataWords = 9;
 
 enum Mode { kLmmse = 0, kDf = 1, kChase = 2 };
-const char* const kModeNames[] = {"lmmse", "df", "chase"};
+const char* const kModeNames[] = {"lmmse", "df", "chase", "mode-3"};
 
-constexpr int kJobCycleLimit = 200;
-constexpr int kThroughputJobs = 32;
-constexpr int kThroughputSkip = 4;
-// pool requesters in the order of ilm_order's request vector
-constexpr int kPoolUsers = 10;
-const char* const kPoolUserNames[kPoolUsers] = {"stage", "select 0", "select 1", "select 2",
-                                                "sort 0", "sort 1",  "inverse",  "correction",
-                                                "filter", "gram"};
+// job programs, as the interval bounds and figures group them
+enum Program {
+  kProgLmmse,
+  kProgDf,
+  kProgChase1,
+  kProgChase2,
+  kProgChase3,
+  kProgChase4,
+  kProgChase8,
+  kPrograms
+};
+const char* const kProgramNames[kPrograms] = {"lmmse",      "df",         "chase-q0-1", "chase-q2",
+                                              "chase-q3",   "chase-q4-7", "chase-q8"};
+
+// the specification's bound on the cycles from one job start to the next, by the program of the
+// earlier job and its layer count
+constexpr int kIntervalBound[kPrograms][8] = {
+    {200, 200, 200, 200, 200, 200, 200, 200},  // lmmse, and mode 3
+    {200, 200, 200, 200, 200, 200, 200, 200},  // df
+    {200, 200, 200, 200, 200, 200, 200, 200},  // chase, list size 0 or 1
+    {200, 200, 200, 200, 200, 200, 200, 200},  // chase, list size 2
+    {200, 200, 200, 200, 200, 200, 200, 200},  // chase, list size 3
+    {200, 200, 200, 200, 200, 200, 200, 200},  // chase, list size 4 to 7
+    {200, 200, 200, 200, 200, 200, 200, 200},  // chase, list size 8 to 15
+};
+
+Program program_of(int mode, int list_size) {
+  if (mode == kDf) return kProgDf;
+  if (mode != kChase) return kProgLmmse;
+  if (list_size <= 1) return kProgChase1;
+  if (list_size == 2) return kProgChase2;
+  if (list_size == 3) return kProgChase3;
+  return list_size < 8 ? kProgChase4 : kProgChase8;
+}
+
 constexpr int kDrainCycles = 300;
 constexpr int kMessagesPerCase = 12;
 
@@ -121,6 +148,8 @@ struct Job {
   int inv_exp_sent[8] = {};
   bool saturated_sent = false;
   std::vector<QrWord> words;
+  std::string note;             // printed with the job's seq after its case
+  std::string stimulus_error;  // a directed job the bench could not set up
 };
 
 struct Expected {
@@ -363,6 +392,8 @@ struct CaseResult {
   int errors = 0;
   std::string first;
   std::vector<long> last_cycles;
+  std::vector<long> start_cycles;  // header accepted
+  std::vector<const Job*> started;
   long jobs_checked = 0;
   long saturations = 0;
   std::map<int, std::map<int, Word288>> written;  // by seq, then word offset, as the unit wrote it
@@ -414,7 +445,6 @@ class Bench {
 
   void start_case() { result_ = CaseResult{}; }
   const CaseResult& result() const { return result_; }
-  uint32_t pool_grants(int user) const { return top_->pool_grants[user]; }
 
   // runs one case's jobs, checks every write and the saturation total
   void run(std::vector<Job>& jobs, double gap, double stall, long abort_after = -1) {
@@ -529,6 +559,10 @@ class Bench {
     ++cycle_;
 
     if (qr_fire) {
+      if (stream_[stream_pos_].word->kind == 0) {
+        result_.start_cycles.push_back(cycle_);
+        result_.started.push_back(stream_[stream_pos_].job);
+      }
       ++stream_pos_;
       holding_ = false;
     }
@@ -886,15 +920,18 @@ std::vector<Job> exponent_jobs(ilm::Rng& rng) {
   return jobs;
 }
 
+std::vector<cdouble> varied_channel(int layers, ilm::Rng& rng) {
+  switch (rng.uniform(0, 3)) {
+    case 0: return uncorrelated(layers, rng);
+    case 1: return kronecker(layers, 4.0, rng);
+    case 2: return kronecker(layers, 4.0 + rng.uniform(0, 40), rng);
+    default: return layers > 1 ? with_copied_column(layers, rng) : uncorrelated(layers, rng);
+  }
+}
+
 Job random_job(ilm::Rng& rng) {
   int layers = rng.uniform(1, kLayers);
-  std::vector<cdouble> h;
-  switch (rng.uniform(0, 3)) {
-    case 0: h = uncorrelated(layers, rng); break;
-    case 1: h = kronecker(layers, 4.0, rng); break;
-    case 2: h = kronecker(layers, 4.0 + rng.uniform(0, 40), rng); break;
-    default: h = layers > 1 ? with_copied_column(layers, rng) : uncorrelated(layers, rng); break;
-  }
+  std::vector<cdouble> h = varied_channel(layers, rng);
   Job job = channel_job(layers, h, in_range_ratio(rng), rng);
   finish(job, rng);
   return job;
@@ -906,14 +943,106 @@ std::vector<Job> random_jobs(int count, ilm::Rng& rng) {
   return jobs;
 }
 
-std::vector<Job> throughput_jobs(ilm::Rng& rng) {
+// job intervals
+
+void set_program(Job& job, Program program, ilm::Rng& rng) {
+  static const int list_sizes[kPrograms] = {0, 0, 1, 2, 3, 4, 8};
+  job.mode = program == kProgLmmse ? kLmmse : program == kProgDf ? kDf : kChase;
+  job.list_size = list_sizes[program];
+  if (program == kProgLmmse || program == kProgDf) job.list_size = rng.uniform(0, 15);
+  if (program == kProgChase1) job.list_size = rng.uniform(0, 1);
+  if (program == kProgChase4) job.list_size = rng.uniform(4, 7);
+  if (program == kProgChase8) job.list_size = rng.uniform(8, 15);
+}
+
+// a singular job now and then: zero estimates, or SIGMA of zero
+Job interval_job(int layers, Program program, ilm::Rng& rng) {
+  Job job = channel_job(layers, varied_channel(layers, rng), in_range_ratio(rng), rng);
+  if (rng.uniform(0, 9) == 0) {
+    for (ilm::QrPrb& prb : job.in.prbs) prb.zero = rng.bits(1);
+    if (!job.in.prbs[0].zero) job.in.sigma_mant = 0;
+  }
+  finish(job, rng);
+  set_program(job, program, rng);
+  return job;
+}
+
+std::vector<Job> program_jobs(Program program, int layers, int count, ilm::Rng& rng) {
   std::vector<Job> jobs;
-  for (int n = 0; n < kThroughputJobs; ++n) {
-    Job job = channel_job(kLayers, uncorrelated(kLayers, rng), in_range_ratio(rng), rng);
-    finish(job, rng);
+  for (int n = 0; n < count; ++n) jobs.push_back(interval_job(layers, program, rng));
+  return jobs;
+}
+
+// jobs taking turns through the given programs and layer counts
+std::vector<Job> turn_jobs(const std::vector<std::pair<Program, int>>& turns, int count, ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int n = 0; n < count; ++n) {
+    const auto& [program, layers] = turns[size_t(n) % turns.size()];
+    jobs.push_back(interval_job(layers, program, rng));
+  }
+  return jobs;
+}
+
+// every mode including 3, every list size field value and layer count
+std::vector<Job> mixed_jobs(int count, ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int n = 0; n < count; ++n) {
+    Job job = interval_job(rng.uniform(1, kLayers), kProgLmmse, rng);
+    job.mode = rng.uniform(0, 3);
+    job.list_size = rng.uniform(0, 15);
     jobs.push_back(job);
   }
   return jobs;
+}
+
+struct IntervalFigure {
+  long count = 0;
+  long sum = 0;
+  long worst = 0;
+};
+
+IntervalFigure interval_figures[kPrograms][8];
+
+// every interval between two job starts is charged to the earlier job's program and layer count
+void expect_intervals(const std::vector<Job>& jobs, const CaseResult& result, Bench& bench) {
+  if (result.start_cycles.size() != jobs.size()) {
+    bench.error(std::to_string(result.start_cycles.size()) + " job starts seen for " +
+                std::to_string(jobs.size()) + " jobs");
+    return;
+  }
+  for (size_t n = 0; n + 1 < result.start_cycles.size(); ++n) {
+    const Job& job = *result.started[n];
+    const int layers = job.in.layers;
+    const Program program = program_of(job.mode, job.list_size);
+    const long interval = result.start_cycles[n + 1] - result.start_cycles[n];
+    IntervalFigure& figure = interval_figures[program][layers - 1];
+    ++figure.count;
+    figure.sum += interval;
+    figure.worst = std::max(figure.worst, interval);
+    const int bound = kIntervalBound[program][layers - 1];
+    std::string before;
+    if (n > 0) {
+      const Job& last = *result.started[n - 1];
+      before = ", after " + std::string(kProgramNames[program_of(last.mode, last.list_size)]) +
+               " L=" + std::to_string(last.in.layers);
+    }
+    if (interval > bound)
+      bench.error("seq " + std::to_string(job.seq) + " (" + kProgramNames[program] + ", L=" +
+                  std::to_string(layers) + before + "): next job started " + std::to_string(interval) +
+                  " cycles later, the specification's bound is " + std::to_string(bound));
+  }
+}
+
+void print_interval_figures() {
+  for (int program = 0; program < kPrograms; ++program)
+    for (int layers = 1; layers <= kLayers; ++layers) {
+      const IntervalFigure& figure = interval_figures[program][layers - 1];
+      if (figure.count == 0) continue;
+      std::printf("figure job interval %s L=%d: worst %ld, average %.1f cycles over %ld intervals, "
+                  "bound %d\n",
+                  kProgramNames[program], layers, figure.worst, double(figure.sum) / double(figure.count),
+                  figure.count, kIntervalBound[program][layers - 1]);
+    }
 }
 
 // a mode for every job of a case, and a list size (0 keeps each job's random one)
@@ -993,22 +1122,214 @@ void expect_dead(const std::vector<Job>& jobs, const CaseResult& result, Bench& 
   }
 }
 
-// Chase with a list of one is decision feedback exactly: each decision-feedback job is followed
-// by the same job in Chase mode, and the unit must write the same words apart from the mode
+// list-gain exponent of the numerics specification, -1 for a full QPSK list
+int list_gain(int code, int list_size) {
+  const int q = std::min(list_size, 8);
+  if (code < 1 || code > 4 || q <= 1) return 0;
+  if (q <= 3) return q - 1;
+  if (code == 1) return -1;
+  return q == 8 ? 3 : 2;
+}
+
+// One candidate of the list-layer selection, as a float64 Schur recursion on the model's Psi, with
+// its stage terms pi_u. A later pivot whose diagonal lies within rounding of another's clears clear,
+// since the model's integer recursion could then take the other row. first < 0 leaves step 0 free.
+std::vector<int> candidate_order(const ilm::OrderTrace& trace, int layers, int first, bool& clear,
+                                 std::vector<double>* pi) {
+  cdouble w[8][8];
+  for (int i = 0; i < layers; ++i)
+    for (int j = i; j < layers; ++j) {
+      w[i][j] = cdouble(double(trace.psi[i][j][0]), double(trace.psi[i][j][1]));
+      w[j][i] = std::conj(w[i][j]);
+    }
+  bool left[8] = {};
+  for (int j = 0; j < layers; ++j) left[j] = true;
+  std::vector<int> order;
+  if (pi) pi->clear();
+  for (int u = 0; u < layers; ++u) {
+    int p = u == 0 ? first : -1;
+    if (p < 0) {
+      for (int j = 0; j < layers; ++j)
+        if (left[j] && (p < 0 || w[j][j].real() < w[p][p].real())) p = j;
+      const double least = w[p][p].real();
+      for (int j = 0; j < layers; ++j)
+        if (left[j] && j != p && w[j][j].real() - least < 256 + 1e-4 * std::abs(least)) clear = false;
+    }
+    left[p] = false;
+    order.push_back(p);
+    const double pivot = std::max(w[p][p].real(), 1.0);
+    if (pi) pi->push_back(pivot);
+    cdouble next[8][8];
+    for (int i = 0; i < layers; ++i)
+      for (int j = 0; j < layers; ++j)
+        next[i][j] = left[i] && left[j] ? w[i][j] - w[i][p] * w[p][j] / pivot : w[i][j];
+    for (int i = 0; i < layers; ++i)
+      for (int j = 0; j < layers; ++j) w[i][j] = next[i][j];
+  }
+  return order;
+}
+
+std::string order_text(const std::vector<int>& order) {
+  std::string text;
+  for (int row : order) text += char('0' + row);
+  return text;
+}
+
+// Chase jobs whose candidates each take their own pivot order: every candidate other than the one
+// that the free recursion starts with orders the remaining rows differently from the free order
+// with its own row taken out. Channels with column norms 10 to 40 dB apart and random mixing
+// between columns are drawn until the model's Psi gives such orders, and the float recursion must
+// reproduce the model's candidate metrics.
+Job distinct_order_job(int layers, ilm::Rng& rng) {
+  for (int attempt = 0; attempt < 20000; ++attempt) {
+    std::vector<cdouble> white = uncorrelated(layers, rng);
+    const double mix = rng.uniform(20, 150) / 100.0;
+    const double spread_db = rng.uniform(10, 40);
+    std::vector<cdouble> h(white.size(), cdouble(0, 0));
+    for (int j = 0; j < layers; ++j) {
+      const double scale = std::pow(10.0, -spread_db * j / std::max(1, layers - 1) / 20.0);
+      for (int i = 0; i < layers; ++i) {
+        const cdouble a = (i == j ? 1.0 : 0.0) + mix * rng.complex_normal(1.0) / std::sqrt(double(layers));
+        for (int p = 0; p < kPorts; ++p) h[size_t(j) * kPorts + p] += scale * a * white[size_t(i) * kPorts + p];
+      }
+    }
+    Job job = new_job(layers, rng);
+    job.mode = kChase;
+    job.list_size = rng.uniform(2, 8);
+    ilm::QuantizedPrb quantized = ilm::quantize_channel(h, 1);
+    job.in.prbs.push_back({false, quantized.exponent, quantized.h});
+    set_sigma(job.in, std::pow(10.0, -rng.uniform(10, 40) / 20.0));
+    finish(job, rng);
+
+    ilm::OrderTrace trace;
+    ilm::order_job(job.qr, kPorts, layers, job.layer_code, job.mode, job.list_size, &trace);
+    if (!trace.psi_valid) continue;
+    bool clear = true;
+    const std::vector<int> free_order = candidate_order(trace, layers, -1, clear, nullptr);
+    int deviating = 0;
+    bool metrics_agree = true;
+    std::string text;
+    for (int k = 0; k < layers; ++k) {
+      std::vector<double> pi;
+      const std::vector<int> order = candidate_order(trace, layers, k, clear, &pi);
+      std::vector<int> rest;
+      for (int row : free_order)
+        if (row != k) rest.push_back(row);
+      deviating += std::vector<int>(order.begin() + 1, order.end()) != rest;
+      const int g = list_gain(job.layer_code[job.qr.perm[k] & 7], job.list_size);
+      double metric = g >= 0 ? std::floor(pi[0] / std::ldexp(1.0, g)) : 0.0;
+      for (size_t u = 1; u < pi.size(); ++u) metric = std::max(metric, pi[u]);
+      metrics_agree = metrics_agree && std::abs(metric - double(trace.metric[k])) <= 64 + 1e-4 * metric;
+      text += (k ? " " : "") + order_text(order);
+    }
+    if (!clear || !metrics_agree || deviating < layers - 1) continue;
+    job.note = "candidate pivot orders (sorted rows) at L=" + std::to_string(layers) + ", q=" +
+               std::to_string(job.list_size) + ": " + text + ", free order " + order_text(free_order) +
+               ", model k* " + std::to_string(trace.first) + ", " + std::to_string(attempt + 1) +
+               " channels drawn";
+    return job;
+  }
+  Job job = random_job(rng);
+  job.stimulus_error = "no channel with a distinct order for every candidate in 20000 draws";
+  return job;
+}
+
+std::vector<Job> distinct_order_jobs(ilm::Rng& rng) {
+  std::vector<Job> jobs;
+  for (int n = 0; n < 4; ++n) jobs.push_back(distinct_order_job(kLayers, rng));
+  return jobs;
+}
+
+// The review's three-layer case: regularized Gram matrix G at sigma^2 = 1, as H = sigma U C with
+// C^H C = G - I and U a random isometry onto the ports. The model runs no selection for a list of
+// one, so its list-size-1 scores are taken from a Chase job with q = 2 and every layer code 0,
+// whose list gain is that of q = 1. Isometries are drawn until the two strong layers tie exactly.
+Job three_layer_tie_job(ilm::Rng& rng) {
+  const double gram[3][3] = {{10, 5, 0.5}, {5, 12, 0.5}, {0.5, 0.5, 1.2}};
+  double chol[3][3] = {};
+  for (int j = 0; j < 3; ++j) {
+    double diagonal = gram[j][j] - 1;
+    for (int k = 0; k < j; ++k) diagonal -= chol[k][j] * chol[k][j];
+    chol[j][j] = std::sqrt(diagonal);
+    for (int i = j + 1; i < 3; ++i) {
+      double entry = gram[j][i];
+      for (int k = 0; k < j; ++k) entry -= chol[k][j] * chol[k][i];
+      chol[j][i] = entry / chol[j][j];
+    }
+  }
+  const uint16_t sigma_mant = 32768;
+  const int sigma_exp = -3;
+  const double sigma = std::ldexp(double(sigma_mant), sigma_exp);
+
+  for (int attempt = 0; attempt < 2000; ++attempt) {
+    std::vector<cdouble> u = uncorrelated(3, rng);
+    for (int k = 0; k < 3; ++k) {
+      for (int j = 0; j < k; ++j) {
+        cdouble dot = 0;
+        for (int p = 0; p < kPorts; ++p) dot += std::conj(u[size_t(j) * kPorts + p]) * u[size_t(k) * kPorts + p];
+        for (int p = 0; p < kPorts; ++p) u[size_t(k) * kPorts + p] -= dot * u[size_t(j) * kPorts + p];
+      }
+      double norm = 0;
+      for (int p = 0; p < kPorts; ++p) norm += std::norm(u[size_t(k) * kPorts + p]);
+      for (int p = 0; p < kPorts; ++p) u[size_t(k) * kPorts + p] /= std::sqrt(norm);
+    }
+    std::vector<cdouble> h(size_t(kPorts) * 3, cdouble(0, 0));
+    for (int column = 0; column < 3; ++column)
+      for (int k = 0; k <= column; ++k)
+        for (int p = 0; p < kPorts; ++p)
+          h[size_t(column) * kPorts + p] += sigma * chol[k][column] * u[size_t(k) * kPorts + p];
+
+    Job job = new_job(3, rng);
+    ilm::QuantizedPrb quantized = ilm::quantize_channel(h, 1);
+    job.in.prbs.push_back({false, quantized.exponent, quantized.h});
+    job.in.sigma_mant = sigma_mant;
+    job.in.sigma_exp = sigma_exp;
+    finish(job, rng);
+
+    const int no_codes[8] = {};
+    ilm::OrderTrace trace;
+    ilm::order_job(job.qr, kPorts, 3, no_codes, kChase, 2, &trace);
+    int row[3] = {};
+    for (int k = 0; k < 3; ++k) row[job.qr.perm[k] & 3] = k;
+    const int64_t* score = trace.metric;
+    if (!trace.psi_valid || score[row[0]] != score[row[1]] || score[row[2]] <= score[row[0]]) continue;
+    const ilm::OrderResult df = ilm::order_job(job.qr, kPorts, 3, job.layer_code, kDf, 1);
+    char text[300];
+    std::snprintf(text, sizeof text,
+                  "three-layer case, list-size-1 scores of sorted rows 0, 1, 2 (natural layers %d, "
+                  "%d, %d): %lld, %lld, %lld, so natural layers 0 and 1 tie, and decision feedback "
+                  "takes natural layer %d first (%d isometries drawn)",
+                  job.qr.perm[0], job.qr.perm[1], job.qr.perm[2], (long long)score[0],
+                  (long long)score[1], (long long)score[2], df.perm[0], attempt + 1);
+    job.note = text;
+    return job;
+  }
+  Job job = random_job(rng);
+  job.stimulus_error = "no isometry gave the three-layer tie in 2000 draws";
+  return job;
+}
+
+// Chase with a list of one takes the decision-feedback program: each decision-feedback job, with
+// any other list size, is followed by the same job in Chase mode with a list of one, and the unit
+// must write the same words apart from the group record's mode and list size
 std::vector<Job> list_one_jobs(ilm::Rng& rng) {
   std::vector<Job> jobs;
-  for (int n = 0; n < 6; ++n) {
+  for (int n = 0; n < 8; ++n) {
     Job job;
-    if (n < 2) {
+    if (n < 3) {
       job = random_job(rng);
-    } else {
+    } else if (n < 6) {
       job = channel_job(kLayers, kronecker(kLayers, 4.0, rng), in_range_ratio(rng), rng);
       finish(job, rng);
+    } else {
+      job = three_layer_tie_job(rng);
     }
     job.mode = kDf;
-    job.list_size = 1;
+    job.list_size = rng.bits(1) ? 0 : rng.uniform(2, 15);
     jobs.push_back(job);
     job.mode = kChase;
+    job.list_size = 1;
+    job.note.clear();
     jobs.push_back(job);
   }
   return jobs;
@@ -1029,10 +1350,13 @@ void expect_list_one(const std::vector<Job>& jobs, const CaseResult& result, Ben
       if (offset == kRecordBase + 1) {
         put_bits(a.data(), 9, 2, 0);
         put_bits(b.data(), 9, 2, 0);
+        put_bits(a.data(), 15, 4, 0);
+        put_bits(b.data(), 15, 4, 0);
       }
       if (a != b)
-        bench.error("seq " + std::to_string(jobs[n + 1].seq) +
-                    ": Chase with a list of one differs from decision feedback at word " +
+        bench.error("seq " + std::to_string(jobs[n + 1].seq) + " (L=" +
+                    std::to_string(jobs[n + 1].in.layers) +
+                    "): Chase with a list of one differs from decision feedback at word " +
                     std::to_string(offset));
     }
   }
@@ -1132,6 +1456,39 @@ int main(int argc, char** argv) {
                    [](ilm::Rng& rng) { return random_jobs(12, rng); }, nullptr});
   cases.push_back({"random", 0.2, 0.5, [](ilm::Rng& rng) { return random_jobs(150, rng); }, nullptr});
 
+  // job intervals: results always offered and the weight store always ready
+  for (Program program : {kProgLmmse, kProgDf, kProgChase1, kProgChase2, kProgChase4, kProgChase8})
+    for (int layers = 1; layers <= kLayers; ++layers)
+      cases.push_back({std::string("interval-") + kProgramNames[program] + "-layers-" + std::to_string(layers),
+                       0.0, 0.0,
+                       [program, layers](ilm::Rng& rng) { return program_jobs(program, layers, 10, rng); },
+                       nullptr});
+  cases.push_back({"interval-lmmse-after-chase", 0.0, 0.0,
+                   [](ilm::Rng& rng) {
+                     return turn_jobs({{kProgChase8, kLayers}, {kProgLmmse, kLayers}}, 16, rng);
+                   },
+                   nullptr});
+  cases.push_back({"interval-df-after-chase", 0.0, 0.0,
+                   [](ilm::Rng& rng) {
+                     return turn_jobs({{kProgChase8, kLayers}, {kProgDf, kLayers}}, 16, rng);
+                   },
+                   nullptr});
+  cases.push_back({"interval-one-layer-after-full", 0.0, 0.0,
+                   [](ilm::Rng& rng) {
+                     std::vector<std::pair<Program, int>> turns;
+                     for (Program program : {kProgLmmse, kProgDf, kProgChase1, kProgChase2, kProgChase4, kProgChase8})
+                       for (Program one : {kProgLmmse, kProgDf, kProgChase8}) {
+                         turns.push_back({program, kLayers});
+                         turns.push_back({one, 1});
+                       }
+                     return turn_jobs(turns, int(turns.size()), rng);
+                   },
+                   nullptr});
+  for (int round = 0; round < 2; ++round)
+    cases.push_back({"interval-random-mix-" + std::to_string(round), 0.0, 0.0,
+                     [](ilm::Rng& rng) { return mixed_jobs(48, rng); }, nullptr});
+  cases.push_back({"chase-distinct-candidate-orders", 0.0, 0.0, distinct_order_jobs, nullptr});
+
   ilm::Rng rng(seed * 7919 + 101);
   Bench bench(seed);
   bench.reset(5);
@@ -1160,11 +1517,16 @@ int main(int argc, char** argv) {
     if (!only.empty() && test.name != only) continue;
     number(jobs, seq, rng);
     bench.start_case();
+    for (const Job& job : jobs)
+      if (!job.stimulus_error.empty()) bench.error("seq " + std::to_string(job.seq) + ": " + job.stimulus_error);
     bench.run(jobs, test.gap, test.stall);
     const CaseResult& result = bench.result();
     if (result.jobs_checked != long(jobs.size()) && result.errors == 0)
       bench.error("only " + std::to_string(result.jobs_checked) + " jobs checked");
     if (test.extra && result.errors == 0) test.extra(jobs, result, bench);
+    if (test.gap == 0.0 && test.stall == 0.0) expect_intervals(jobs, result, bench);
+    for (const Job& job : jobs)
+      if (!job.note.empty()) std::printf("figure %s seq %d: %s\n", test.name.c_str(), job.seq, job.note.c_str());
     report(test.name, bench.result());
   }
 
@@ -1184,44 +1546,7 @@ int main(int argc, char** argv) {
     report("reset-recovery", bench.result());
   }
 
-  // sustained rate at the full layer count in every mode, no gaps and no backpressure
-  for (int mode : {kLmmse, kDf, kChase}) {
-    std::string name = std::string("throughput-") + kModeNames[mode];
-    if ((!only.empty() && only != name) || stopped()) continue;
-    std::vector<Job> jobs = with_mode(throughput_jobs(rng), mode, 8);
-    number(jobs, seq, rng);
-    bench.start_case();
-    std::vector<uint32_t> grants_before;
-    for (int user = 0; user < kPoolUsers; ++user) grants_before.push_back(bench.pool_grants(user));
-    bench.run(jobs, 0.0, 0.0);
-    const CaseResult& result = bench.result();
-    const std::vector<long>& lasts = result.last_cycles;
-    std::string load;
-    for (int user = 0; user < kPoolUsers; ++user) {
-      char entry[64];
-      std::snprintf(entry, sizeof entry, "%s%s %.1f", user ? ", " : "", kPoolUserNames[user],
-                    double(bench.pool_grants(user) - grants_before[size_t(user)]) / double(jobs.size()));
-      load += entry;
-    }
-    std::printf("figure pool grants per job at L=%d in %s mode: %s\n", kLayers, kModeNames[mode],
-                load.c_str());
-    if (lasts.size() == size_t(kThroughputJobs)) {
-      long worst = 0;
-      for (size_t n = kThroughputSkip + 1; n < lasts.size(); ++n)
-        worst = std::max(worst, lasts[n] - lasts[n - 1]);
-      double sustained = double(lasts.back() - lasts[kThroughputSkip]) /
-                         double(kThroughputJobs - 1 - kThroughputSkip);
-      std::printf("figure cycles per job at L=%d in %s mode: sustained %.1f, worst interval %ld\n",
-                  kLayers, kModeNames[mode], sustained, worst);
-      if (sustained > kJobCycleLimit)
-        bench.error("sustained " + std::to_string(sustained) +
-                    " cycles per job exceeds the specification's limit of " +
-                    std::to_string(kJobCycleLimit));
-    } else if (result.errors == 0) {
-      bench.error("throughput run ended with " + std::to_string(lasts.size()) + " jobs");
-    }
-    report(name, bench.result());
-  }
+  print_interval_figures();
 
   // the energy field of each feedback word needs the model's v_m and v_sh
   if (energy_unchecked) {
