@@ -125,7 +125,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - Chase at 8 layers and 32 ports: a row operation holds ``L = 8`` lanes however few entries are live, so the Schur recursion costs 2,240 lane-cycles instead of 672 and a Chase job about 5,900. On 32 shared lanes one job's filter phase collides with the next job's recursion, the job period stretches to about 240 to 250 cycles, and 273 jobs take about 66,500 cycles from the first accepted estimate beat.
      - critical
      - At most 48 lanes at the reference configuration, a Chase budget stated in lane-cycles (about 62 % busy), and four job contexts: one filling, two in compute and one draining.
-     - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) from the first and the last accepted estimate beat.
+     - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) fails above 64,000 cycles from the last accepted estimate beat. From the first beat it gives the figure and checks LATE_JOB against it, but does not fail above 64,000.
      - Not yet run against the rebuilt unit, whose steps are still being written.
    * - DR-20
      - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.

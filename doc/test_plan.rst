@@ -199,7 +199,7 @@ Design review
      - ``data_framing``
      - ``make test-top``
    * - DR-19
-     - ``interval-*`` cases at both configurations. ``ref_weight_latency`` from the first and the last accepted estimate beat.
+     - ``interval-*`` cases at both configurations. ``ref_weight_latency``, which fails above 64,000 cycles from the last accepted estimate beat and gives the figure from the first.
      - ``make test-order``, ``make test-top-ref``
    * - DR-20
      - ``chase-distinct-candidate-orders``
