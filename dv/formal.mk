@@ -1,18 +1,18 @@
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := handover order route lanes write sections cache frame
-# sections.sby proves the contracts that write.sby assumes, and the write simulation runs both.
+FORMAL_ORDER_STEPS := fill front select sort filter
+FORMAL_PROOFS := handover order route lanes write $(addprefix step_,$(FORMAL_ORDER_STEPS)) cache frame
+# step_<step>.sby proves the step contracts that write.sby assumes, and the write simulation runs
+# both.
 # The refill proofs (cache, frame) have no simulation of their own, because their rules are
 # concurrent assertions of the units and run in every top-level test.
 FORMAL_SIMS := handover order route lanes write
 FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv \
 	rtl/ilm_skid.sv rtl/ilm_qr_route.sv rtl/ilm_fifo.sv rtl/ilm_io_ce.sv
 FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_formal_bench.sv
-FORMAL_ORDER_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_ram_1r1w.sv rtl/ilm_order_mult.sv \
-	rtl/ilm_order_cmult.sv rtl/ilm_order_pool.sv rtl/ilm_order_gram.sv rtl/ilm_order_weight.sv \
-	rtl/ilm_order_inverse.sv rtl/ilm_order_correct.sv rtl/ilm_order_select.sv rtl/ilm_order_sort.sv \
-	rtl/ilm_order_stage.sv rtl/ilm_order_filter.sv rtl/ilm_order_output.sv rtl/ilm_rsqrt_table.sv \
-	rtl/ilm_rsqrt.sv rtl/ilm_order.sv
-FORMAL_ORDER_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_section.sv formal/ilm_formal_write.sv
+FORMAL_ORDER_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_ram_1r1w.sv rtl/ilm_qr_cmul.sv \
+	$(sort $(wildcard rtl/ilm_order_*.sv)) rtl/ilm_rsqrt_table.sv rtl/ilm_rsqrt.sv rtl/ilm_order.sv
+FORMAL_ORDER_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_step.sv formal/ilm_formal_slot.sv \
+	formal/ilm_formal_write.sv
 FORMAL_SEEDS := 1 2 3 4
 FORMAL_CYCLES := 200000
 
@@ -40,7 +40,9 @@ $(addprefix formal-prove-,$(FORMAL_BENCH_PROOFS)): formal-prove-%: formal/%.sby 
 		$(FORMAL_RTL) $(FORMAL_BENCH) syn/models/fakeram7_64x256.sv
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
-formal-prove-write formal-prove-sections: formal-prove-%: formal/%.sby $(FORMAL_ORDER_RTL) \
+FORMAL_ORDER_PROOFS := write $(addprefix step_,$(FORMAL_ORDER_STEPS))
+
+$(addprefix formal-prove-,$(FORMAL_ORDER_PROOFS)): formal-prove-%: formal/%.sby $(FORMAL_ORDER_RTL) \
 		$(FORMAL_ORDER_BENCH) syn/models/fakeregfile_128x64.sv
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
@@ -54,7 +56,8 @@ formal-prove-frame: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_io_frame
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 # the files of each simulation, ahead of its wrapper
-FORMAL_SIM_FILES_write := $(FORMAL_ORDER_RTL) formal/ilm_formal_pkg.sv formal/ilm_formal_section.sv
+FORMAL_SIM_FILES_write := $(FORMAL_ORDER_RTL) formal/ilm_formal_pkg.sv formal/ilm_formal_step.sv \
+	formal/ilm_formal_slot.sv
 $(FORMAL_BUILD)/sim/write/Vformal: $(FORMAL_ORDER_RTL) $(FORMAL_ORDER_BENCH)
 
 $(FORMAL_BUILD)/sim/%/Vformal: formal/ilm_formal_%.sv formal/sim_main.cpp $(FORMAL_RTL) $(FORMAL_BENCH)
