@@ -46,7 +46,7 @@ module ilm_order_fill
   localparam int unsigned ProductW = 2 * QrW + 2;
   localparam int unsigned QBaseLast = (OrderQSlots - 1) * Ports;
   localparam int unsigned RBaseLast = (OrderRSlots - 1) * Layers;
-  localparam int SingularExp = 24;
+  localparam logic signed [ExpW-1:0] SingularExp = ExpW'(24);
 
   typedef logic signed [QrW-1:0] part_t;
   typedef logic signed [GramW-1:0] sum_t;
@@ -155,11 +155,7 @@ module ilm_order_fill
   always_comb begin
     singular = qr_word.header.job.mode inside {2'd1, 2'd2} && qr_word.header.sigma == '0;
     for (int k = 0; k < MaxLayers; k++) begin
-      if (header_live[k] && $signed(
-              qr_word.header.inv_r_exp[k]
-          ) >= $signed(
-              ExpW'(SingularExp)
-          )) begin
+      if (header_live[k] && $signed(qr_word.header.inv_r_exp[k]) >= SingularExp) begin
         singular = 1'b1;
       end
     end
