@@ -24,6 +24,17 @@ rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
 rtl/ilm_order_fill.sv
+rtl/ilm_order_front_mult.sv
+rtl/ilm_order_front_lane.sv
+rtl/ilm_order_front_accum.sv
+rtl/ilm_order_front_dstore.sv
+rtl/ilm_order_front_tbank.sv
+rtl/ilm_order_front_operand.sv
+rtl/ilm_order_front_sched.sv
+rtl/ilm_order_front_issue.sv
+rtl/ilm_order_front_row.sv
+rtl/ilm_order_front_scale.sv
+rtl/ilm_order_front_result.sv
 rtl/ilm_order_front.sv
 rtl/ilm_order_select.sv
 rtl/ilm_order_sort.sv
