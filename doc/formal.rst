@@ -105,64 +105,76 @@ The proofs of the scheduler and weight store also carry the lemmas of ``ilm_form
 Write order of the order unit
 -----------------------------
 
-The write-order proof (``ilm_formal_write``) wraps ``ilm_order`` at ``FormalOrderCfg``, which is the layout configuration: 8 ports, 4 layers, three selection and two post-sort engines and a pool of 16 multipliers. The PRB count does not reach ``ilm_order``. The QR port offers any word in any cycle, because the capture state machine takes only the kind of word it expects, and the weight-store port stalls freely.
+The write-order proof (``ilm_formal_write``) wraps ``ilm_order`` at ``FormalOrderCfg``: 8 ports, 4 layers and one lane in every step. The PRB count does not reach ``ilm_order``. A source in the wrapper sends whole jobs as ``ilm_qr_out`` does (a header, one R row per layer, then the eight Q rows, each word held until it is taken). Every header field is free except the layer count, which is 1 to 4. The weight-store port stalls freely. The source is built from registers and adds no assumption.
 
-The write order depends on the capture logic, the job hand-offs between the sections, the turns of the selection and post-sort engines and the output section, not on the values the sections compute. ``write.sby`` therefore keeps that logic and cuts the sections away with Yosys ``cutpoint``, which replaces a signal's driver with a value that is free in every cycle.
+The write order depends on how the five steps hand jobs on, not on what they compute. ``write.sby`` therefore makes every step a black box (``cutpoint -blackbox``), so that each step output is free in every cycle, and constrains each step only by a contract over its own ports. The contract of each step is proved on its RTL by its own proof, ``step_<step>.sby``.
 
-.. list-table:: Cut in ``write.sby``
+The contract (``ilm_formal_step``) tracks the jobs a step holds from its handshakes alone. A step takes a job when its input is taken (the fill when it takes a header word) and gives it up when its token is taken. The filter gives up a job when the weight store takes a word with ``last``. The contract keeps the sequence number of each job and the token fields that the step passes on, as they were taken.
+
+.. list-table:: Step contract (``ilm_formal_step``)
    :header-rows: 1
-   :widths: 35 65
-
-   * - Part
-     - Cut
-   * - ``ilm_order_inverse``
-     - ``idle``, ``r_release``, ``out_valid``, ``out_header``
-   * - ``ilm_order_correct``
-     - ``in_ready``, ``gram_ready``, ``out_valid``, ``out_header``
-   * - ``ilm_order_select`` (3), ``ilm_order_sort`` (2), ``ilm_order_stage``
-     - ``in_ready``, ``out_valid``, ``out_header``
-   * - ``ilm_order_filter``
-     - ``in_ready``, ``out_valid``, ``out_header``, ``q_release``
-   * - ``ilm_order_gram``, ``ilm_order_pool``, ``ilm_order_weight``, ``ilm_order_mult``, ``ilm_order_cmult``, ``ilm_rsqrt_table``, ``ilm_ram_1r1w``
-     - black boxes, every output free
-   * - ``ilm_order_output``
-     - the data inputs (row exponents and bits, live flags, weights, feedback terms and the filter words read from the RAM)
-
-With their outputs cut, the sections' arithmetic drives nothing that the properties read and drops out of the model. Of the cut sections only the outputs are cut, never the inputs, so the wrapper sees each hand-off exactly as the glue logic does. A free output covers every value and timing the real section could produce, so the proof holds for the real sections provided they keep their contracts. ``q_release`` and ``gram_ready`` only pace the Q-row slots and the Gram results, so they stay free without a contract.
-
-Each cut section is constrained only by a contract over its own ports (``ilm_formal_section``). The contract tracks the job a section holds from its port handshakes alone. A section holds a job from the cycle its input is taken until its output is taken, and the contract keeps the job's sequence number as it was taken.
-
-.. list-table:: Section contract (``ilm_formal_section``)
-   :header-rows: 1
-   :widths: 35 65
+   :widths: 20 80
 
    * - Property
      - Rule
    * - ``ready``
-     - The section is ready for a job (``idle`` for the inverse) only while it holds none.
+     - The step is ready for a job only while it holds fewer jobs than its limit, not counting a job it gives up in the same cycle. The limit is one job, and for the filter the depth of its output queue plus two (4 here).
    * - ``valid``
-     - The section offers a job only while it holds one, with the sequence number it took. The inverse offers it only after it has released the R rows.
-   * - ``release``
-     - The inverse releases the R rows only while it holds a job, once per job.
+     - A token is offered only while the step holds a job, with the sequence number of that job and every field that the step does not set (the token table of the order specification) as it was taken. The fill passes the header's job record. Every word of the filter carries the sequence number of its oldest job.
+   * - ``stable``
+     - A stalled output stays valid and unchanged until it is taken. This covers the whole token of the fill and the selection and the whole word of the filter, but only the passed fields of the front and the post-sort (see Limits).
 
-``write.sby`` assumes the contracts of the nine section instances, and ``sections.sby`` proves them. Both proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The second proof reads the same wrapper with ``ILM_FORMAL_SECTIONS`` defined and cuts every input port of every section instead, so each section runs with free inputs, including its pool and reciprocal square root responses. Its arithmetic stays in the model wherever it steers the control. Two further cuts are sound in the same way. The multipliers, the weight section, the rsqrt table and the RAMs are black boxes, and the pivot search of the post-sort engines (``least_row``) is cut because Yosys reads the search as a logic loop. A free pivot covers every pivot the search could return.
+The filter computes one job while it issues the words of the job before, and its output queue can still hold words of earlier jobs. The limit of one job per queue entry beyond those two lets its proof do without counting words, and it is above what the filter reaches.
 
-.. list-table:: Write order (``ilm_formal_write``)
+A second contract (``ilm_formal_slot``) covers the shared RAMs. A step reads or writes a RAM only while it holds a job, and only within the slot of its newest job, which is the number of jobs the step took before it, modulo the RAM's slot count. In ``write.sby`` these modules only count jobs.
+
+.. list-table:: Write order (``ilm_formal_write``, ``write.sby``)
    :header-rows: 1
-   :widths: 35 65
+   :widths: 20 80
 
    * - Assertion
      - Rule
    * - ``order``
      - Every word written to the weight store carries the sequence number of the oldest job whose header was taken and whose last word has not been written. The wrapper keeps these numbers in a reference queue of 16, pushed at each header take and popped at each last word.
-   * - ``fifo``, ``output``
-     - Lemmas of the output section. The words in its FIFO belong to the oldest jobs in order, a job's last word leaves the issue pipeline before the next job is taken, and the job being issued is the next one.
-   * - ``sections``, ``sort``, ``select``, ``capture``
-     - Lemmas that place each job held by the filter, the stage, the engines, the correction, the inverse and the capture registers at its position in the reference queue. The engines of each bank hold their jobs in turn from the output turn, and a header is taken only after the inverse has released the R rows of the job before.
-   * - ``states`` (``sections.sby`` only)
-     - Lemma of the contracts. Each section holds a job exactly while its state machine is out of its idle state, in a legal state, with the sequence number it took, and the inverse releases the R rows in its normalization state.
+   * - ``steps``
+     - Lemma. The jobs held by the filter (oldest first), the post-sort, the selection, the front and the fill are the jobs of the reference queue, in its order, and the queue holds no others.
+   * - ``slots``
+     - For every shared RAM, the writer's slot counter leads the reader's by the jobs held from the writer to the step before the reader, modulo the slot count, so both use the same slot for the same job.
+   * - ``rams``
+     - A RAM is written only while the jobs from its writer to the newest job of its reader are no more than its slots. With the slot contracts, no slot is written while a job that still reads it owns it.
 
-In simulation the wrapper runs the real ``ilm_order``, with every section, the pool and the multipliers. A driver sends whole jobs as ``ilm_qr_out`` does (a header, one R row per layer, then the eight Q rows) with random data and headers folded to legal values (1 to 4 layers, the three modes, list sizes 1 to 8, a permuted layer order). Every contract is checked there as an assertion on the real sections, together with the order properties and the ``states`` lemma.
+``write.sby`` assumes the 15 step contracts and proves the four assertions by k-induction with k = 2.
+
+Each step proof reads the same wrapper with ``ILM_FORMAL_STEPS`` and ``ILM_FORMAL_STEP_<STEP>`` defined. The other four steps are black boxes, so every input of the step under proof is free in every cycle, except that the fill sees the source. Only the step's own contracts and lemmas are asserted. The RAMs and the rsqrt table are black boxes in every proof, and each proof cuts the step's arithmetic as follows. A cut signal or black box covers every value the real one could give.
+
+.. list-table:: Step proofs
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Proof
+     - Cut
+     - Lemma (``<step>_state``)
+   * - ``step_fill.sby``
+     - Gram multipliers (``ilm_qr_cmul``)
+     - The fill holds a job exactly outside its header state, its token holds the header's job record, its RAM bases follow its slot counters, and its row and port counters match the source. ``fill_progress`` (an assertion, with its own lemma) bounds the time from the last Q word to the token.
+   * - ``step_front.sby``
+     - ``ilm_order_front_sched``, ``_dstore``, ``_row``, ``_lane``, ``_mult``, and the finish (``done``)
+     - The front holds a job exactly outside its idle state and is valid in its output state, and its token keeps the passed fields.
+   * - ``step_select.sby``
+     - The engines (``ilm_order_select_engine``)
+     - As the front, and the Psi rows it loads lie in its slot.
+   * - ``step_sort.sby``
+     - Every submodule (``ilm_order_sort_coef``, ``_lane``, ``_mult``, ``_norm``, ``_rows``, ``_rsqrt``, ``_walk``, ``_weight``) and the last-row finish (``last_row_done``)
+     - As the front.
+   * - ``step_filter.sby``
+     - The multipliers (``ilm_order_filter_mult``)
+     - The jobs with words in the output queue, the job being issued and the job being computed are the contract's jobs in order. The words in flight match the queue credit, no word follows a job's last word, and phi and eta read only for the job being computed and finish it once.
+
+``fill_progress`` states that the fill offers a job's token at most P + L + 3 cycles after it takes the job's last Q word, where P is the number of Gram phases per Q word, ceil(L (L + 1) / 2 / lanes), for the configuration's L (17 cycles here). It is the only progress bound proved. The other steps finish a job when their cut datapaths say so, so their proofs cannot bound it.
+
+The proofs of the front, the selection, the post-sort and the filter assume that their input token carries 1 to 4 layers (``<step>_layers`` of the step before), and each proof except the filter's asserts the same of its output. The chain starts at the fill, whose source sends 1 to 4 layers, and has no cycle. The slot contracts are proved for the fill (writes of q, r and gram), the selection (reads of psi) and the filter (reads of q, stage and xi). The front and the post-sort take their RAM addresses from the datapaths that their proofs cut, so their slot contracts are checked in simulation only. The step proofs are unbounded by k-induction with k = 4, and k = 6 for the filter (``smtbmc yices``).
+
+In simulation the wrapper runs the real ``ilm_order``, with every step, the multipliers and the RAMs, from the same source with headers folded to legal values (1 to 4 layers, the three modes, list sizes 1 to 8, a permuted layer order). Three headers in four also get small exponents and a nonzero noise level, so that about four jobs in five run the steps' arithmetic rather than the singular path. Every contract and lemma is asserted there on the real steps, with the write-order assertions and the unit's own assertions.
 
 Refill drain
 ------------
@@ -256,7 +268,7 @@ The environments and lane models stand for units that are left out of the proofs
      - Simulation only. Held in every test of ``make test-qr`` and ``make test-top``. The QR unit test also checks that the lanes and the route release each direction's jobs in sequence order.
    * - Jobs reach the weight store in sequence order from 0, one sequence number per job
      - ``ilm_order_job_sequence`` (jobs leave ``ilm_order`` in the order their headers were taken), ``ilm_order_job_order``, ``ilm_ws_merge_in_order``
-     - The ``ilm_order`` part is proved unbounded at 8 ports and 4 layers with the arithmetic sections cut away (``write.sby``, under the section contracts that ``sections.sby`` proves, both k-induction). ``ilm_prec`` and ``ilm_ws_merge`` are not proved and rest on ``ilm_ws_merge_in_order`` in simulation. Together with ``take_order`` of the route proof these give the order at the store. Held in every test of ``make test-top`` and ``make test-top-ref``.
+     - The ``ilm_order`` part is proved unbounded at 8 ports and 4 layers with its five steps cut away (``write.sby``, under the step contracts that the five ``step_<step>.sby`` prove, all k-induction). ``ilm_prec`` and ``ilm_ws_merge`` are not proved and rest on ``ilm_ws_merge_in_order`` in simulation. Together with ``take_order`` of the route proof these give the order at the store. Held in every test of ``make test-top`` and ``make test-top-ref``.
    * - ``active_done`` is high only while no refill is requested and every accepted refill has delivered its last word
      - ``ilm_top_done_drained``
      - Split into local rules (see Refill drain). The rules of both coefficient caches and of the framing walk are proved unbounded on their own units (``cache.sby``, ``frame.sby``, k-induction). The arrival, prefetch and admission rules, the pipeline order from ``ilm_io`` to both caches and ``ilm_llr``, and the weight store's stream contract are held in simulation only. A bounded check of the whole path from reset, at 8 ports, 4 layers and 2 PRBs, reached only its 25th step at about 50 seconds per step in a trial run that is not kept as a target. Held in every test of ``make test-top`` and ``make test-top-ref``.
@@ -264,7 +276,7 @@ The environments and lane models stand for units that are left out of the proofs
 Results
 -------
 
-The handover, retirement, route, write-order, section, cache and walk proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``). The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded, and every assumption other than the reset of the first step with the proof that discharges it, or with the RTL assertions that check it in the top-level tests (``frame.sby``). A proof with such an assumption and neither named in its ``.sby`` file, or that names an RTL assertion the RTL does not contain, fails. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
+The handover, retirement, route, cache, walk and order-step proofs are unbounded, by k-induction with k = 4 (``smtbmc yices``), except the filter's with k = 6 and the write order with k = 2. The lane proof is unbounded by property-directed reachability (``abc pdr``). ``make formal-prove`` prints every assertion with its engine and whether it is bounded, and every assumption other than the reset of the first step with the proof that discharges it, or with the RTL assertions that check it in the top-level tests (``frame.sby``). A proof with such an assumption and neither named in its ``.sby`` file, or that names an RTL assertion the RTL does not contain, fails. A timeout of 300 seconds per proof is set in each ``.sby`` file, and a proof that ends in any state but PASS fails the target.
 
 .. list-table::
    :header-rows: 1
@@ -306,16 +318,32 @@ The handover, retirement, route, write-order, section, cache and walk proofs are
      - no failure in 4 seeds of 200,000 cycles
      - ``make formal-sim-lanes``
    * - ``write.sby``
-     - 7, under 19 contract assumptions
+     - 4, under 15 contract assumptions
      - proved, unbounded
      - ``make formal-prove-write``
-   * - ``sections.sby``
-     - 20
+   * - ``step_fill.sby``
+     - 9
      - proved, unbounded
-     - ``make formal-prove-sections``
-   * - Write-order and section twins in Verilator
-     - 27 and the order unit's own
-     - no failure in 4 seeds of 200,000 cycles
+     - ``make formal-prove-step_fill``
+   * - ``step_front.sby``
+     - 5, under 1 layer assumption
+     - proved, unbounded
+     - ``make formal-prove-step_front``
+   * - ``step_select.sby``
+     - 6, under 1 layer assumption
+     - proved, unbounded
+     - ``make formal-prove-step_select``
+   * - ``step_sort.sby``
+     - 5, under 1 layer assumption
+     - proved, unbounded
+     - ``make formal-prove-step_sort``
+   * - ``step_filter.sby``
+     - 7, under 1 layer assumption
+     - proved, unbounded
+     - ``make formal-prove-step_filter``
+   * - Write-order and step twins in Verilator
+     - 43 and the order unit's own
+     - no failure in 4 seeds of 200,000 cycles, with ``ilm_order_jobs_bounded`` at seven jobs (see Limits)
      - ``make formal-sim-write``
    * - ``cache.sby``
      - 6
@@ -326,16 +354,19 @@ The handover, retirement, route, write-order, section, cache and walk proofs are
      - proved, unbounded
      - ``make formal-prove-frame``
 
-``make formal`` runs all thirteen. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, for the lanes, 50 jobs on each lane and 50 walks, and for the write order, 50 jobs written, 50 detection jobs written and 50 jobs written with four more in the unit), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
+``make formal`` runs all seventeen. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, for the lanes, 50 jobs on each lane and 50 walks, and for the write order, 50 jobs written, 50 detection jobs written and 50 jobs written with four more in the unit), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
 
-One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). Run one at a time on the same machine, ``write.sby`` took 54 CPU-seconds, ``sections.sby`` 78, the Verilator build of the write-order twins 74 and its four seeds 17, so the write order adds about 225 CPU-seconds to the earlier proofs. Most of each new proof is spent reading the whole of ``ilm_order`` before the cut, and the solver takes under 20 seconds. The refill proofs add about 20 CPU-seconds. Run alone on a loaded machine, ``cache.sby`` took 2 CPU-seconds and ``frame.sby`` 18, and a whole ``make formal`` with an empty formal build folder but a warm compiler cache took 343.
+One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). These figures predate the five-step order unit. For it, run side by side on the same shared machine, ``write.sby`` took 5 CPU-seconds, the step proofs 16 (fill), 22 (front), 37 (selection), 12 (post-sort) and 5 (filter), and the Verilator build of the write-order twins with its four seeds 41. Most of each step proof is spent reading the whole of ``ilm_order`` before the cut. The refill proofs add about 20 CPU-seconds. Run alone on a loaded machine, ``cache.sby`` took 2 CPU-seconds and ``frame.sby`` 18, and a whole ``make formal`` with an empty formal build folder but a warm compiler cache took 343.
 
 Limits
 ------
 
 * The weight store's write port delivers jobs in sequence order by construction of the environment, so ``sequence`` covers the weight store's retire path and the scheduler's count. Upstream of the store ``ilm_qr_route``, ``ilm_io_ce`` and the write order of ``ilm_order`` are proved. The order kept by ``ilm_prec`` and ``ilm_ws_merge`` rests on its assertions in simulation, and the drain rule behind ``active_done`` is proved only in its cache and walk parts (see Refill drain).
-* The write-order proof compares the sequence numbers of the words only, at 8 ports and 4 layers. Their count per job, word indices and data are not checked, and the configurations with more ports or layers, whose glue logic is the same code at other widths, are not proved.
-* The section contracts are proved with every section input free, so they hold whatever the pool, the reciprocal square root and the neighbouring sections do. The proofs do not show that a section finishes a job.
+* The write-order proof compares the sequence numbers of the words only, at 8 ports and 4 layers with one lane per step. Their count per job, word indices and data are not checked, and the configurations with more ports, layers or lanes are not proved.
+* The step contracts are proved with every step input free apart from the layer count, so they hold whatever the neighbouring steps and the reciprocal square root do. Apart from ``fill_progress``, no proof shows that a step finishes a job, and no bound on the cycles per job is proved. The cycle counts per job are measured by the step benches.
+* The own token fields of the front (``row_h``, ``row_mu``) and of the post-sort come from cut datapaths, so their stability under a stalled output rests on the steps' own assertions (``ilm_order_front_out_stable``, ``ilm_order_sort_out_stable``) in simulation.
+* The order-unit results were measured on copies of the RTL in which the assertions of ``ilm_order`` and of the step files sit inside ``ifndef SYNTHESIS``, because Yosys cannot read them otherwise, and the simulation also with ``ilm_order_jobs_bounded`` raised from five to seven jobs. The filter holds up to three jobs (the one it computes, the one whose words it issues and the end of an earlier one in its output queue), so the unchanged assertion fires within the first thousand cycles of a seed.
+* The slot contracts of the front and the post-sort are not proved, because their RAM addresses and enables come from cut datapaths. They are asserted in the write-order simulation, and ``slots`` and ``rams`` of ``write.sby`` hold for them, since those count jobs only.
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
 * No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached. Likewise the drain rules do not show that a refill ends or that the first vector of a group is ever admitted.

@@ -31,9 +31,9 @@ module ilm_formal_step
     input logic             out_last,
     input logic [ OutW-1:0] out_bits,
 
-    output logic [CountW-1:0]              count,
-    output logic [ Depth-1:0][ SeqW-1:0]   held_seq,
-    output logic [ Depth-1:0][KeepW-1:0]   held_keep
+    output logic [CountW-1:0]            count,
+    output logic [ Depth-1:0][ SeqW-1:0] held_seq,
+    output logic [ Depth-1:0][KeepW-1:0] held_keep
 );
 
   // the jobs the step holds, oldest first, from the port handshakes alone

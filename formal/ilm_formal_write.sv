@@ -114,6 +114,14 @@ module ilm_formal_write
       // the simulation folds the header to legal values and a permuted layer order
       fresh_word.header.job.mode = (stim.mode == 2'd3) ? ILM_MODE_CHASE : stim.mode;
       fresh_word.header.job.list_size = 4'(stim.list_size) + 1'b1;
+      // small exponents and a nonzero noise level in three jobs of four, so that most jobs run
+      // the steps' arithmetic rather than the singular path
+      if (stim.perm != 2'd0) begin
+        fresh_word.header.sigma[QrW-1] = 1'b1;
+        for (int layer = 0; layer < MaxLayers; layer++) begin
+          fresh_word.header.inv_r_exp[layer] = ExpW'(stim.word.header.inv_r_exp[layer][3:0]);
+        end
+      end
       for (int position = 0; position < MaxLayers; position++) begin
         fresh_word.header.perm[position] = LayerW'(position);
         if (stim.layers == 2'd3 && position < Layers) begin
@@ -221,8 +229,8 @@ module ilm_formal_write
 
   // step contracts
 
-  // The front's own fields (row_h, row_mu) come from its datapath, which its proof cuts away, so
-  // its stable output is checked on the fields it passes only. Each contract is assumed where its step is cut away and asserted where the step is proved.
+  // The own fields of the front (row_h, row_mu) and of the post-sort come from datapaths that
+  // their proofs cut away, so their stable outputs are checked on the fields they pass only. Each contract is assumed where its step is cut away and asserted where the step is proved.
   // A step proof keeps only its own contract, so that no step is proved from another's.
   logic                                          fill_take;
   logic                                          front_take;
@@ -369,7 +377,7 @@ module ilm_formal_write
         .out_seq  (u_order.sort_token.job.seq),
         .out_keep (sort_keep(u_order.sort_token)),
         .out_last (1'b0),
-        .out_bits (u_order.sort_token),
+        .out_bits (sort_keep(u_order.sort_token)),
         .count    (count),
         .held_seq (sort_seq),
         .held_keep(sort_kept)
@@ -824,8 +832,10 @@ module ilm_formal_write
     return slot * rows;
   endfunction
 
-  logic fill_state_ok;
-  logic filter_state_ok;
+  logic        fill_state_ok;
+  logic        fill_progress_ok;
+  logic [31:0] fill_wait;
+  logic        filter_state_ok;
 
 `ifdef ILM_FORMAL_STEP_FILL
   // the fill holds a job from its header to the hand-off, and the source is in step with it
@@ -833,6 +843,7 @@ module ilm_formal_write
   localparam int unsigned FillR = 1;
   localparam int unsigned FillQ = 2;
   localparam int unsigned FillWrite = 4;
+  localparam int unsigned FillDrainState = 3;
   localparam int unsigned FillDone = 5;
 
   logic [31:0] fill_state;
@@ -868,8 +879,41 @@ module ilm_formal_write
           32'(r_write_slot), fill_held, OrderRSlots, Layers)
       && 32'(q_write_slot) < OrderQSlots && r_write_slot == gram_write_slot
       && fill_source_ok && fill_word_ok;
+
+  // progress: the token is offered at most FillPhases + Layers + 3 cycles after the last Q word
+  // is taken, fill_wait counting the drain and write cycles between
+  localparam int unsigned FillPhases = (Layers * (Layers + 1) / 2 + Cfg.order_fill_lanes - 1)
+      / Cfg.order_fill_lanes;
+
+  logic [31:0] fill_last_phase;
+  logic [31:0] fill_phases_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wait <= '0;
+    end else if (fill_state == FillDrainState || fill_state == FillWrite) begin
+      fill_wait <= fill_wait + 1'b1;
+    end else begin
+      fill_wait <= '0;
+    end
+  end
+
+  assign fill_last_phase = 32'(u_order.u_fill.last_phase);
+  assign fill_phases_left = u_order.u_fill.busy
+      ? fill_last_phase - 32'(u_order.u_fill.phase) + 1 : 0;
+  assign fill_progress_ok = fill_last_phase < FillPhases
+      && (fill_state == FillQ || fill_state == FillDrainState
+          || (!u_order.u_fill.busy && u_order.u_fill.tag_valid == '0))
+      && (!u_order.u_fill.busy || 32'(u_order.u_fill.phase) <= fill_last_phase)
+      && (fill_state != FillDrainState || fill_wait + fill_phases_left
+          + 32'(u_order.u_fill.tag_valid[0]) <= fill_last_phase + 2)
+      && (fill_state != FillWrite
+          || fill_wait <= fill_last_phase + 3 + 32'(u_order.u_fill.gram_row))
+      && fill_wait <= FillPhases + Layers + 2;
 `else
   assign fill_state_ok = 1'b1;
+  assign fill_progress_ok = 1'b1;
+  assign fill_wait = '0;
 `endif
 
   logic front_state_ok;
@@ -993,9 +1037,97 @@ module ilm_formal_write
       && (!final_2 || (out_state == 0 && !u_order.u_filter.u_out.s1.valid
           && !u_order.u_filter.u_out.s_add.valid));
 
+  // phi and eta read the filter rows, the Q1 rows and the xi rows of the job being computed, and
+  // no finish of theirs reaches the filter after the job it belongs to
+  // delay lines of phi and eta, as their RTL sizes them
+  localparam int unsigned PhiCols = (Cfg.order_filter_lanes < Layers) ? Cfg.order_filter_lanes
+      : Layers;
+  localparam int unsigned PhiRows = Cfg.order_filter_lanes / PhiCols;
+  localparam int unsigned PhiDepth = $clog2(PhiCols) + 12;
+  localparam int unsigned EtaDepth = 10;
+
+  logic phi_ok;
+  logic eta_ok;
+
+  always_comb begin
+    logic pending;
+    logic finals;
+    pending = u_order.u_filter.u_phi.running || u_order.u_filter.u_phi.done
+        || u_order.u_filter.starting;
+    finals = 1'b0;
+    phi_ok = !u_order.u_filter.starting || (!u_order.u_filter.u_phi.running
+        && !u_order.u_filter.u_phi.done);
+    // from the oldest item, none may follow the final one
+    for (int index = PhiDepth - 1; index >= 0; index--) begin
+      if (u_order.u_filter.u_phi.item[index].valid) begin
+        pending = 1'b1;
+        if (u_order.u_filter.starting) begin
+          phi_ok = 1'b0;
+        end
+      end
+      if (u_order.u_filter.u_phi.item[index].valid && u_order.u_filter.u_phi.item[index].final_item)
+          begin
+        if (finals || u_order.u_filter.u_phi.running || u_order.u_filter.u_phi.done) begin
+          phi_ok = 1'b0;
+        end
+        finals = 1'b1;
+      end else if (finals && u_order.u_filter.u_phi.item[index].valid) begin
+        phi_ok = 1'b0;
+      end
+    end
+    if (pending && !(compute_busy && !u_order.u_filter.phi_finished)) begin
+      phi_ok = 1'b0;
+    end
+    if (u_order.u_filter.u_phi.running && !(32'(u_order.u_filter.u_phi.pass)
+        <= 32'(u_order.u_filter.u_phi.last_pass)
+        && (32'(u_order.u_filter.u_phi.last_pass) + 1) * PhiRows <= Layers)) begin
+      phi_ok = 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic pending;
+    logic finals;
+    pending = u_order.u_filter.u_eta.running || u_order.u_filter.u_eta.done
+        || u_order.u_filter.starting;
+    finals = 1'b0;
+    eta_ok = !u_order.u_filter.starting || (!u_order.u_filter.u_eta.running
+        && !u_order.u_filter.u_eta.done);
+    for (int index = EtaDepth - 1; index >= 0; index--) begin
+      if (u_order.u_filter.u_eta.item[index].valid) begin
+        pending = 1'b1;
+        if (u_order.u_filter.starting) begin
+          eta_ok = 1'b0;
+        end
+      end
+      if (u_order.u_filter.u_eta.item[index].valid && u_order.u_filter.u_eta.item[index].final_item)
+          begin
+        if (finals || u_order.u_filter.u_eta.running || u_order.u_filter.u_eta.done) begin
+          eta_ok = 1'b0;
+        end
+        finals = 1'b1;
+      end else if (finals && u_order.u_filter.u_eta.item[index].valid) begin
+        eta_ok = 1'b0;
+      end
+    end
+    if (pending && !(compute_busy && !u_order.u_filter.eta_finished)) begin
+      eta_ok = 1'b0;
+    end
+    if (u_order.u_filter.u_eta.running && !(32'(u_order.u_filter.u_eta.stage)
+        <= 32'(u_order.u_filter.u_eta.last_stage)
+        && 32'(u_order.u_filter.u_eta.last_stage) < Layers)) begin
+      eta_ok = 1'b0;
+    end
+  end
+
   assign out_index = queue_jobs;
   assign compute_index = queue_jobs + 32'(out_busy);
-  assign filter_state_ok = queue_ok && pipe_ok
+  assign filter_state_ok = queue_ok && pipe_ok && (!CheckSlots || (phi_ok && eta_ok
+      && 32'(u_order.u_filter.stage_base) == slot_base(
+          32'(stage_read_slot), compute_busy, OrderStageSlots, Layers)
+      && 32'(u_order.u_filter.q_base) == slot_base(
+          32'(q_read_slot), compute_busy, OrderQSlots, Ports)
+      && stage_read_slot == xi_read_slot && 32'(q_read_slot) < OrderQSlots))
       && 32'(filter_count) == queue_jobs + 32'(out_busy) + 32'(compute_busy)
       && (!out_busy || (out_index < FilterJobs
           && u_order.u_filter.u_out.job.job.seq == filter_seq[out_index]))
@@ -1003,6 +1135,28 @@ module ilm_formal_write
           && u_order.u_filter.job.job.seq == filter_seq[compute_index]));
 `else
   assign filter_state_ok = 1'b1;
+`endif
+
+  logic sort_state_ok;
+
+`ifdef ILM_FORMAL_STEP_SORT
+  // the post-sort holds a job from its take until its token is taken
+  localparam int unsigned SortDone = 3;
+
+  // verilator lint_off UNUSEDSIGNAL
+  ilm_order_token_t sort_held_token;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [31:0]      sort_state;
+
+  assign sort_held_token = sort_kept;
+  assign sort_state = 32'(u_order.u_sort.state);
+  assign sort_state_ok = sort_held == (sort_state != 0)
+      && u_order.sort_valid == (sort_state == SortDone)
+      && (!sort_held || (sort_keep(u_order.u_sort.tok) == sort_kept
+          && sort_held_token.job.seq == sort_seq
+          && layers_legal(sort_held_token.job.layers)));
+`else
+  assign sort_state_ok = 1'b1;
 `endif
 
   // simulation activity
@@ -1051,6 +1205,8 @@ module ilm_formal_write
   assert property (@(posedge clk) !rst_n || fill_state_ok);
   ilm_formal_write_fill_layers :
   assert property (@(posedge clk) !rst_n || fill_layers_ok);
+  ilm_formal_write_fill_progress :
+  assert property (@(posedge clk) !rst_n || fill_progress_ok);
 `endif
 `ifdef ILM_FORMAL_STEP_FRONT
   ilm_formal_write_fill_layers :
@@ -1071,10 +1227,14 @@ module ilm_formal_write
 `ifdef ILM_FORMAL_STEP_SORT
   ilm_formal_write_select_layers :
   assume property (@(posedge clk) !rst_n || select_layers_ok);
+  ilm_formal_write_sort_state :
+  assert property (@(posedge clk) !rst_n || sort_state_ok);
   ilm_formal_write_sort_layers :
   assert property (@(posedge clk) !rst_n || sort_layers_ok);
 `endif
 `ifdef ILM_FORMAL_STEP_FILTER
+  ilm_formal_write_sort_layers :
+  assume property (@(posedge clk) !rst_n || sort_layers_ok);
   ilm_formal_write_filter_state :
   assert property (@(posedge clk) !rst_n || filter_state_ok);
 `endif
@@ -1091,10 +1251,14 @@ module ilm_formal_write
 `else
   ilm_formal_write_fill_state :
   assert property (@(posedge clk) disable iff (!rst_n) fill_state_ok);
+  ilm_formal_write_fill_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_progress_ok);
   ilm_formal_write_front_state :
   assert property (@(posedge clk) disable iff (!rst_n) front_state_ok);
   ilm_formal_write_select_state :
   assert property (@(posedge clk) disable iff (!rst_n) select_state_ok);
+  ilm_formal_write_sort_state :
+  assert property (@(posedge clk) disable iff (!rst_n) sort_state_ok);
   ilm_formal_write_fill_layers :
   assert property (@(posedge clk) disable iff (!rst_n) fill_layers_ok);
   ilm_formal_write_front_layers :
