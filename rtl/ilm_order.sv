@@ -362,6 +362,7 @@ module ilm_order
 
   // assertions
 
+`ifndef SYNTHESIS
   logic [31:0] sat_flags;
 
   assign sat_flags = 32'(front_sat_inc) + 32'(select_sat_inc) + 32'(sort_sat_inc)
@@ -390,9 +391,12 @@ module ilm_order
   assert property (@(posedge clk) disable iff (!rst_n)
       ws_write_valid && !ws_write_ready |=> ws_write_valid && $stable(ws_write));
 
-  // jobs leave in the order their headers arrived
-  logic [SeqW-1:0] taken_seq[OrderSteps+1];
-  logic [$clog2(OrderSteps+2)-1:0] taken_count;
+  // jobs leave in the order their headers arrived; the filter holds up to three, one in compute
+  // and two whose words are still queued
+  localparam int unsigned JobsHeld = OrderSteps + 2;
+
+  logic [SeqW-1:0] taken_seq[JobsHeld+1];
+  logic [$clog2(JobsHeld+2)-1:0] taken_count;
   logic take_header;
   logic retire;
 
@@ -403,13 +407,13 @@ module ilm_order
     if (!rst_n) begin
       taken_count <= '0;
     end else begin
-      taken_count <= taken_count + (take_header ? 1'b1 : 1'b0) - (retire ? 1'b1 : 1'b0);
+      taken_count <= taken_count + $bits(taken_count)'(take_header) - $bits(taken_count)'(retire);
     end
   end
 
   always_ff @(posedge clk) begin
     if (retire) begin
-      for (int index = 0; index < OrderSteps; index++) begin
+      for (int index = 0; index < JobsHeld; index++) begin
         taken_seq[index] <= taken_seq[index+1];
       end
     end
@@ -423,6 +427,7 @@ module ilm_order
       retire |-> taken_count != '0 && ws_write.seq == taken_seq[0]);
 
   ilm_order_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(taken_count) <= OrderSteps);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(taken_count) <= JobsHeld);
+`endif
 
 endmodule
