@@ -118,13 +118,13 @@ The contract (``ilm_formal_step``) tracks the jobs a step holds from its handsha
    * - Property
      - Rule
    * - ``ready``
-     - The step is ready for a job only while it holds fewer jobs than its limit, not counting a job it gives up in the same cycle. The limit is one job, and for the filter the depth of its output queue plus two (4 here).
+     - The step is ready for a job only while it holds fewer jobs than its limit, not counting a job it gives up in the same cycle. The limit is one job, and for the filter the depth of its output queue plus two (3 here).
    * - ``valid``
      - A token is offered only while the step holds a job, with the sequence number of that job and every field that the step does not set (the token table of the order specification) as it was taken. The fill passes the header's job record. Every word of the filter carries the sequence number of its oldest job.
    * - ``stable``
      - A stalled output stays valid and unchanged until it is taken. This covers the whole token of the fill and the selection and the whole word of the filter, but only the passed fields of the front and the post-sort (see Limits).
 
-The filter computes one job while it issues the words of the job before, and its output queue can still hold words of earlier jobs. The limit of one job per queue entry beyond those two lets its proof do without counting words, and it is above what the filter reaches.
+The filter computes one job while it issues the words of the job before, and its output queue can still hold words of earlier jobs. The limit of one job per queue entry beyond those two lets its proof do without counting words.
 
 A second contract (``ilm_formal_slot``) covers the shared RAMs. A step reads or writes a RAM only while it holds a job, and only within the slot of its newest job, which is the number of jobs the step took before it, modulo the RAM's slot count. In ``write.sby`` these modules only count jobs.
 
@@ -145,7 +145,7 @@ A second contract (``ilm_formal_slot``) covers the shared RAMs. A step reads or 
 
 ``write.sby`` assumes the 15 step contracts and proves the four assertions by k-induction with k = 2.
 
-Each step proof reads the same wrapper with ``ILM_FORMAL_STEPS`` and ``ILM_FORMAL_STEP_<STEP>`` defined. The other four steps are black boxes, so every input of the step under proof is free in every cycle, except that the fill sees the source. Only the step's own contracts and lemmas are asserted. The RAMs and the rsqrt table are black boxes in every proof, and each proof cuts the step's arithmetic as follows. A cut signal or black box covers every value the real one could give.
+``formal/order_sby.py`` writes ``write.sby`` and the step proofs from the list of order files, and their make targets fail if a step file has been added or removed since it last ran. Each step proof reads the same wrapper with ``ILM_FORMAL_STEPS`` and ``ILM_FORMAL_STEP_<STEP>`` defined. The other four steps are black boxes, so every input of the step under proof is free in every cycle, except that the fill sees the source. Only the step's own contracts and lemmas are asserted. The RAMs and the rsqrt table are black boxes in every proof, and each proof cuts the step's arithmetic as follows. A cut signal or black box covers every value the real one could give.
 
 .. list-table:: Step proofs
    :header-rows: 1
@@ -158,16 +158,16 @@ Each step proof reads the same wrapper with ``ILM_FORMAL_STEPS`` and ``ILM_FORMA
      - Gram multipliers (``ilm_qr_cmul``)
      - The fill holds a job exactly outside its header state, its token holds the header's job record, its RAM bases follow its slot counters, and its row and port counters match the source. ``fill_progress`` (an assertion, with its own lemma) bounds the time from the last Q word to the token.
    * - ``step_front.sby``
-     - ``ilm_order_front_sched``, ``_dstore``, ``_row``, ``_lane``, ``_mult``, and the finish (``done``)
+     - Every submodule (``ilm_order_front_*``) and the finish (``done``)
      - The front holds a job exactly outside its idle state and is valid in its output state, and its token keeps the passed fields.
    * - ``step_select.sby``
-     - The engines (``ilm_order_select_engine``)
+     - Every submodule (``ilm_order_select_*``)
      - As the front, and the Psi rows it loads lie in its slot.
    * - ``step_sort.sby``
-     - Every submodule (``ilm_order_sort_coef``, ``_lane``, ``_mult``, ``_norm``, ``_rows``, ``_rsqrt``, ``_walk``, ``_weight``) and the last-row finish (``last_row_done``)
+     - Every submodule (``ilm_order_sort_*``) and the last-row finish (``last_row_done``)
      - As the front.
    * - ``step_filter.sby``
-     - The multipliers (``ilm_order_filter_mult``)
+     - The multipliers (``ilm_order_filter_mult``). Phi, eta and the word output stay.
      - The jobs with words in the output queue, the job being issued and the job being computed are the contract's jobs in order. The words in flight match the queue credit, no word follows a job's last word, and phi and eta read only for the job being computed and finish it once.
 
 ``fill_progress`` states that the fill offers a job's token at most P + L + 3 cycles after it takes the job's last Q word, where P is the number of Gram phases per Q word, ceil(L (L + 1) / 2 / lanes), for the configuration's L (17 cycles here). It is the only progress bound proved. The other steps finish a job when their cut datapaths say so, so their proofs cannot bound it.

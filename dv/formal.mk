@@ -42,8 +42,11 @@ $(addprefix formal-prove-,$(FORMAL_BENCH_PROOFS)): formal-prove-%: formal/%.sby 
 
 FORMAL_ORDER_PROOFS := write $(addprefix step_,$(FORMAL_ORDER_STEPS))
 
+# formal/order_sby.py writes these .sby files from the step files, and --check fails if a step
+# file was added or removed since
 $(addprefix formal-prove-,$(FORMAL_ORDER_PROOFS)): formal-prove-%: formal/%.sby $(FORMAL_ORDER_RTL) \
-		$(FORMAL_ORDER_BENCH) syn/models/fakeregfile_128x64.sv
+		$(FORMAL_ORDER_BENCH) syn/models/fakeregfile_128x64.sv formal/order_sby.py
+	python3 formal/order_sby.py --check
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 formal-prove-cache: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_coef_entries.sv \

@@ -33,11 +33,13 @@ module ilm_formal_write
   localparam int unsigned PosW = RefW + 1;
   // The filter computes one job while it issues the words of the job before, and its output
   // queue can still hold words of the jobs before that. The contract allows one job per queue
-  // entry, more than the queue can hold, so that its proof need not count words.
+  // entry on top of those two, so that its proof need not count words. QueueDepth
+  // repeats the depth of the queue in ilm_order_filter_out, which the filter lemma checks.
   localparam int unsigned FilterGroup = (Cfg.order_filter_lanes < PortsPerBeat)
       ? Cfg.order_filter_lanes : PortsPerBeat;
   localparam int unsigned FilterSubSteps = PortsPerBeat / FilterGroup;
-  localparam int unsigned QueueDepth = (4 + FilterSubSteps - 1) / FilterSubSteps + 1;
+  localparam int unsigned QueueDepth = (FilterSubSteps >= 4) ? 1
+      : (4 + FilterSubSteps - 1) / FilterSubSteps + 1;
   localparam int unsigned FilterJobs = QueueDepth + 2;
   localparam int unsigned TokenW = $bits(ilm_order_token_t);
   localparam int unsigned JobW = $bits(ilm_job_t);

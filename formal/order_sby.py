@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Writes formal/write.sby and formal/step_<step>.sby from the order unit's RTL files.
+
+With --check it writes nothing and fails if a committed file differs, which happens when a step
+file is added or removed.
+"""
+
+import glob
+import os
+import sys
+
+STEPS = ["fill", "front", "select", "sort", "filter"]
+
+# helpers of a step that its proof keeps, because they steer the control the proof needs
+KEEP = ["ilm_order_filter_phi", "ilm_order_filter_eta", "ilm_order_filter_out"]
+
+# helpers outside the step's own files that its proof cuts
+EXTRA = {"fill": ["ilm_qr_cmul"]}
+
+# step signals that steer only the step's own token fields or its finish, cut in its proof
+CUTS = {
+    "front": ["w:u_order.u_front.done"],
+    "sort": ["w:u_order.u_sort.last_row_done"],
+}
+
+# steps whose RAM addresses come from the datapath their proof cuts
+NO_SLOTS = ["front", "sort"]
+
+DEPTH = {"write": 2, "filter": 6}
+
+COMMON_BLACKBOXES = ["ilm_ram_1r1w", "ilm_rsqrt_table"]
+BENCH = ["ilm_formal_pkg.sv", "ilm_formal_step.sv", "ilm_formal_slot.sv", "ilm_formal_write.sv"]
+
+
+def order_files(root):
+    names = {os.path.basename(path) for path in glob.glob(os.path.join(root, "rtl/ilm_order_*.sv"))}
+    names |= {"ilm_order_%s.sv" % step for step in STEPS}
+
+    # each step after its helpers, in pipeline order
+    def key(name):
+        base = name[:-3]
+        for index, step in enumerate(STEPS):
+            if base == "ilm_order_" + step:
+                return (index, 1, name)
+            if base.startswith("ilm_order_%s_" % step):
+                return (index, 0, name)
+        return (len(STEPS), 0, name)
+
+    return sorted(names, key=key)
+
+
+def path_of(name):
+    if name.startswith("fakeregfile"):
+        return "../syn/models/" + name
+    if name.startswith("ilm_formal"):
+        return name
+    return "../rtl/" + name
+
+
+def sby_text(rtl, defines, blackboxes, comments, depth, cuts):
+    files = rtl + BENCH
+    lines = [
+        "[options]",
+        "mode prove",
+        "# k-induction, so a pass holds at every depth",
+        "depth %d" % depth,
+        "timeout 300",
+        "",
+        "[engines]",
+        "smtbmc yices",
+        "",
+        "[script]",
+        " ".join(["read_slang"] + ["-D" + define for define in defines]
+                 + ["--top ilm_formal_write"]
+                 + ["--blackboxed-module " + module for module in blackboxes] + files),
+    ]
+    lines += comments
+    lines.append("cutpoint -blackbox")
+    lines += ["cutpoint " + cut for cut in cuts]
+    lines += ["opt_clean", "hierarchy -top ilm_formal_write", "", "[files]"]
+    lines += [path_of(name) for name in files]
+    return "\n".join(lines) + "\n"
+
+
+def proofs(root):
+    order = order_files(root)
+    rtl = (["ilm_pkg.sv", "ilm_fifo.sv", "ilm_ram_1r1w.sv", "fakeregfile_128x64.sv", "ilm_qr_cmul.sv"]
+           + order + ["ilm_rsqrt_table.sv", "ilm_rsqrt.sv", "ilm_order.sv"])
+    header = "# written by formal/order_sby.py"
+    texts = {}
+    texts["write"] = sby_text(
+        rtl, ["FORMAL"], ["ilm_order_" + step for step in STEPS] + COMMON_BLACKBOXES,
+        [header, "# the steps become free outputs under their contracts",
+         "# assumptions are proved by step_<step>.sby"],
+        DEPTH["write"], [])
+    for index, step in enumerate(STEPS):
+        helpers = [name[:-3] for name in order
+                   if name.startswith("ilm_order_%s_" % step) and name[:-3] not in KEEP]
+        defines = ["FORMAL", "ILM_FORMAL_STEPS", "ILM_FORMAL_STEP_" + step.upper()]
+        if step in NO_SLOTS:
+            defines.append("ILM_FORMAL_NO_SLOTS")
+        comments = [header, "# the other steps, the RAMs and the %s datapath become free outputs" % step]
+        if index > 0:
+            comments.append("# assumptions are proved by step_%s.sby" % STEPS[index - 1])
+        texts["step_" + step] = sby_text(
+            rtl, defines,
+            ["ilm_order_" + other for other in STEPS if other != step]
+            + helpers + EXTRA.get(step, []) + COMMON_BLACKBOXES,
+            comments, DEPTH.get(step, 4), CUTS.get(step, []))
+    return texts
+
+
+def main():
+    root = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+    check = "--check" in sys.argv[1:]
+    stale = []
+    for name, text in proofs(root).items():
+        path = os.path.join(root, "formal", name + ".sby")
+        old = open(path).read() if os.path.exists(path) else None
+        if old == text:
+            continue
+        if check:
+            stale.append(name + ".sby")
+        else:
+            with open(path, "w") as handle:
+                handle.write(text)
+    if stale:
+        print("formal/order_sby.py: stale %s, run formal/order_sby.py" % ", ".join(stale))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
