@@ -120,7 +120,7 @@ The contract (``ilm_formal_step``) tracks the jobs a step holds from its handsha
    * - ``ready``
      - The step is ready for a job only while it holds fewer jobs than its limit, not counting a job it gives up in the same cycle. The limit is one job, and for the filter the depth of its output queue plus two (3 here).
    * - ``valid``
-     - A token is offered only while the step holds a job, with the sequence number of that job and every field that the step does not set (the token table of the order specification) as it was taken. The fill passes the header's job record. Every word of the filter carries the sequence number of its oldest job.
+     - A token is offered only while the step holds a job, with the sequence number of that job and every field that the step does not set as it was taken. The front sets ``row_h`` and ``row_mu``, the selection ``first_valid`` and ``first``, and the post-sort ``pivot`` and the row, weight and feedback fields. The fill passes the header's job record. Every word of the filter carries the sequence number of its oldest job.
    * - ``stable``
      - A stalled output stays valid and unchanged until it is taken. This covers the whole token of the fill and the selection and the whole word of the filter, but only the passed fields of the front and the post-sort (see Limits).
 
@@ -343,7 +343,7 @@ The handover, retirement, route, cache, walk and order-step proofs are unbounded
      - ``make formal-prove-step_filter``
    * - Write-order and step twins in Verilator
      - 43 and the order unit's own
-     - no failure in 4 seeds of 200,000 cycles, with ``ilm_order_jobs_bounded`` at seven jobs (see Limits)
+     - no failure in 4 seeds of 200,000 cycles (see Limits)
      - ``make formal-sim-write``
    * - ``cache.sby``
      - 6
@@ -365,7 +365,7 @@ Limits
 * The write-order proof compares the sequence numbers of the words only, at 8 ports and 4 layers with one lane per step. Their count per job, word indices and data are not checked, and the configurations with more ports, layers or lanes are not proved.
 * The step contracts are proved with every step input free apart from the layer count, so they hold whatever the neighbouring steps and the reciprocal square root do. Apart from ``fill_progress``, no proof shows that a step finishes a job, and no bound on the cycles per job is proved. The cycle counts per job are measured by the step benches.
 * The own token fields of the front (``row_h``, ``row_mu``) and of the post-sort come from cut datapaths, so their stability under a stalled output rests on the steps' own assertions (``ilm_order_front_out_stable``, ``ilm_order_sort_out_stable``) in simulation.
-* The order-unit results were measured on copies of the RTL in which the assertions of ``ilm_order`` and of the step files sit inside ``ifndef SYNTHESIS``, because Yosys cannot read them otherwise, and the simulation also with ``ilm_order_jobs_bounded`` raised from five to seven jobs. The filter holds up to three jobs (the one it computes, the one whose words it issues and the end of an earlier one in its output queue), so the unchanged assertion fires within the first thousand cycles of a seed.
+* The order-unit proofs were measured on copies of the front's files in which their assertions sit inside ``ifndef SYNTHESIS``, because Yosys cannot read them otherwise, and the simulation with Verilator's lint warnings of ``ilm_pkg`` and ``ilm_order_filter_eta`` made non-fatal. Until the RTL has both, ``make formal-prove-write``, the step proofs and ``make formal-sim-write`` fail.
 * The slot contracts of the front and the post-sort are not proved, because their RAM addresses and enables come from cut datapaths. They are asserted in the write-order simulation, and ``slots`` and ``rams`` of ``write.sby`` hold for them, since those count jobs only.
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
