@@ -430,6 +430,7 @@ class Bench {
       top_->clk = 1;
       top_->eval();
       ++cycle_;
+      context_->time(uint64_t(cycle_));
     }
     top_->clk = 0;
     top_->rst_n = 1;
@@ -557,6 +558,7 @@ class Bench {
     top_->clk = 1;
     top_->eval();
     ++cycle_;
+    context_->time(uint64_t(cycle_));
 
     if (qr_fire) {
       if (stream_[stream_pos_].word->kind == 0) {
