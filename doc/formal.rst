@@ -365,7 +365,7 @@ Limits
 * The write-order proof compares the sequence numbers of the words only, at 8 ports and 4 layers with one lane per step. Their count per job, word indices and data are not checked, and the configurations with more ports, layers or lanes are not proved.
 * The step contracts are proved with every step input free apart from the layer count, so they hold whatever the neighbouring steps and the reciprocal square root do. Apart from ``fill_progress``, no proof shows that a step finishes a job, and no bound on the cycles per job is proved. The cycle counts per job are measured by the step benches.
 * The own token fields of the front (``row_h``, ``row_mu``) and of the post-sort come from cut datapaths, so their stability under a stalled output rests on the steps' own assertions (``ilm_order_front_out_stable``, ``ilm_order_sort_out_stable``) in simulation.
-* The order-unit proofs were measured on copies of the front's files in which their assertions sit inside ``ifndef SYNTHESIS``, because Yosys cannot read them otherwise, and the simulation with Verilator's lint warnings of ``ilm_pkg`` and ``ilm_order_filter_eta`` made non-fatal. Until the RTL has both, ``make formal-prove-write``, the step proofs and ``make formal-sim-write`` fail.
+* ``step_front.sby`` was measured on copies of the front's files in which their assertions sit inside ``ifndef SYNTHESIS``, because Yosys cannot read them otherwise, and the simulation with the lint warnings of ``ilm_pkg`` and ``ilm_order_filter_eta`` made non-fatal. Until the RTL has both, ``make formal-prove-step_front`` and ``make formal-sim-write`` fail.
 * The slot contracts of the front and the post-sort are not proved, because their RAM addresses and enables come from cut datapaths. They are asserted in the write-order simulation, and ``slots`` and ``rams`` of ``write.sby`` hold for them, since those count jobs only.
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
