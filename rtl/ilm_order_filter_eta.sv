@@ -1,0 +1,341 @@
+module ilm_order_filter_eta
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned Lanes = Cfg.order_filter_lanes,
+    localparam int unsigned Group = (Lanes < PortsPerBeat) ? Lanes : PortsPerBeat,
+    // stage s keeps ceil(s / Group) words of its terms t < s
+    localparam int unsigned Terms = Layers - 1,
+    localparam int unsigned SlotWords = Group * (Terms / Group) * (Terms / Group + 1) / 2
+        + (Terms / Group + 1) * (Terms % Group),
+    localparam int unsigned EtaAddrW = $clog2(2 * SlotWords),
+    localparam int unsigned EtaW = 33,
+    localparam int unsigned EtaWordW = Group * 2 * EtaW,
+    localparam int unsigned TopW = 12,
+    localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
+    localparam int unsigned XiWordW = Layers * 2 * OrderXiW
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+
+    // verilator lint_on SYNCASYNCNET
+    input logic                                  start,
+    input logic [ LayerCntW-1:0]                 layers,
+    input logic                                  detect,
+    input logic [ MaxLayers-1:0]                 live,
+    input logic [ MaxLayers-1:0][    LayerW-1:0] pivot,
+    input logic [ MaxLayers-1:0][           3:0] code,
+    input logic [ MaxLayers-1:0][OrderGainW-1:0] fb_gain,
+    input logic [ MaxLayers-1:0][      ExpW-1:0] fb_exp,
+    input logic [StageAddrW-1:0]                 xi_base,
+    input logic                                  slot,
+
+    output logic                  xi_re,
+    output logic [StageAddrW-1:0] xi_raddr,
+    input  logic [   XiWordW-1:0] xi_rdata,
+
+    output logic                eta_we,
+    output logic [EtaAddrW-1:0] eta_waddr,
+    output logic [EtaWordW-1:0] eta_wdata,
+
+    output logic                   top_any,
+    output logic signed [TopW-1:0] top_exp,
+    output logic                   done
+);
+
+  localparam int unsigned GroupBits = $clog2(Group);
+  localparam int unsigned IndexW = $clog2(Layers);
+  localparam int unsigned GainOpW = OrderGainW + 1;
+  localparam int unsigned JW = 25;
+  localparam int unsigned ProductW = EtaW + GainOpW;
+  localparam int unsigned MsbW = 6;
+  // positions in the item delay line, counted from the cycle after the xi read
+  localparam int unsigned AtScale = 1;
+  localparam int unsigned AtScaled = AtScale + 2;
+  localparam int unsigned AtTerm = AtScaled + 1;
+  localparam int unsigned AtEta = AtTerm + 2;
+  localparam int unsigned AtStore = AtEta + 1;
+  localparam int unsigned AtCandidate = 8;
+  localparam int unsigned AtTop = AtCandidate + 1;
+  localparam int unsigned Depth = AtTop + 1;
+
+  typedef struct packed {
+    logic              valid;
+    logic [IndexW-1:0] stage;
+    logic [IndexW-1:0] term;
+    logic              part;
+    logic              final_item;
+  } item_t;
+
+  function automatic int unsigned eta_base(logic [IndexW-1:0] stage);
+    int unsigned base;
+    base = 0;
+    for (int unsigned index = 1; index < Layers; index++) begin
+      if (index < 32'(stage)) begin
+        base += (index + Group - 1) / Group;
+      end
+    end
+    return base;
+  endfunction
+
+  // 1/sqrt(c_M) as J_M * 2^-j_M
+  function automatic logic [JW-1:0] inverse_root(logic [3:0] value);
+    case (value)
+      ILM_MOD_QPSK: return JW'(11863283);
+      ILM_MOD_QAM16: return JW'(10610843);
+      ILM_MOD_QAM64: return JW'(10355123);
+      default: return JW'(10294030);
+    endcase
+  endfunction
+
+  // program of the detection modes: stages s = 1 .. L-1, terms t < s, real then imaginary part.
+  // A part is issued every other cycle, so that the one multiplier takes chi g_s on the even
+  // cycles and a J_M on the odd ones.
+
+  logic              running;
+  logic              wait_cycle;
+  logic [IndexW-1:0] stage;
+  logic [IndexW-1:0] term;
+  logic              part;
+  logic [IndexW-1:0] last_stage;
+  logic              stage_end;
+  logic              job_end;
+
+  assign stage_end = part && term + 1'b1 == stage;
+  assign job_end   = stage_end && stage == last_stage;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+      wait_cycle <= 1'b0;
+      stage <= '0;
+      term <= '0;
+      part <= 1'b0;
+      last_stage <= '0;
+    end else if (start) begin
+      running <= detect && layers > LayerCntW'(1);
+      wait_cycle <= 1'b0;
+      stage <= IndexW'(1);
+      term <= '0;
+      part <= 1'b0;
+      last_stage <= IndexW'(layers - 1'b1);
+    end else if (running && wait_cycle) begin
+      wait_cycle <= 1'b0;
+    end else if (running) begin
+      wait_cycle <= 1'b1;
+      part <= !part;
+      if (part) begin
+        term <= term + 1'b1;
+      end
+      if (stage_end) begin
+        term  <= '0;
+        stage <= stage + 1'b1;
+      end
+      if (job_end) begin
+        running <= 1'b0;
+      end
+    end
+  end
+
+  assign xi_re = running && !wait_cycle;
+  assign xi_raddr = xi_base + StageAddrW'(stage);
+
+  item_t item[Depth];
+  item_t issued;
+
+  always_comb begin
+    issued = '0;
+    issued.valid = running && !wait_cycle;
+    issued.stage = stage;
+    issued.term = term;
+    issued.part = part;
+    issued.final_item = job_end;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < Depth; index++) begin
+        item[index] <= '0;
+      end
+    end else begin
+      item[0] <= issued;
+      for (int index = 1; index < Depth; index++) begin
+        item[index] <= item[index-1];
+      end
+    end
+  end
+
+  // chi = xi^s at column p_t
+
+  logic signed [OrderXiW-1:0] chi;
+  logic signed [ GainOpW-1:0] gain;
+
+  always_ff @(posedge clk) begin
+    chi <= '0;
+    for (int column = 0; column < Layers; column++) begin
+      if (32'(pivot[item[0].term]) == column) begin
+        chi <= xi_rdata[(2*column+(item[0].part?1 : 0))*OrderXiW+:OrderXiW];
+      end
+    end
+    gain <= GainOpW'(fb_gain[item[0].stage]);
+  end
+
+  // a = rnd(chi g_s, 24), then eta = rnd(a J, 24), through one multiplier
+
+  logic signed [    EtaW-1:0] mult_a;
+  logic signed [ GainOpW-1:0] mult_b;
+  logic signed [ProductW-1:0] product;
+  logic signed [  ProductW:0] product_sum;
+  logic signed [    EtaW-1:0] a_term;
+  logic        [      JW-1:0] j_term;
+  logic signed [    EtaW-1:0] eta;
+
+  assign mult_a = item[AtScale].valid ? EtaW'(chi) : a_term;
+  assign mult_b = item[AtScale].valid ? gain : GainOpW'(j_term);
+
+  ilm_order_filter_mult #(
+      .AW(EtaW),
+      .BW(GainOpW)
+  ) u_mult (
+      .clk(clk),
+      .a  (mult_a),
+      .b  (mult_b),
+      .p  (product)
+  );
+
+  assign product_sum = (ProductW + 1)'(product) + (ProductW + 1)'(1 << 23);
+
+  always_ff @(posedge clk) begin
+    if (item[AtScaled].valid) begin
+      a_term <= EtaW'(product_sum >>> 24);
+      j_term <= inverse_root(code[item[AtScaled].term]);
+    end
+    if (item[AtEta].valid) begin
+      eta <= EtaW'(product_sum >>> 24);
+    end
+  end
+
+  // eta words, Group terms of one stage each
+
+  logic signed [EtaW-1:0] eta_re;
+  logic [31:0] place;
+  logic [EtaAddrW-1:0] slot_base;
+
+  assign place = 32'(item[AtStore].term) & (Group - 1);
+  assign slot_base = slot ? EtaAddrW'(SlotWords) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!item[AtStore].part) begin
+      eta_re <= eta;
+    end
+  end
+
+  assign eta_we = item[AtStore].valid && item[AtStore].part
+      && (place == Group - 1 || item[AtStore].term + 1'b1 == item[AtStore].stage);
+  assign eta_waddr = slot_base + EtaAddrW'(eta_base(
+      item[AtStore].stage
+  ) + (32'(item[AtStore].term) >> GroupBits));
+
+  if (Group > 1) begin : g_staging
+    logic [Group-1:0][2*EtaW-1:0] staging;
+
+    always_ff @(posedge clk) begin
+      if (item[AtStore].valid && item[AtStore].part) begin
+        for (int index = 0; index < Group; index++) begin
+          if (place == index) begin
+            staging[index] <= {eta, eta_re};
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int index = 0; index < Group; index++) begin
+        eta_wdata[index*2*EtaW+:2*EtaW] = (place == index) ? {eta, eta_re} : staging[index];
+      end
+    end
+  end else begin : g_direct
+    assign eta_wdata = {eta, eta_re};
+  end
+
+  // feedback shift: the largest floor(log2 m_st) + e_st over live pairs
+
+  function automatic logic [EtaW-1:0] magnitude(logic signed [EtaW-1:0] value);
+    return value[EtaW-1] ? EtaW'(-value) : EtaW'(value);
+  endfunction
+
+  function automatic logic [MsbW-1:0] msb_index(logic [EtaW-1:0] value);
+    logic [MsbW-1:0] index;
+    index = '0;
+    for (int bit_index = 0; bit_index < EtaW; bit_index++) begin
+      if (value[bit_index]) begin
+        index = MsbW'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [EtaW-1:0] pair_or;
+  logic signed [TopW-1:0] pair_exp;
+  logic pair_live;
+
+  always_ff @(posedge clk) begin
+    pair_or <= magnitude(eta) | magnitude(eta_re);
+    // e_st = 2 b_s + 66 - k_M(s) - j_M(t), with k_M = 24 - code and j_M = 23 + code
+    pair_exp <= TopW'($signed(
+        fb_exp[item[AtStore].stage]
+    )) * 2 + TopW'(19) + TopW'(code[item[AtStore].stage]) - TopW'(code[item[AtStore].term]);
+    pair_live <= detect && live[item[AtStore].stage] && live[item[AtStore].term];
+  end
+
+  logic signed [TopW-1:0] candidate;
+  logic candidate_ok;
+  logic take;
+
+  always_ff @(posedge clk) begin
+    candidate <= TopW'(msb_index(pair_or)) + pair_exp;
+  end
+
+  assign take = candidate_ok && (!top_any || candidate > top_exp);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_ok <= 1'b0;
+      top_any <= 1'b0;
+      top_exp <= '0;
+      done <= 1'b0;
+    end else begin
+      candidate_ok <= item[AtCandidate].valid && item[AtCandidate].part && pair_live
+          && pair_or != '0;
+      if (start) begin
+        top_any <= 1'b0;
+        top_exp <= '0;
+      end else if (take) begin
+        top_any <= 1'b1;
+        top_exp <= candidate;
+      end
+      done <= (start && (!detect || layers <= LayerCntW'(1)))
+          || (item[AtTop].valid && item[AtTop].final_item);
+    end
+  end
+
+  // assertions
+
+`ifndef SYNTHESIS
+  ilm_order_filter_eta_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !running);
+
+  ilm_order_filter_eta_one_product :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(item[AtScale].valid && item[AtTerm].valid));
+
+  ilm_order_filter_eta_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item[AtScaled].valid || item[AtEta].valid |->
+      (product_sum >>> 24) == (ProductW + 1)'(EtaW'(product_sum >>> 24)));
+`endif
+
+endmodule
