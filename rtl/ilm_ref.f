@@ -37,6 +37,10 @@ rtl/ilm_order_front_result.sv
 rtl/ilm_order_front.sv
 rtl/ilm_order_select.sv
 rtl/ilm_order_sort.sv
+rtl/ilm_order_filter_mult.sv
+rtl/ilm_order_filter_phi.sv
+rtl/ilm_order_filter_eta.sv
+rtl/ilm_order_filter_out.sv
 rtl/ilm_order_filter.sv
 rtl/ilm_rsqrt_table.sv
 rtl/ilm_rsqrt.sv
