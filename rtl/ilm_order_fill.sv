@@ -236,11 +236,12 @@ module ilm_order_fill
       out_token.exponent <= qr_word.header.exponent;
       out_token.sigma <= qr_word.header.sigma;
       out_token.singular <= singular;
+      // perm stays whole, because an LMMSE group record carries it as received
+      out_token.perm <= qr_word.header.perm;
       for (int k = 0; k < MaxLayers; k++) begin
         if (header_live[k]) begin
-          out_token.perm[k] <= qr_word.header.perm[k];
           out_token.inv_r_mant[k] <= qr_word.header.inv_r_mant[k];
-          out_token.inv_r_exp[k] <= qr_word.header.inv_r_exp[k];
+          out_token.inv_r_exp[k]  <= qr_word.header.inv_r_exp[k];
         end
       end
     end

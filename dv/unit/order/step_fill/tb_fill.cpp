@@ -443,10 +443,8 @@ class Bench {
     std::string name = "job " + std::to_string(index) + " token ";
     uint32_t perm = 0;
     uint64_t inv_exp = 0;
-    for (int m = 0; m < job.layers; ++m) {
-      perm |= uint32_t(job.qr.perm[m] & 7) << (3 * m);
-      inv_exp |= uint64_t(job.qr.inv_r_exp[m] & 0xff) << (8 * m);
-    }
+    for (int m = 0; m < 8; ++m) perm |= uint32_t(job.qr.perm[m] & 7) << (3 * m);
+    for (int m = 0; m < job.layers; ++m) inv_exp |= uint64_t(job.qr.inv_r_exp[m] & 0xff) << (8 * m);
     if (int(top_->tok_seq) != job.seq || int(top_->tok_tag) != job.tag || int(top_->tok_dir) != job.dir ||
         int(top_->tok_group) != job.group || int(top_->tok_prb_count) != job.prb_count ||
         int(top_->tok_layers) != job.layers || int(top_->tok_mode) != job.mode ||
