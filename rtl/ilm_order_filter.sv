@@ -187,9 +187,10 @@ module ilm_order_filter
 
   assign detect = job.job.mode == ILM_MODE_DF || job.job.mode == ILM_MODE_CHASE;
 
-  always_comb begin
+  // the feedback terms read the codes from the third cycle of their program on
+  always_ff @(posedge clk) begin
     for (int stage = 0; stage < MaxLayers; stage++) begin
-      stage_code[stage] = job.job.layer_code[job.row_layer[stage]];
+      stage_code[stage] <= job.job.layer_code[job.row_layer[stage]];
     end
   end
 

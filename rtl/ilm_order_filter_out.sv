@@ -163,12 +163,14 @@ module ilm_order_filter_out
   logic [Layers-1:0] found;
   logic [IndexW-1:0] source[Layers];
   logic signed [TopW-1:0] fb_base[Layers];
+  logic [3:0] term_code[Layers];
 
   always_ff @(posedge clk) begin
     if (state == OUT_CANDIDATE) begin
       for (int row = 0; row < Layers; row++) begin
         // fb_st shifts by s_B - 16 - e_st, and e_st = 2 b_s + 19 + code_s - code_t
-        fb_base[row] <= TopW'($signed(job.fb_exp[row])) * 2 + TopW'(35) + TopW'(stage_code[row]);
+        fb_base[row]   <= TopW'($signed(job.fb_exp[row])) * 2 + TopW'(35) + TopW'(stage_code[row]);
+        term_code[row] <= stage_code[row];
       end
       for (int natural = 0; natural < Layers; natural++) begin
         found[natural]  <= 1'b0;
@@ -221,11 +223,15 @@ module ilm_order_filter_out
 
   logic signed [AmountW-1:0] row_amount[Layers];
 
+  logic signed [TopW-1:0] stage_amount[Layers];
+
   always_ff @(posedge clk) begin
     if (state == OUT_AMOUNT) begin
       for (int row = 0; row < Layers; row++) begin
-        row_amount[row] <=
-            clamp_amount(TopW'(filter_shift) - TopW'(9) - TopW'($signed(job.row_exp[row])));
+        row_amount[row] <= clamp_amount(
+            TopW'(filter_shift) - TopW'(9) - TopW'($signed(job.row_exp[row]))
+        );
+        stage_amount[row] <= TopW'(feedback_shift) - fb_base[row];
       end
     end
   end
@@ -320,10 +326,9 @@ module ilm_order_filter_out
         issued.keep[field]   = row_keep;
         issued.amount[field] = row_amount[row];
       end else if (kind == WORD_FEEDBACK && term < Layers) begin
-        issued.keep[field] = detect && term < 32'(stage) && live[stage] && live[IndexW'(term)];
+        issued.keep[field]   = detect && term < 32'(stage) && live[stage] && live[IndexW'(term)];
         issued.energy[field] = detect && term == 32'(stage) && live[stage];
-        issued.amount[field] =
-            clamp_amount(TopW'(feedback_shift) - fb_base[stage] + TopW'(stage_code[IndexW'(term)]));
+        issued.amount[field] = clamp_amount(stage_amount[stage] + TopW'(term_code[IndexW'(term)]));
       end
     end
   end
