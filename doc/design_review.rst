@@ -126,22 +126,22 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - critical
      - At most 48 lanes at the reference configuration, a Chase budget stated in lane-cycles (about 62 % busy), and four job contexts: one filling, two in compute and one draining.
      - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) fails above 64,000 cycles from the last accepted estimate beat. From the first beat it gives the figure and checks LATE_JOB against it, but does not fail above 64,000.
-     - Not yet run against the rebuilt unit, whose steps are still being written.
+     - Against the rebuilt unit as it stood in the work tree at commit e17187a, with seeds 1 to 3 (reference) and 4 to 6 (implementation) of ``make test-order``, every interval was within 200 cycles. At 8 layers the worst was 200 cycles in LMMSE, decision feedback and Chase with lists of 2 and more, and 181 in Chase with a list of one, with averages of 186 to 193 cycles. At 4 layers the worst was 145. The same run failed only ``unused-fields``, whose LMMSE group records lose the received ``perm`` entries at or above ``L``. ``ref_weight_latency`` passed at 1,623 cycles from the last and 55,820 from the first accepted estimate beat.
    * - DR-20
      - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.
      - major
      - The selection step owns one 1R1W wrapper of ``L`` words and one permutation register per candidate. The context holds ``R`` and five ``L x L`` matrices, and ``F`` overwrites ``Q1`` row by row and stays until its job retires.
      - ``chase-distinct-candidate-orders`` in ``make test-order``: Chase jobs at the configuration's largest layer count in which every candidate except the one the free recursion starts with orders the remaining rows differently from the free order, bit-exact. RAM-port assertions of the selection step.
-     - Not yet run against the rebuilt unit.
+     - ``chase-distinct-candidate-orders`` passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, in the same run.
    * - DR-21
      - Chase with list size 1 run through the Chase program ties the score of Selection Algorithm #1 exactly when two orders detect the weakest layer last (three layers, ``G = [[10, 5, 0.5], [5, 12, 0.5], [0.5, 0.5, 1.2]]``, ``σ^2 = 1``), and then puts layer 1 first where decision feedback puts layer 2, so list size 1 differs from decision feedback.
      - major
      - A Chase job with list size 0 or 1 runs the decision-feedback program. Score ties follow the rule of the numerics specification in the RTL and both models.
      - ``chase-list-one-is-df`` in ``make test-order``: random channels and the three-layer case, each QR result once in decision-feedback mode and once as Chase with list size 1, every word equal apart from the group record's mode and list size. The two scores are equal in exact arithmetic, while in the model's integers they differ by a few units in most placements of the channel on the ports, so the tests draw random isometries onto the ports until the model's scores are equal. ``list_one_equals_df_tie`` (``make test-top``): the same slot in both modes with the three-layer case on a quarter of its PRBs, LLRs equal beat for beat.
-     - Not yet run against the rebuilt unit.
+     - ``chase-list-one-is-df`` passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, and ``list_one_equals_df_tie`` and ``list_one_equals_df`` passed at the implementation configuration, in the same run.
    * - DR-22
      - With two jobs interleaved on shared lanes, an LMMSE job started 200 cycles after a Chase job waits about 20 cycles for lanes, so a cycle count fixed per mode and layer count does not hold.
      - minor
      - The specification states a bound per mode and layer count that depends on no data value, at most 200 cycles between job starts.
      - ``make test-order``: ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full`` and ``interval-random-mix-*``, every interval against the bound of the job that opens it.
-     - Not yet run against the rebuilt unit.
+     - The four cases passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, in the same run.
