@@ -126,7 +126,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - critical
      - At most 48 lanes at the reference configuration, a Chase budget stated in lane-cycles (about 62 % busy), and four job contexts: one filling, two in compute and one draining.
      - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) fails above 64,000 cycles from the last accepted estimate beat. From the first beat it gives the figure and checks LATE_JOB against it, but does not fail above 64,000.
-     - Against the rebuilt unit as it stood in the work tree at commit e17187a, with seeds 1 to 3 (reference) and 4 to 6 (implementation) of ``make test-order``, every interval was within 200 cycles. At 8 layers the worst was 200 cycles in LMMSE, decision feedback and Chase with lists of 2 and more, and 181 in Chase with a list of one, with averages of 186 to 193 cycles. At 4 layers the worst was 145. The same run failed only ``unused-fields``, whose LMMSE group records lose the received ``perm`` entries at or above ``L``. ``ref_weight_latency`` passed at 1,623 cycles from the last and 55,820 from the first accepted estimate beat.
+     - Against the rebuilt unit as it stood in the work tree at commit e17187a, with seeds 1 to 3 (reference) and 4 to 6 (implementation) of ``make test-order``, every interval was within 200 cycles. At 8 layers the worst was 200 cycles in LMMSE, decision feedback and Chase with lists of 2 and more, and 181 in Chase with a list of one, with averages of 186 to 193 cycles. At 4 layers the worst was 145. The same run failed only ``unused-fields``, whose LMMSE group records lose the received ``perm`` entries at or above ``L``. ``ref_weight_latency``, run on the tree at commit a7adeab, passed at 1,623 cycles from the last and 55,820 from the first accepted estimate beat.
    * - DR-20
      - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.
      - major
