@@ -288,7 +288,7 @@ module ilm_order_filter_eta
     pair_exp <= TopW'($signed(
         fb_exp[item[AtStore].stage]
     )) * 2 + TopW'(19) + TopW'(code[item[AtStore].stage]) - TopW'(code[item[AtStore].term]);
-    pair_live <= detect && live[item[AtStore].stage] && live[item[AtStore].term];
+    pair_live <= detect && live[LayerW'(item[AtStore].stage)] && live[LayerW'(item[AtStore].term)];
   end
 
   logic signed [TopW-1:0] candidate;
