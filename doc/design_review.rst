@@ -126,13 +126,13 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - critical
      - At most 48 lanes at the reference configuration, a Chase budget stated in lane-cycles (about 62 % busy), and four job contexts: one filling, two in compute and one draining.
      - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) fails above 64,000 cycles from the last accepted estimate beat. From the first beat it gives the figure and checks LATE_JOB against it, but does not fail above 64,000.
-     - Against the rebuilt unit as it stood in the work tree at commit e17187a, with seeds 1 to 3 (reference) and 4 to 6 (implementation) of ``make test-order``, every interval was within 200 cycles. At 8 layers the worst was 200 cycles in LMMSE, decision feedback and Chase with lists of 2 and more, and 181 in Chase with a list of one, with averages of 186 to 193 cycles. At 4 layers the worst was 145. The same run failed only ``unused-fields``, whose LMMSE group records lose the received ``perm`` entries at or above ``L``. ``ref_weight_latency``, run on the tree at commit a7adeab, passed at 1,623 cycles from the last and 55,820 from the first accepted estimate beat.
+     - Against the rebuilt unit as it stood in the work tree at commit e17187a, with seeds 1 to 3 (reference) and 4 to 6 (implementation) of ``make test-order``, every interval was within 200 cycles. At 8 layers the worst was 200 cycles in LMMSE, decision feedback and Chase with lists of 2 and more, and 181 in Chase with a list of one, with averages of 186 to 193 cycles. At 4 layers the worst was 145. The same run failed only ``unused-fields``, whose LMMSE group records lose the received ``perm`` entries at or above ``L``. A later run on the tree at commit 6597147, after a change to the filter step, passed ``unused-fields`` and every case at the implementation configuration (worst interval 146), but Chase jobs with lists of 2 and more at 8 layers started 213 cycles apart, so every reference seed failed the Chase cases at 8 layers and the mixed sequences. ``ref_weight_latency``, run on the tree at commit a7adeab, passed at 1,623 cycles from the last and 55,820 from the first accepted estimate beat.
    * - DR-20
      - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.
      - major
      - The selection step owns one 1R1W wrapper of ``L`` words and one permutation register per candidate. The context holds ``R`` and five ``L x L`` matrices, and ``F`` overwrites ``Q1`` row by row and stays until its job retires.
      - ``chase-distinct-candidate-orders`` in ``make test-order``: Chase jobs at the configuration's largest layer count in which every candidate except the one the free recursion starts with orders the remaining rows differently from the free order, bit-exact. RAM-port assertions of the selection step.
-     - ``chase-distinct-candidate-orders`` passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, in the same run.
+     - ``chase-distinct-candidate-orders`` passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, on the tree at commit e17187a. On the tree at commit 6597147 its words were still bit-exact, but it failed at the reference configuration on the 213-cycle interval of DR-19.
    * - DR-21
      - Chase with list size 1 run through the Chase program ties the score of Selection Algorithm #1 exactly when two orders detect the weakest layer last (three layers, ``G = [[10, 5, 0.5], [5, 12, 0.5], [0.5, 0.5, 1.2]]``, ``σ^2 = 1``), and then puts layer 1 first where decision feedback puts layer 2, so list size 1 differs from decision feedback.
      - major
@@ -144,4 +144,4 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - minor
      - The specification states a bound per mode and layer count that depends on no data value, at most 200 cycles between job starts.
      - ``make test-order``: ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full`` and ``interval-random-mix-*``, every interval against the bound of the job that opens it.
-     - The four cases passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, in the same run.
+     - The four cases passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, on the tree at commit e17187a. On the tree at commit 6597147 they failed at the reference configuration, because a job that follows a Chase job at 8 layers starts 213 cycles after it.
