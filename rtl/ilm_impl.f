@@ -37,6 +37,14 @@ rtl/ilm_order_front_scale.sv
 rtl/ilm_order_front_result.sv
 rtl/ilm_order_front.sv
 rtl/ilm_order_select.sv
+rtl/ilm_order_sort_mult.sv
+rtl/ilm_order_sort_lane.sv
+rtl/ilm_order_sort_norm.sv
+rtl/ilm_order_sort_coef.sv
+rtl/ilm_order_sort_walk.sv
+rtl/ilm_order_sort_rsqrt.sv
+rtl/ilm_order_sort_rows.sv
+rtl/ilm_order_sort_weight.sv
 rtl/ilm_order_sort.sv
 rtl/ilm_order_filter_mult.sv
 rtl/ilm_order_filter_phi.sv

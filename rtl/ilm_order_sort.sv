@@ -1,0 +1,908 @@
+module ilm_order_sort
+  import ilm_pkg::*;
+#(
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned RowAddrW = $clog2(OrderRowSlots * Layers),
+    localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
+    localparam int unsigned QWordW = order_q_word_w(Cfg),
+    localparam int unsigned XiWordW = order_xi_word_w(Cfg)
+) (
+    input logic clk,
+    // verilator lint_off SYNCASYNCNET
+    // disable iff in the assertions counts as a synchronous use of rst_n
+    input logic rst_n,
+    // verilator lint_on SYNCASYNCNET
+
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  ilm_order_token_t in_token,
+
+    output logic                row_re,
+    output logic [RowAddrW-1:0] row_raddr,
+    input  logic [  QWordW-1:0] row_rdata,
+
+    output logic                  stage_we,
+    output logic [StageAddrW-1:0] stage_waddr,
+    output logic [    QWordW-1:0] stage_wdata,
+
+    output logic                  xi_we,
+    output logic [StageAddrW-1:0] xi_waddr,
+    output logic [   XiWordW-1:0] xi_wdata,
+
+    output logic           rsqrt_req_valid,
+    input  logic           rsqrt_req_ready,
+    output ilm_rsqrt_req_t rsqrt_req,
+    input  logic           rsqrt_rsp_valid,
+    input  ilm_rsqrt_rsp_t rsqrt_rsp,
+
+    output logic             out_valid,
+    input  logic             out_ready,
+    output ilm_order_token_t out_token,
+
+    output logic [WeightIncW-1:0] sat_inc
+);
+
+  localparam int unsigned Lanes = Cfg.order_sort_lanes;
+  localparam int unsigned Beats = (Layers + Lanes - 1) / Lanes;
+  localparam int unsigned BeatW = $clog2(Beats + 1);
+  localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1;
+  localparam int unsigned CountW = $clog2(Layers + 1);
+  localparam int unsigned RowSlotW = $clog2(OrderRowSlots);
+  localparam int unsigned StageSlotW = (OrderStageSlots > 1) ? $clog2(OrderStageSlots) : 1;
+  localparam int unsigned NormW = 2 * QrW - 1 + $clog2(2 * Layers);
+  localparam int unsigned TickW = 8;
+  localparam int unsigned SatW = $clog2(4 * Lanes + 3);
+  localparam logic [OrderMuW-1:0] MuOne = OrderMuW'(1) << (OrderMuW - 1);
+  localparam logic [OrderMuW-1:0] LiveFloor = OrderMuW'(1) << QrW;
+  localparam logic [OrderXiW-1:0] XiOne = OrderXiW'(1) << 16;
+
+  // step program, in cycles from the pivot decision. The pivot request may wait one cycle for
+  // the arbiter and is answered ten cycles after its grant, so iota is ready at IotaAt. A dot
+  // product is complete DotLat cycles after the read of its last beat, a coefficient CoefLat
+  // cycles after its issue, and the lanes are free LaneSpare cycles before a step's xi updates end.
+  // With one lane the coefficients come from one multiplier in CoefPasses passes a row.
+  localparam int unsigned IotaAt = 13;
+  localparam int unsigned DotLat = 4;
+  localparam bit CoefSerial = Lanes == 1;
+  localparam int unsigned CoefLat = CoefSerial ? 7 : 3;
+  localparam int unsigned CoefPasses = 4;
+  localparam int unsigned CoefBeatW = $clog2(((Beats > CoefPasses) ? Beats : CoefPasses) + 1);
+  localparam int unsigned DotFirst = 2;
+  localparam int unsigned LaneSpare = 5;
+  localparam int unsigned AlphaAt = 2;
+  localparam int unsigned BetaAt = 4;
+  localparam int unsigned RowSpacing = 6;
+
+  typedef logic [TickW-1:0] tick_t;
+
+  typedef enum logic [1:0] {
+    SORT_IDLE,
+    SORT_DETECT,
+    SORT_LMMSE,
+    SORT_DONE
+  } sort_state_e;
+
+  function automatic logic code_valid(logic [3:0] code);
+    return code >= ILM_MOD_QPSK && code <= ILM_MOD_QAM256;
+  endfunction
+
+  function automatic logic [OrderMuW-1:0] mse_of(logic [NormW-1:0] norm);
+    logic [NormW:0] rounded;
+    rounded = ({1'b0, norm} + (NormW + 1)'(1 << 11)) >> 12;
+    return (rounded > (NormW + 1)'(MuOne)) ? MuOne : OrderMuW'(rounded);
+  endfunction
+
+  function automatic logic [BeatW-1:0] beats_for(logic [CountW-1:0] entries);
+    logic [BeatW-1:0] count;
+    count = BeatW'(Beats);
+    for (int beat = Beats; beat >= 1; beat--) begin
+      if (beat * Lanes >= int'(entries)) count = BeatW'(beat);
+    end
+    return count;
+  endfunction
+
+  function automatic tick_t tick_max(tick_t a, tick_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic tick_t tick_less(tick_t a, tick_t b);
+    return (a > b) ? a - b : '0;
+  endfunction
+
+  // the token's fields have MaxLayers entries whatever the configured layer count
+  function automatic logic [LayerW-1:0] entry(logic [RowW-1:0] row);
+    return LayerW'(row);
+  endfunction
+
+  // job
+
+  sort_state_e                       state;
+  ilm_order_token_t                  tok;
+  logic             [    CountW-1:0] layers;
+  logic             [     BeatW-1:0] beats;
+  logic             [  RowSlotW-1:0] row_slot;
+  logic             [StageSlotW-1:0] stage_slot;
+  logic                              accept;
+  logic                              detect_in;
+  logic                              skip_in;
+  logic             [    CountW-1:0] layers_in;
+  logic             [    Layers-1:0] rows_in;
+  logic             [           3:0] codes      [Layers];
+
+  // the next job may enter in the cycle the finished one leaves
+  assign in_ready = state == SORT_IDLE || (state == SORT_DONE && out_ready);
+  assign accept = in_valid && in_ready;
+  assign layers_in = (in_token.job.layers > LayerCntW'(Layers)) ? CountW'(Layers)
+      : CountW'(in_token.job.layers);
+  assign skip_in = in_token.singular || layers_in == '0;
+  assign detect_in = in_token.job.mode == ILM_MODE_DF || in_token.job.mode == ILM_MODE_CHASE;
+
+  always_comb begin
+    for (int row = 0; row < Layers; row++) begin
+      rows_in[row] = CountW'(row) < layers_in;
+      codes[row]   = tok.job.layer_code[tok.perm[entry(RowW'(row))]];
+    end
+  end
+
+  // program state
+
+  tick_t                           tick;
+  logic  [   CountW-1:0]           taken_count;
+  logic  [     RowW-1:0]           stage;
+  logic  [   Layers-1:0]           remain;
+  logic  [   Layers-1:0]           taken;
+  logic  [   Layers-1:0][RowW-1:0] pivots;
+  logic  [     RowW-1:0]           pivot_row;
+  logic  [ OrderMuW-1:0]           pivot_mu;
+  logic                            pivot_final;
+  logic                            skip;
+  logic  [   CountW-1:0]           step_rows;
+  logic  [    BeatW-1:0]           xi_beats;
+  tick_t                           dot_at;
+  tick_t                           coef_at;
+  logic  [CoefBeatW-1:0]           coef_beats;
+  tick_t                           update_at;
+  tick_t                           xi_at;
+  tick_t                           xi_read_at;
+  tick_t                           xi_span_prev;
+  logic                            stepping;
+  logic                            work;
+  logic                            alpha_late;
+
+  assign stepping = state == SORT_DETECT && taken_count != '0;
+
+  // A stage asks for its weights after its pivot request, the last stage at once. With one layer
+  // the pivot comes so soon that the noise request may still hold the port, so that stage waits.
+  logic  alpha_tick;
+  tick_t beta_at;
+
+  assign alpha_tick = stepping && (pivot_final ? alpha_late && tick == tick_t'(1)
+      : tick == tick_t'(AlphaAt));
+  assign beta_at = !pivot_final ? tick_t'(BetaAt) : alpha_late ? tick_t'(BetaAt - AlphaAt + 1)
+      : tick_t'(BetaAt - AlphaAt);
+  assign work = stepping && step_rows != '0;
+
+  // row walks: the job's rows into the norms, and per step the dot products, coefficients,
+  // omega updates and xi updates of the rows left
+
+  logic             load_start;
+  logic             load_active;
+  logic [ RowW-1:0] load_row;
+  logic [BeatW-1:0] load_beat;
+  logic             load_first_row;
+  logic             load_first_beat;
+  logic             load_last_beat;
+  logic             load_last_row;
+  logic             dot_start;
+  logic             dot_active;
+  logic [ RowW-1:0] dot_row;
+  logic [BeatW-1:0] dot_beat;
+  logic             dot_first_beat;
+  logic             dot_last_beat;
+  logic             coef_start;
+  logic             coef_active;
+  logic [ RowW-1:0] coef_row;
+  logic             coef_first_beat;
+  logic             update_start;
+  logic             update_active;
+  logic [ RowW-1:0] update_row;
+  logic [BeatW-1:0] update_beat;
+  logic             update_first_row;
+  logic             update_first_beat;
+  logic             update_last_beat;
+  logic             update_last_row;
+  logic             xi_start;
+  logic             xi_active;
+  logic [ RowW-1:0] xi_row;
+  logic [BeatW-1:0] xi_beat;
+  logic             xi_first_beat;
+  logic             xi_last_beat;
+  logic [ RowW-1:0] xi_stage;
+
+  assign load_start = accept && detect_in && !skip_in;
+  assign dot_start = work && tick == dot_at - 1'b1;
+  assign coef_start = work && tick == coef_at - 1'b1;
+  assign update_start = work && tick == update_at - 1'b1;
+  assign xi_start = work && tick == xi_at - 1'b1;
+
+  ilm_order_sort_walk #(
+      .Layers(Layers),
+      .BeatW (BeatW)
+  ) u_load_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (load_start),
+      .rows      (rows_in),
+      .beats     (beats_for(layers_in)),
+      .active    (load_active),
+      .row       (load_row),
+      .beat      (load_beat),
+      .first_row (load_first_row),
+      .first_beat(load_first_beat),
+      .last_beat (load_last_beat),
+      .last_row  (load_last_row)
+  );
+
+  // verilator lint_off PINCONNECTEMPTY
+  // these walks have no use for some of the position outputs
+
+  ilm_order_sort_walk #(
+      .Layers(Layers),
+      .BeatW (BeatW)
+  ) u_dot_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (dot_start),
+      .rows      (remain),
+      .beats     (beats),
+      .active    (dot_active),
+      .row       (dot_row),
+      .beat      (dot_beat),
+      .first_row (),
+      .first_beat(dot_first_beat),
+      .last_beat (dot_last_beat),
+      .last_row  ()
+  );
+
+  ilm_order_sort_walk #(
+      .Layers(Layers),
+      .BeatW (CoefBeatW)
+  ) u_coef_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (coef_start),
+      .rows      (remain),
+      .beats     (coef_beats),
+      .active    (coef_active),
+      .row       (coef_row),
+      .beat      (),
+      .first_row (),
+      .first_beat(coef_first_beat),
+      .last_beat (),
+      .last_row  ()
+  );
+
+  ilm_order_sort_walk #(
+      .Layers(Layers),
+      .BeatW (BeatW)
+  ) u_xi_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (xi_start),
+      .rows      (remain),
+      .beats     (xi_beats),
+      .active    (xi_active),
+      .row       (xi_row),
+      .beat      (xi_beat),
+      .first_row (),
+      .first_beat(xi_first_beat),
+      .last_beat (xi_last_beat),
+      .last_row  ()
+  );
+
+  // verilator lint_on PINCONNECTEMPTY
+
+  ilm_order_sort_walk #(
+      .Layers(Layers),
+      .BeatW (BeatW)
+  ) u_update_walk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (update_start),
+      .rows      (remain),
+      .beats     (beats),
+      .active    (update_active),
+      .row       (update_row),
+      .beat      (update_beat),
+      .first_row (update_first_row),
+      .first_beat(update_first_beat),
+      .last_beat (update_last_beat),
+      .last_row  (update_last_row)
+  );
+
+  // a step's xi updates may run past the next pivot, so they keep their own step index
+  always_ff @(posedge clk) begin
+    if (xi_start) begin
+      xi_stage <= stage;
+    end
+  end
+
+  // rows read from the shared row RAM: loaded for the post-sort, or copied in LMMSE
+
+  logic                load_valid;
+  logic [    RowW-1:0] load_row_1;
+  logic [   BeatW-1:0] load_beat_1;
+  logic                load_first_row_1;
+  logic                load_first_beat_1;
+  logic                load_last_beat_1;
+  logic                load_last_row_1;
+  logic [RowAddrW-1:0] row_base;
+  logic [    RowW-1:0] copy_row;
+  logic                copy_read;
+  logic                copy_valid;
+  logic [    RowW-1:0] copy_row_1;
+
+  assign row_base  = RowAddrW'(row_slot * Layers);
+  assign copy_row  = RowW'(tick - 1'b1);
+  assign copy_read = state == SORT_LMMSE && tick != '0 && tick <= tick_t'(layers);
+
+  always_comb begin
+    row_re = load_active || copy_read;
+    row_raddr = row_base + RowAddrW'(load_active ? load_row : copy_row);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid <= 1'b0;
+      copy_valid <= 1'b0;
+    end else begin
+      load_valid <= load_active;
+      copy_valid <= copy_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_row_1 <= load_row;
+    load_beat_1 <= load_beat;
+    load_first_row_1 <= load_first_row;
+    load_first_beat_1 <= load_first_beat;
+    load_last_beat_1 <= load_last_beat;
+    load_last_row_1 <= load_last_row;
+    copy_row_1 <= copy_row;
+  end
+
+  // shared reciprocal square root
+
+  logic                       pivot_event;
+  logic                       pick_final;
+  logic        [   NormW-1:0] pick_norm;
+  logic        [OrderMuW-1:0] pick_mu;
+  logic                       alpha_valid;
+  logic        [RsqrtInW-1:0] alpha_value;
+  logic                       beta_valid;
+  logic        [RsqrtInW-1:0] beta_value;
+  logic        [         2:0] noise_pipe;
+  logic        [   2*QrW-1:0] noise_square;
+  logic        [     QrW-1:0] iota;
+  logic signed [    ExpW-1:0] iota_exp;
+  logic        [     QrW-1:0] p1;
+  logic signed [    ExpW-1:0] p1_exp;
+  logic        [     QrW-1:0] g1;
+  logic signed [    ExpW-1:0] g1_exp;
+  logic        [     QrW-1:0] noise_mant;
+  logic signed [    ExpW-1:0] noise_exp;
+  logic        [  CountW-1:0] copy_next;
+  logic        [         2:0] copy_phase;
+  logic                       copy_more;
+
+  assign copy_more = state == SORT_LMMSE && copy_next < layers && tick != '0;
+
+  always_comb begin
+    alpha_valid = 1'b0;
+    alpha_value = RsqrtInW'(pivot_mu);
+    beta_valid  = 1'b0;
+    beta_value  = RsqrtInW'(MuOne - pivot_mu);
+    if (pivot_event && pick_final && !alpha_late) begin
+      alpha_valid = 1'b1;
+      alpha_value = RsqrtInW'(pick_mu);
+    end
+    if (alpha_tick) begin
+      alpha_valid = 1'b1;
+    end
+    if (stepping && tick == beta_at) begin
+      beta_valid = 1'b1;
+    end
+    if (copy_more && copy_phase == '0) begin
+      alpha_valid = 1'b1;
+      alpha_value = RsqrtInW'(tok.row_mu[entry(RowW'(copy_next))]);
+    end
+    if (copy_more && copy_phase == 3'(BetaAt - AlphaAt)) begin
+      beta_valid = 1'b1;
+      beta_value = RsqrtInW'(MuOne - tok.row_mu[entry(RowW'(copy_next))]);
+    end
+  end
+
+  ilm_order_sort_rsqrt u_rsqrt (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pivot_valid(pivot_event && !pick_final),
+      .pivot_value(RsqrtInW'(pick_norm)),
+      .alpha_valid(alpha_valid),
+      .alpha_value(alpha_value),
+      .beta_valid (beta_valid),
+      .beta_value (beta_value),
+      .noise_valid(noise_pipe[2]),
+      .noise_value(RsqrtInW'(noise_square)),
+      .req_valid  (rsqrt_req_valid),
+      .req_ready  (rsqrt_req_ready),
+      .req        (rsqrt_req),
+      .rsp_valid  (rsqrt_rsp_valid),
+      .rsp        (rsqrt_rsp),
+      .iota       (iota),
+      .iota_exp   (iota_exp),
+      .p1         (p1),
+      .p1_exp     (p1_exp),
+      .g1         (g1),
+      .g1_exp     (g1_exp),
+      .noise_mant (noise_mant),
+      .noise_exp  (noise_exp)
+  );
+
+  // rows: working RAMs, lanes, coefficients and norms
+
+  logic [ QWordW-1:0] omega_rdata;
+  logic [XiWordW-1:0] xi_rdata;
+  logic               norm_valid;
+  logic [   RowW-1:0] norm_row;
+  logic               norm_first_row;
+  logic               norm_last_row;
+  logic [  NormW-1:0] norm;
+  logic [2*Lanes-1:0] update_clip;
+  logic [2*Lanes-1:0] xi_clip;
+  logic               coef_clip;
+
+  ilm_order_sort_rows #(
+      .Cfg(Cfg)
+  ) u_rows (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .load_valid       (load_valid),
+      .load_row         (load_row_1),
+      .load_beat        (load_beat_1),
+      .load_first_beat  (load_first_beat_1),
+      .load_last_beat   (load_last_beat_1),
+      .load_first_row   (load_first_row_1),
+      .load_last_row    (load_last_row_1),
+      .load_rdata       (row_rdata),
+      .pivot_read       (stepping && tick == tick_t'(1)),
+      .pivot_take       (stepping && tick == tick_t'(2)),
+      .xi_read          (stepping && tick == xi_read_at),
+      .xi_take          (stepping && tick == xi_read_at + 1'b1),
+      .pivot_row        (pivot_row),
+      .omega_rdata      (omega_rdata),
+      .xi_rdata         (xi_rdata),
+      .dot_valid        (dot_active),
+      .dot_row          (dot_row),
+      .dot_beat         (dot_beat),
+      .dot_first_beat   (dot_first_beat),
+      .dot_last_beat    (dot_last_beat),
+      .coef_valid       (coef_active && coef_first_beat),
+      .coef_row         (coef_row),
+      .iota             (iota),
+      .iota_exp         (iota_exp),
+      .skip             (skip),
+      .update_valid     (update_active),
+      .update_row       (update_row),
+      .update_beat      (update_beat),
+      .update_first_beat(update_first_beat),
+      .update_last_beat (update_last_beat),
+      .update_first_row (update_first_row),
+      .update_last_row  (update_last_row),
+      .xi_valid         (xi_active),
+      .xi_row           (xi_row),
+      .xi_beat          (xi_beat),
+      .xi_first_beat    (xi_first_beat),
+      .xi_last_beat     (xi_last_beat),
+      .xi_stage         (xi_stage),
+      .pivots           (pivots),
+      .norm_valid       (norm_valid),
+      .norm_row         (norm_row),
+      .norm_first_row   (norm_first_row),
+      .norm_last_row    (norm_last_row),
+      .norm             (norm),
+      .update_clip      (update_clip),
+      .xi_clip          (xi_clip),
+      .coef_clip        (coef_clip)
+  );
+
+  // pivot: least norm of the rows left, lowest row on a tie, or the selected first row. Each
+  // norm's MSE is formed as it arrives, beside the compare, so that the last stage's weight request
+  // leaves in the pivot cycle.
+
+  logic [    RowW-1:0] best_row;
+  logic [   NormW-1:0] best_norm;
+  logic [OrderMuW-1:0] best_mu;
+  logic [   NormW-1:0] first_norm;
+  logic [OrderMuW-1:0] first_mu;
+  logic [    RowW-1:0] first_row;
+  logic [OrderMuW-1:0] norm_mu;
+  logic                better;
+  logic                first_now;
+  logic [    RowW-1:0] lead_row;
+  logic [   NormW-1:0] lead_norm;
+  logic [OrderMuW-1:0] lead_mu;
+  logic [   NormW-1:0] first_norm_now;
+  logic [OrderMuW-1:0] first_mu_now;
+  logic                pick_first;
+  logic [    RowW-1:0] pick_row;
+
+  assign first_row = RowW'(tok.first);
+  assign norm_mu = mse_of(norm);
+  assign better = norm_first_row || norm < best_norm;
+  assign first_now = norm_row == first_row;
+  assign lead_row = better ? norm_row : best_row;
+  assign lead_norm = better ? norm : best_norm;
+  assign lead_mu = better ? norm_mu : best_mu;
+  assign first_norm_now = first_now ? norm : first_norm;
+  assign first_mu_now = first_now ? norm_mu : first_mu;
+  assign pick_first = taken_count == '0 && tok.first_valid;
+  assign pivot_event = state == SORT_DETECT && norm_valid && norm_last_row;
+  assign pick_row = pick_first ? first_row : lead_row;
+  assign pick_norm = pick_first ? first_norm_now : lead_norm;
+  assign pick_mu = pick_first ? first_mu_now : lead_mu;
+  assign pick_final = taken_count == layers - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (norm_valid) begin
+      best_row   <= lead_row;
+      best_norm  <= lead_norm;
+      best_mu    <= lead_mu;
+      first_norm <= first_norm_now;
+      first_mu   <= first_mu_now;
+    end
+    if (pivot_event) begin
+      pivot_row                  <= pick_row;
+      pivot_mu                   <= pick_mu;
+      pivot_final                <= pick_final;
+      skip                       <= pick_norm == '0;
+      pivots[RowW'(taken_count)] <= pick_row;
+    end
+  end
+
+  // the step program depends on the step and the layer count only
+
+  logic  [   CountW-1:0] rows_left;
+  logic  [    BeatW-1:0] xi_beats_next;
+  logic  [CoefBeatW-1:0] coef_beats_next;
+  tick_t                 step_span;
+  tick_t                 xi_span;
+  tick_t                 dot_next;
+  tick_t                 coef_next;
+  tick_t                 coef_lag;
+  tick_t                 update_next;
+
+  assign rows_left = layers - taken_count - 1'b1;
+  assign xi_beats_next = beats_for(CountW'(taken_count + 1'b1));
+  assign coef_beats_next = (CoefSerial && CoefBeatW'(beats) < CoefBeatW'(CoefPasses))
+      ? CoefBeatW'(CoefPasses) : CoefBeatW'(beats);
+  assign step_span = tick_t'(rows_left) * tick_t'(beats);
+  assign xi_span = tick_t'(rows_left) * tick_t'(xi_beats_next);
+  assign coef_lag = (tick_t'(rows_left) - 1'b1) * (tick_t'(coef_beats_next) - tick_t'(beats));
+  assign dot_next = tick_max(tick_t'(DotFirst), tick_less(xi_span_prev, tick_t'(LaneSpare)));
+  assign coef_next = tick_max(tick_t'(IotaAt), dot_next + tick_t'(beats) + tick_t'(DotLat));
+  assign update_next = tick_max(
+      coef_next + tick_t'(CoefLat) + coef_lag, dot_next + step_span + 1'b1
+  );
+
+  always_ff @(posedge clk) begin
+    if (pivot_event) begin
+      step_rows  <= rows_left;
+      xi_beats   <= xi_beats_next;
+      coef_beats <= coef_beats_next;
+      dot_at     <= dot_next;
+      coef_at    <= coef_next;
+      update_at  <= update_next;
+      xi_at      <= update_next + step_span;
+      xi_read_at <= tick_max(tick_t'(1), tick_less(xi_span_prev, tick_t'(1)));
+    end
+  end
+
+  // stage RAM rows: omega^s and xi^s of the pivot as taken, or the LMMSE rows as they are
+
+  logic [StageAddrW-1:0] stage_base;
+
+  assign stage_base = StageAddrW'(stage_slot * Layers);
+
+  always_comb begin
+    stage_we = (stepping && tick == tick_t'(2)) || copy_valid;
+    stage_waddr = stage_base + StageAddrW'(copy_valid ? copy_row_1 : stage);
+    stage_wdata = copy_valid ? row_rdata : omega_rdata;
+  end
+
+  always_comb begin
+    logic [Layers-1:0][2*OrderXiW-1:0] word;
+    word = xi_rdata;
+    for (int column = 0; column < Layers; column++) begin
+      if (RowW'(column) == pivot_row) begin
+        word[column] = {OrderXiW'(0), XiOne};
+      end else if (!taken[column]) begin
+        word[column] = '0;
+      end
+    end
+    xi_we = stepping && tick == xi_read_at + 1'b1;
+    xi_waddr = stage_base + StageAddrW'(stage);
+    xi_wdata = word;
+  end
+
+  // weights, one row at a time from its alpha request on
+
+  logic                           weight_start;
+  logic        [        RowW-1:0] weight_row;
+  logic                           ctx_we;
+  logic        [        RowW-1:0] ctx_row;
+  logic        [    OrderMuW-1:0] ctx_d;
+  logic        [             3:0] ctx_code;
+  logic signed [     OrderHW-1:0] ctx_h;
+  logic                           v_valid;
+  logic        [        RowW-1:0] v_row;
+  logic        [ WeightMantW-1:0] v_mant;
+  logic        [WeightShiftW-1:0] v_shift;
+  logic                           w_valid;
+  logic        [        RowW-1:0] w_row;
+  logic        [ WeightMantW-1:0] w_mant;
+  logic        [WeightShiftW-1:0] w_shift;
+  logic                           w_clamp;
+  logic                           g_valid;
+  logic        [        RowW-1:0] g_row;
+  logic        [  OrderGainW-1:0] g_gain;
+  logic signed [        ExpW-1:0] g_exp;
+  logic signed [OrderRowExpW-1:0] g_row_exp;
+  logic                           big_g_valid;
+  logic        [        RowW-1:0] big_g_row;
+  logic        [  OrderGainW-1:0] big_g;
+
+  always_comb begin
+    ctx_we = stepping && tick == tick_t'(1);
+    ctx_row = stage;
+    ctx_d = MuOne - pivot_mu;
+    ctx_code = codes[pivot_row];
+    ctx_h = '0;
+    if (copy_read) begin
+      ctx_we = 1'b1;
+      ctx_row = copy_row;
+      ctx_d = MuOne - tok.row_mu[entry(copy_row)];
+      ctx_code = codes[copy_row];
+      ctx_h = $signed(tok.row_h[entry(copy_row)]);
+    end
+  end
+
+  always_comb begin
+    weight_start = 1'b0;
+    weight_row   = stage;
+    if (pivot_event && pick_final && !alpha_late) begin
+      weight_start = 1'b1;
+      weight_row   = RowW'(taken_count);
+    end
+    if (alpha_tick) begin
+      weight_start = 1'b1;
+    end
+    if (copy_more && copy_phase == '0) begin
+      weight_start = 1'b1;
+      weight_row   = RowW'(copy_next);
+    end
+  end
+
+  ilm_order_sort_weight #(
+      .Cfg(Cfg)
+  ) u_weight (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .square_valid(noise_pipe[0]),
+      .square_value(tok.sigma),
+      .square      (noise_square),
+      .ctx_we      (ctx_we),
+      .ctx_row     (ctx_row),
+      .ctx_d       (ctx_d),
+      .ctx_code    (ctx_code),
+      .ctx_h       (ctx_h),
+      .start       (weight_start),
+      .start_row   (weight_row),
+      .detect      (state == SORT_DETECT),
+      .exponent    (tok.exponent),
+      .p1          (p1),
+      .p1_exp      (p1_exp),
+      .g1          (g1),
+      .g1_exp      (g1_exp),
+      .noise_mant  (noise_mant),
+      .noise_exp   (noise_exp),
+      .v_valid     (v_valid),
+      .v_row       (v_row),
+      .v_mant      (v_mant),
+      .v_shift     (v_shift),
+      .w_valid     (w_valid),
+      .w_row       (w_row),
+      .w_mant      (w_mant),
+      .w_shift     (w_shift),
+      .w_clamp     (w_clamp),
+      .g_valid     (g_valid),
+      .g_row       (g_row),
+      .g           (g_gain),
+      .g_exp       (g_exp),
+      .row_exp     (g_row_exp),
+      .big_g_valid (big_g_valid),
+      .big_g_row   (big_g_row),
+      .big_g       (big_g)
+  );
+
+  // control
+
+  logic last_row_done;
+
+  assign last_row_done = big_g_valid && CountW'(big_g_row) == layers - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= SORT_IDLE;
+      tick <= '0;
+      taken_count <= '0;
+      stage <= '0;
+      remain <= '0;
+      taken <= '0;
+      row_slot <= '0;
+      stage_slot <= '0;
+      noise_pipe <= '0;
+      alpha_late <= 1'b0;
+      xi_span_prev <= '0;
+      copy_next <= '0;
+      copy_phase <= '0;
+      layers <= '0;
+      beats <= '0;
+    end else begin
+      noise_pipe <= {noise_pipe[1:0], load_start};
+      if (tick != '1) begin
+        tick <= tick + 1'b1;
+      end
+      if (state == SORT_DONE && out_ready) begin
+        state <= SORT_IDLE;
+        row_slot <= (row_slot == RowSlotW'(OrderRowSlots - 1)) ? '0 : row_slot + 1'b1;
+        stage_slot <= (stage_slot == StageSlotW'(OrderStageSlots - 1)) ? '0 : stage_slot + 1'b1;
+      end
+      if (accept) begin
+        alpha_late <= layers_in == CountW'(1);
+        layers <= layers_in;
+        beats <= beats_for(layers_in);
+        taken_count <= '0;
+        remain <= rows_in;
+        taken <= '0;
+        xi_span_prev <= '0;
+        tick <= tick_t'(1);
+        copy_next <= '0;
+        copy_phase <= '0;
+        if (skip_in) begin
+          state <= SORT_DONE;
+        end else if (detect_in) begin
+          state <= SORT_DETECT;
+        end else begin
+          state <= SORT_LMMSE;
+        end
+      end
+      case (state)
+        SORT_DETECT: begin
+          if (pivot_event) begin
+            tick <= tick_t'(1);
+            stage <= RowW'(taken_count);
+            taken_count <= taken_count + 1'b1;
+            remain[pick_row] <= 1'b0;
+            taken[pick_row] <= 1'b1;
+            xi_span_prev <= xi_span;
+          end
+          if (last_row_done) begin
+            state <= SORT_DONE;
+          end
+        end
+        SORT_LMMSE: begin
+          if (copy_more) begin
+            copy_phase <= (copy_phase == 3'(RowSpacing - 1)) ? '0 : copy_phase + 1'b1;
+            if (copy_phase == 3'(RowSpacing - 1)) begin
+              copy_next <= copy_next + 1'b1;
+            end
+          end
+          if (last_row_done) begin
+            state <= SORT_DONE;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // the token: the step's own fields cleared on entry, then the row view as it is formed
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      tok <= in_token;
+      tok.pivot <= '0;
+      tok.row_live <= '0;
+      tok.row_gain <= '0;
+      tok.row_exp <= '0;
+      tok.w_mant <= '0;
+      tok.w_shift <= '0;
+      tok.v_mant <= '0;
+      tok.v_shift <= '0;
+      tok.fb_gain <= '0;
+      tok.fb_exp <= '0;
+      for (int row = 0; row < MaxLayers; row++) begin
+        tok.row_layer[row] <= (row < int'(layers_in) && (skip_in || !detect_in))
+            ? in_token.perm[row] : '0;
+      end
+    end else begin
+      if (pivot_event) begin
+        tok.pivot[entry(RowW'(taken_count))] <= LayerW'(pick_row);
+        tok.row_layer[entry(RowW'(taken_count))] <= tok.perm[entry(pick_row)];
+      end
+      if (ctx_we) begin
+        tok.row_live[entry(ctx_row)] <= code_valid(ctx_code) && ctx_d >= LiveFloor;
+      end
+      if (v_valid && tok.row_live[entry(v_row)] && state == SORT_DETECT) begin
+        tok.v_mant[entry(v_row)]  <= v_mant;
+        tok.v_shift[entry(v_row)] <= v_shift;
+      end
+      if (w_valid && tok.row_live[entry(w_row)]) begin
+        tok.w_mant[entry(w_row)]  <= w_mant;
+        tok.w_shift[entry(w_row)] <= w_shift;
+      end
+      if (g_valid && tok.row_live[entry(g_row)]) begin
+        tok.row_exp[entry(g_row)] <= g_row_exp;
+        if (state == SORT_DETECT) begin
+          tok.fb_gain[entry(g_row)] <= g_gain;
+          tok.fb_exp[entry(g_row)]  <= g_exp;
+        end else begin
+          tok.row_gain[entry(g_row)] <= g_gain;
+        end
+      end
+      if (big_g_valid && tok.row_live[entry(big_g_row)] && state == SORT_DETECT) begin
+        tok.row_gain[entry(big_g_row)] <= big_g;
+      end
+    end
+  end
+
+  assign out_valid = state == SORT_DONE;
+  assign out_token = tok;
+
+  // saturations: updates of omega and xi, replaced s_j, clamped live w_m
+
+  logic [SatW-1:0] sat_count;
+
+  always_comb begin
+    sat_count = SatW'(coef_clip) + SatW'(w_valid && w_clamp && tok.row_live[entry(w_row)]);
+    for (int flag = 0; flag < 2 * Lanes; flag++) begin
+      sat_count = sat_count + SatW'(update_clip[flag]) + SatW'(xi_clip[flag]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sat_inc <= '0;
+    end else begin
+      sat_inc <= WeightIncW'(sat_count);
+    end
+  end
+
+`ifndef SYNTHESIS
+  ilm_order_sort_out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_token
+  ));
+  ilm_order_sort_sat_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(sat_count) <= order_step_sat_flags(
+      2 * Lanes
+  ));
+  ilm_order_sort_row_read_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_active && copy_read));
+  ilm_order_sort_stage_write_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stepping && tick == tick_t'(2) && copy_valid));
+`endif
+
+endmodule
