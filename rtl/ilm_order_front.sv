@@ -67,11 +67,15 @@ module ilm_order_front
   localparam int unsigned UpperAddrW = $clog2(UpperWords);
   localparam int unsigned OmegaWords = Layers * Chunks;
   localparam int unsigned OmegaAddrW = $clog2(OmegaWords);
-  localparam int unsigned AccWords = Layers + UpperWords;
-  localparam int unsigned AccAddrW = $clog2(AccWords);
+  // inverse rows (address k, more than one lane only) then H of rows a > 0
+  localparam bit InvStored = Lanes > 1;
+  localparam int unsigned AccBase = InvStored ? Layers : 0;
+  localparam int unsigned AccWords = AccBase + UpperWords - Chunks;
+  localparam int unsigned AccAddrW = (AccWords > 1) ? $clog2(AccWords) : 1;
 
   typedef enum logic [2:0] {
     OP_INV,
+    OP_ZETA,
     OP_NOISE,
     OP_DEV,
     OP_CORRECT,
@@ -294,6 +298,7 @@ module ilm_order_front
       .row_complete(row_complete)
   );
 
+  logic              loop_zeta;
   logic              loop_noise;
   logic              loop_dev;
   logic              loop_correct;
@@ -307,6 +312,7 @@ module ilm_order_front
   logic              loop_closing;
   logic              loop_scalar_new;
   logic              q_request;
+  logic [Layers-1:0] tau_ready;
   logic [Layers-1:0] zeta_ready;
   logic [Layers-1:0] omega_ready;
   logic              dev_done;
@@ -323,10 +329,12 @@ module ilm_order_front
       .with_psi   (with_psi),
       .sched_valid(sched_valid),
       .sched_done (sched_done),
+      .tau_ready  (tau_ready),
       .zeta_ready (zeta_ready),
       .omega_ready(omega_ready),
       .dev_done   (dev_done),
       .inv_enable (inv_enable),
+      .zeta       (loop_zeta),
       .noise      (loop_noise),
       .dev        (loop_dev),
       .correct    (loop_correct),
@@ -349,7 +357,8 @@ module ilm_order_front
   logic inv_issue;
 
   assign inv_issue = inv_enable && sched_valid;
-  assign s0_valid  = inv_issue || loop_noise || loop_dev || loop_correct || loop_norm || loop_psi;
+  assign s0_valid = inv_issue || loop_zeta || loop_noise || loop_dev || loop_correct || loop_norm
+      || loop_psi;
 
   always_comb begin
     s0 = '0;
@@ -362,12 +371,12 @@ module ilm_order_front
       s0.fin       = sched_fin;
       s0.pos       = sched_pos;
       s0.bypass    = sched_bypass;
-      s0.rmw       = 1'b1;
-      s0.acc_write = 1'b1;
+      s0.rmw       = InvStored;
+      s0.acc_write = InvStored;
       s0.acc_addr  = AccAddrW'(sched_row);
     end else begin
-      s0.op         = loop_noise ? OP_NOISE : loop_dev ? OP_DEV : loop_correct ? OP_CORRECT
-                    : loop_norm ? OP_NORM : OP_PSI;
+      s0.op         = loop_zeta ? OP_ZETA : loop_noise ? OP_NOISE : loop_dev ? OP_DEV
+                    : loop_correct ? OP_CORRECT : loop_norm ? OP_NORM : OP_PSI;
       s0.row = loop_row;
       s0.col = loop_col;
       s0.chunk = loop_chunk;
@@ -377,12 +386,14 @@ module ilm_order_front
       s0.scalar_new = loop_scalar_new;
       s0.rmw = loop_noise || loop_dev;
       s0.acc_write = loop_noise;
-      s0.acc_addr = AccAddrW'(Layers) + AccAddrW'(upper_addr(loop_row, loop_chunk));
+      s0.acc_addr = AccAddrW'(AccBase) + AccAddrW'(upper_addr(loop_row, loop_chunk)) -
+          AccAddrW'(Chunks);
     end
   end
 
-  // working matrices: t in one bank per column j > 0 (rows k < j), tau and zeta by row and
-  // chunk, the corrected rows for Psi, D in its store
+  // working matrices: t in one bank per column j > 0 (rows k < j), zeta by row and chunk, D in
+  // its store. tau, which only LMMSE reads, and the corrected rows, which only Psi reads, share
+  // one RAM.
 
   logic [      2*TW-1:0]             t_value;
   logic [      2*TW-1:0]             t_last;
@@ -392,9 +403,9 @@ module ilm_order_front
   logic [      RowW-1:0]             tau_wrow;
   logic [    ChunkW-1:0]             tau_wchunk;
   logic [     Lanes-1:0][EntryW-1:0] tau_wdata;
-  logic                              tau_re;
-  logic [UpperAddrW-1:0]             tau_raddr;
-  logic [     Lanes-1:0][EntryW-1:0] tau_rdata;
+  logic                              vec_re;
+  logic [OmegaAddrW-1:0]             vec_raddr;
+  logic [     Lanes-1:0][EntryW-1:0] vec_rdata;
 
   logic                              zeta_we;
   logic [      RowW-1:0]             zeta_wrow;
@@ -408,8 +419,6 @@ module ilm_order_front
   logic [      RowW-1:0]             omega_wrow;
   logic [    ChunkW-1:0]             omega_wchunk;
   logic [     Lanes-1:0][EntryW-1:0] omega_wdata;
-  logic                              omega_re;
-  logic [     Lanes-1:0][EntryW-1:0] omega_rdata;
 
   logic                              dev_we;
   logic [      RowW-1:0]             dev_wrow;
@@ -419,16 +428,16 @@ module ilm_order_front
   logic [     Lanes-1:0][EntryW-1:0] dev_rdata;
 
   ilm_ram_1r1w #(
-      .Words(UpperWords),
+      .Words(OmegaWords),
       .Width(Lanes * EntryW)
-  ) u_tau (
+  ) u_vec (
       .clk  (clk),
-      .we   (tau_we),
-      .waddr(upper_addr(tau_wrow, tau_wchunk)),
-      .wdata(tau_wdata),
-      .re   (tau_re),
-      .raddr(tau_raddr),
-      .rdata(tau_rdata)
+      .we   (tau_we || (omega_we && with_psi)),
+      .waddr(tau_we ? omega_addr(tau_wrow, tau_wchunk) : omega_addr(omega_wrow, omega_wchunk)),
+      .wdata(tau_we ? tau_wdata : omega_wdata),
+      .re   (vec_re),
+      .raddr(vec_raddr),
+      .rdata(vec_rdata)
   );
 
   ilm_ram_1r1w #(
@@ -442,19 +451,6 @@ module ilm_order_front
       .re   (zeta_re),
       .raddr(zeta_raddr),
       .rdata(zeta_rdata)
-  );
-
-  ilm_ram_1r1w #(
-      .Words(OmegaWords),
-      .Width(Lanes * EntryW)
-  ) u_omega (
-      .clk  (clk),
-      .we   (omega_we),
-      .waddr(omega_addr(omega_wrow, omega_wchunk)),
-      .wdata(omega_wdata),
-      .re   (omega_re),
-      .raddr(omega_addr(s0.col, s0.chunk)),
-      .rdata(omega_rdata)
   );
 
   ilm_order_front_dstore #(
@@ -482,7 +478,7 @@ module ilm_order_front
   logic                       trow_rd_grant;
   logic [  2*TW-1:0]          trow_rd_data;
   logic [Layers-1:0][HrW-1:0] headroom;
-  logic [       2:0]          row_sat;
+  logic [       1:0]          row_sat;
 
   ilm_order_front_tbank #(
       .Layers(Layers)
@@ -511,7 +507,6 @@ module ilm_order_front
       .rst_n       (rst_n),
       .start       (start),
       .layers      (count),
-      .sigma       (job.sigma),
       .inv_r_mant  (job.inv_r_mant),
       .inv_r_exp   (job.inv_r_exp),
       .row_complete(row_complete),
@@ -525,11 +520,7 @@ module ilm_order_front
       .tau_row     (tau_wrow),
       .tau_chunk   (tau_wchunk),
       .tau_data    (tau_wdata),
-      .zeta_we     (zeta_we),
-      .zeta_row    (zeta_wrow),
-      .zeta_chunk  (zeta_wchunk),
-      .zeta_data   (zeta_wdata),
-      .zeta_ready  (zeta_ready),
+      .tau_ready   (tau_ready),
       .h_valid     (h_valid),
       .h_row       (h_row),
       .h_value     (h_value),
@@ -544,37 +535,40 @@ module ilm_order_front
 
   assign r_re = inv_issue;
   assign r_raddr = RAddrW'(r_slot) * RAddrW'(Layers) + RAddrW'(s0.col);
-  assign tau_re = correct_tau || loop_norm;
-  assign tau_raddr = correct_tau ? upper_addr(
-      s0.row, chunk_of(s0.col)
-  ) : upper_addr(
-      s0.row, s0.chunk
-  );
+  assign vec_re = loop_zeta || correct_tau || loop_norm || loop_psi;
+  always_comb begin
+    if (correct_tau) begin
+      vec_raddr = omega_addr(s0.row, chunk_of(s0.col));
+    end else if (loop_zeta || loop_norm) begin
+      vec_raddr = omega_addr(s0.row, s0.chunk);
+    end else begin
+      vec_raddr = omega_addr(s0.col, s0.chunk);
+    end
+  end
   assign zeta_re = correct_zeta || loop_noise || loop_dev;
   assign zeta_raddr = correct_zeta ? upper_addr(
       s0.row, chunk_of(s0.col)
   ) : upper_addr(
       s0.col, s0.chunk
   );
-  assign omega_re = loop_psi;
 
   // stage 1: operands
 
-  logic                         s1_valid;
-  logic                         s2_valid;
-  logic                         s3_valid;
-  logic                         s4_valid;
-  logic                         s5_valid;
-  ctl_t                         s1;
-  mid_t                         s2;
-  mid_t                         s3;
-  mid_t                         s4;
-  tail_t                        s5;
-  logic  [ Lanes-1:0][2*AW-1:0] opa;
-  logic  [ Lanes-1:0][2*BW-1:0] opb;
-  logic  [EntryW-1:0]           s2_v;
-  logic  [EntryW-1:0]           s3_v;
-  logic  [EntryW-1:0]           s4_v;
+  logic                       s1_valid;
+  logic                       s2_valid;
+  logic                       s3_valid;
+  logic                       s4_valid;
+  logic                       s5_valid;
+  ctl_t                       s1;
+  mid_t                       s2;
+  mid_t                       s3;
+  mid_t                       s4;
+  tail_t                      s5;
+  logic  [ Lanes-1:0][3*AW:0] opa;
+  logic  [ Lanes-1:0][3*BW:0] opb;
+  logic  [EntryW-1:0]         s2_v;
+  logic  [EntryW-1:0]         s3_v;
+  logic  [EntryW-1:0]         s4_v;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -631,7 +625,9 @@ module ilm_order_front
       .lmmse      (lmmse),
       .inv_r_mant (job.inv_r_mant),
       .valid      (s1_valid),
+      .sigma      (job.sigma),
       .inv        (s1.op == OP_INV),
+      .zeta       (s1.op == OP_ZETA),
       .noise      (s1.op == OP_NOISE || s1.op == OP_DEV),
       .correct    (s1.op == OP_CORRECT),
       .norm       (s1.op == OP_NORM),
@@ -644,10 +640,10 @@ module ilm_order_front
       .r_rdata    (r_rdata),
       .t_rdata    (t_rdata),
       .t_last     (t_last),
-      .tau_rdata  (tau_rdata),
+      .tau_rdata  (vec_rdata),
       .zeta_rdata (zeta_rdata),
       .dev_rdata  (dev_rdata),
-      .omega_rdata(omega_rdata),
+      .omega_rdata(vec_rdata),
       .opa        (opa),
       .opb        (opb),
       .scalar     (s2_v)
@@ -656,6 +652,27 @@ module ilm_order_front
   always_ff @(posedge clk) begin
     s3_v <= s2_v;
     s4_v <= s3_v;
+  end
+
+  // zeta = sat_24(rnd(sigma-hat tau, 1 - h)): the half of the rounding starts the sum, and the
+  // shift saturates where the result is 0
+  localparam int ZetaMaxShift = 49;
+
+  function automatic logic signed [ExpShiftW-1:0] zeta_shift(logic [RowW-1:0] row);
+    return ExpShiftW'(1) - ExpShiftW'($signed(job.row_h[row]));
+  endfunction
+
+  logic signed [ExpShiftW-1:0] s4_shift;
+  logic        [     AccW-1:0] zeta_half;
+
+  always_comb begin
+    s4_shift  = zeta_shift(s4.row);
+    zeta_half = '0;
+    if (s4_shift >= ExpShiftW'(ZetaMaxShift)) begin
+      zeta_half = AccW'(1) << (ZetaMaxShift - 1);
+    end else if (s4_shift > 0) begin
+      zeta_half = AccW'(1) << (s4_shift - 1);
+    end
   end
 
   // stages 2 to 4: lane products and sums
@@ -671,6 +688,7 @@ module ilm_order_front
       .BW      (BW),
       .AccW    (AccW),
       .AccWords(AccWords),
+      .StoreW  (InvStored ? AccW : 2 * QrW + 2 + $clog2(Layers)),
       .EntryW  (EntryW)
   ) u_accum (
       .clk       (clk),
@@ -681,6 +699,8 @@ module ilm_order_front
       .s3_addr   (s3.acc_addr),
       .s4_valid  (s4_valid),
       .s4_inv    (s4.op == OP_INV),
+      .s4_zeta   (s4.op == OP_ZETA),
+      .s4_half   (zeta_half),
       .s4_noise  (s4.op == OP_NOISE || s4.op == OP_DEV),
       .s4_correct(s4.op == OP_CORRECT),
       .s4_norm   (s4.op == OP_NORM),
@@ -715,6 +735,7 @@ module ilm_order_front
 
   ilm_order_front_scale #(
       .Layers   (Layers),
+      .Paired   (Lanes > 1),
       .AccW     (AccW),
       .ExpShiftW(ExpShiftW)
   ) u_scale (
@@ -775,6 +796,8 @@ module ilm_order_front
       .own         (own),
       .gram        (gram_rdata),
       .s5_valid    (s5_valid),
+      .s5_zeta     (s5.op == OP_ZETA),
+      .s5_shift    (zeta_shift(s5.row)),
       .s5_dev      (s5.op == OP_DEV),
       .s5_correct  (s5.op == OP_CORRECT),
       .s5_norm     (s5.op == OP_NORM),
@@ -784,6 +807,11 @@ module ilm_order_front
       .s5_chunk    (s5.chunk),
       .s5_last     (s5.last),
       .s5_closing  (s5.closing),
+      .zeta_we     (zeta_we),
+      .zeta_row    (zeta_wrow),
+      .zeta_chunk  (zeta_wchunk),
+      .zeta_data   (zeta_wdata),
+      .zeta_ready  (zeta_ready),
       .dev_we      (dev_we),
       .dev_row     (dev_wrow),
       .dev_chunk   (dev_wchunk),
@@ -820,7 +848,8 @@ module ilm_order_front
 
   logic [WeightIncW-1:0] sat_sum;
 
-  assign sat_sum = WeightIncW'(t_sat[0]) + WeightIncW'(t_sat[1]) + WeightIncW'(row_sat) + result_sat;
+  assign sat_sum = WeightIncW'(t_sat[0]) + WeightIncW'(t_sat[1]) + WeightIncW'(row_sat[0])
+      + WeightIncW'(row_sat[1]) + result_sat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

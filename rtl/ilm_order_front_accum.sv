@@ -5,6 +5,8 @@ module ilm_order_front_accum #(
     parameter  int unsigned BW       = 24,
     parameter  int unsigned AccW     = 60,
     parameter  int unsigned AccWords = 16,
+    // bits kept of each stored sum, the rest being its sign
+    parameter  int unsigned StoreW   = 60,
     parameter  int unsigned EntryW   = 48,
     localparam int unsigned Chunks   = (Layers + Lanes - 1) / Lanes,
     localparam int unsigned RowW     = $clog2(Layers),
@@ -14,8 +16,8 @@ module ilm_order_front_accum #(
     input logic clk,
     input logic rst_n,
 
-    input logic [Lanes-1:0][2*AW-1:0] opa,
-    input logic [Lanes-1:0][2*BW-1:0] opb,
+    input logic [Lanes-1:0][3*AW:0] opa,
+    input logic [Lanes-1:0][3*BW:0] opb,
 
     // stage 3 reads the accumulator RAM for stage 4
     input logic                s3_read,
@@ -23,6 +25,8 @@ module ilm_order_front_accum #(
 
     input logic                s4_valid,
     input logic                s4_inv,
+    input logic                s4_zeta,
+    input logic [    AccW-1:0] s4_half,
     input logic                s4_noise,
     input logic                s4_correct,
     input logic                s4_norm,
@@ -50,36 +54,34 @@ module ilm_order_front_accum #(
 
   // lane products, two stages
 
-  logic signed [ProdW-1:0] prod_rr[Lanes];
-  logic signed [ProdW-1:0] prod_ii[Lanes];
-  logic signed [ProdW-1:0] prod_ri[Lanes];
-  logic signed [ProdW-1:0] prod_ir[Lanes];
+  logic signed [ProdW-1:0] prod_re[Lanes];
+  logic signed [ProdW-1:0] prod_im[Lanes];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     ilm_order_front_lane #(
         .AW(AW),
         .BW(BW)
     ) u_lane (
-        .clk (clk),
-        .a_re($signed(opa[lane][AW-1:0])),
-        .a_im($signed(opa[lane][2*AW-1:AW])),
-        .b_re($signed(opb[lane][BW-1:0])),
-        .b_im($signed(opb[lane][2*BW-1:BW])),
-        .rr  (prod_rr[lane]),
-        .ii  (prod_ii[lane]),
-        .ri  (prod_ri[lane]),
-        .ir  (prod_ir[lane])
+        .clk  (clk),
+        .a_re ($signed(opa[lane][AW-1:0])),
+        .a_im ($signed(opa[lane][2*AW-1:AW])),
+        .a_sum($signed(opa[lane][3*AW:2*AW])),
+        .b_re ($signed(opb[lane][BW-1:0])),
+        .b_im ($signed(opb[lane][2*BW-1:BW])),
+        .b_sum($signed(opb[lane][3*BW:2*BW])),
+        .p_re (prod_re[lane]),
+        .p_im (prod_im[lane])
     );
   end
 
   // inverse rows (address k) and H (from address L) keep their partial sums here between steps
-  logic                    acc_we;
-  logic [Lanes*2*AccW-1:0] acc_wdata;
-  logic [Lanes*2*AccW-1:0] acc_rdata;
+  logic                      acc_we;
+  logic [Lanes*2*StoreW-1:0] acc_wdata;
+  logic [Lanes*2*StoreW-1:0] acc_rdata;
 
   ilm_ram_1r1w #(
       .Words(AccWords),
-      .Width(Lanes * 2 * AccW)
+      .Width(Lanes * 2 * StoreW)
   ) u_acc (
       .clk  (clk),
       .we   (acc_we),
@@ -108,14 +110,17 @@ module ilm_order_front_accum #(
       acc_t prev_im;
       logic diagonal;
       diagonal = position(s4_chunk, (RowW + 1)'(lane)) == (RowW + 1)'(s4_row);
-      // each init carries the rounding half of its result: rnd(A, 19) of t, rnd(e, 22) of D
-      // as 4 (H + 2^19) with the 2^46 of -I on the diagonal, rnd(x, 24) of the corrected rows,
-      // rnd(N, 19) of the norms and rnd(Psi, 14)
+      // each init carries the rounding half of its result: rnd(A, 19) of t, that of zeta,
+      // rnd(e, 22) of D as 4 (H + 2^19) with the 2^46 of -I on the diagonal, rnd(x, 24) of the
+      // corrected rows, rnd(N, 19) of the norms and rnd(Psi, 14)
       init_re  = '0;
       init_im  = '0;
       if (s4_inv) begin
         init_re = AccW'(1 << 18);
         init_im = AccW'(1 << 18);
+      end else if (s4_zeta) begin
+        init_re = s4_half;
+        init_im = s4_half;
       end else if (s4_noise) begin
         init_re = AccW'(1 << 19) - (diagonal ? AccW'(64'd1 << 44) : '0);
         init_im = AccW'(1 << 19);
@@ -130,15 +135,15 @@ module ilm_order_front_accum #(
         prev_re = init_re;
         prev_im = init_im;
       end else if (s4_rmw && !forward) begin
-        prev_re = $signed(acc_rdata[lane*2*AccW+:AccW]);
-        prev_im = $signed(acc_rdata[lane*2*AccW+AccW+:AccW]);
+        prev_re = AccW'($signed(acc_rdata[lane*2*StoreW+:StoreW]));
+        prev_im = AccW'($signed(acc_rdata[lane*2*StoreW+StoreW+:StoreW]));
       end else begin
         prev_re = acc_re[lane];
         prev_im = acc_im[lane];
       end
-      sum_re[lane] = prev_re + AccW'(prod_rr[lane]) - AccW'(prod_ii[lane]);
-      sum_im[lane] = prev_im + AccW'(prod_ri[lane]) + AccW'(prod_ir[lane]);
-      acc_wdata[lane*2*AccW+:2*AccW] = {sum_im[lane], sum_re[lane]};
+      sum_re[lane] = prev_re + AccW'(prod_re[lane]);
+      sum_im[lane] = prev_im + AccW'(prod_im[lane]);
+      acc_wdata[lane*2*StoreW+:2*StoreW] = {StoreW'(sum_im[lane]), StoreW'(sum_re[lane])};
     end
   end
 

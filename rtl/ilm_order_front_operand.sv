@@ -15,9 +15,11 @@ module ilm_order_front_operand
     input logic [       RowW:0]          layers,
     input logic                          lmmse,
     input logic [MaxLayers-1:0][QrW-1:0] inv_r_mant,
+    input logic [      QrW-1:0]          sigma,
 
     input logic              valid,
     input logic              inv,
+    input logic              zeta,
     input logic              noise,
     input logic              correct,
     input logic              norm,
@@ -36,9 +38,10 @@ module ilm_order_front_operand
     input logic [ Lanes-1:0][EntryW-1:0] dev_rdata,
     input logic [ Lanes-1:0][EntryW-1:0] omega_rdata,
 
-    output logic [ Lanes-1:0][2*AW-1:0] opa,
-    output logic [ Lanes-1:0][2*BW-1:0] opb,
-    output logic [EntryW-1:0]           scalar
+    // per lane {a_re + a_im, a_im, a_re} and {b_re + b_im, b_im, b_re}
+    output logic [ Lanes-1:0][3*AW:0] opa,
+    output logic [ Lanes-1:0][3*BW:0] opb,
+    output logic [EntryW-1:0]         scalar
 );
 
   localparam int unsigned LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
@@ -52,24 +55,38 @@ module ilm_order_front_operand
     return low & LaneW'(Lanes - 1);
   endfunction
 
-  // a 24-bit complex entry as a 32-bit operand, conjugated on request
-  function automatic logic [2*AW-1:0] widen(logic [EntryW-1:0] value, logic conjugate);
-    logic signed [AW-1:0] re;
-    logic signed [AW-1:0] im;
-    re = AW'($signed(value[QrW-1:0]));
-    im = AW'($signed(value[EntryW-1:QrW]));
-    return {conjugate ? -im : im, re};
+  // an operand a as {a_re + a_im, a_im, a_re}, conjugated on request; the conjugate is folded
+  // into the sum so that one adder follows the selection
+  function automatic logic [3*AW:0] operand_a(logic signed [AW-1:0] re, logic signed [AW-1:0] im,
+                                              logic conjugate);
+    logic signed [AW:0] sum;
+    sum = conjugate ? (AW + 1)'(re) - (AW + 1)'(im) : (AW + 1)'(re) + (AW + 1)'(im);
+    return {sum, conjugate ? -im : im, re};
   endfunction
 
-  // the scalar of each operation: t_km of an inverse step, conj(zeta_ja) of a noise pass, held
-  // from its first chunk on, or the entry v_kj of a correction
-  logic [        2*AW-1:0]             noise_scalar;
+  function automatic logic [3*AW:0] entry_a(logic [EntryW-1:0] value, logic conjugate);
+    return operand_a(AW'($signed(value[QrW-1:0])), AW'($signed(value[EntryW-1:QrW])), conjugate);
+  endfunction
+
+  function automatic logic [3*BW:0] operand_b(logic [EntryW-1:0] value, logic on);
+    logic signed [BW-1:0] re;
+    logic signed [BW-1:0] im;
+    re = on ? $signed(value[QrW-1:0]) : '0;
+    im = on ? $signed(value[EntryW-1:QrW]) : '0;
+    return {(BW + 1)'(re) + (BW + 1)'(im), im, re};
+  endfunction
+
+  // the scalar of each operation: t_km of an inverse step, sigma-hat for a row of zeta,
+  // conj(zeta_ja) of a noise pass, held from its first chunk on, or the entry v_kj of a
+  // correction
+  logic [      EntryW-1:0]             noise_entry;
   logic [Chunks*Lanes-1:0][EntryW-1:0] psi_row;
-  logic [        2*AW-1:0]             broadcast;
+  logic [          3*AW:0]             broadcast;
   logic [      EntryW-1:0]             entry_v;
+  logic [      EntryW-1:0]             entry_noise;
   logic                                own_row;
-  logic [       Lanes-1:0][  2*AW-1:0] opa_next;
-  logic [       Lanes-1:0][  2*BW-1:0] opb_next;
+  logic [       Lanes-1:0][    3*AW:0] opa_next;
+  logic [       Lanes-1:0][    3*BW:0] opb_next;
 
   // pair (i, i) of Psi reads row i and keeps it for the pairs (i, j > i) that follow
   assign own_row = col == row;
@@ -85,14 +102,17 @@ module ilm_order_front_operand
     end else if (bypass) begin
       t_word = t_last;
     end
-    v_word  = lmmse ? tau_rdata : zeta_rdata;
+    v_word = lmmse ? tau_rdata : zeta_rdata;
     entry_v = v_word[lane_of(LaneW'(col))];
+    entry_noise = scalar_new ? zeta_rdata[lane_of(LaneW'(row))] : noise_entry;
     if (inv) begin
-      broadcast = t_word;
+      broadcast = operand_a($signed(t_word[AW-1:0]), $signed(t_word[2*AW-1:AW]), 1'b0);
+    end else if (zeta) begin
+      broadcast = operand_a(AW'(sigma), '0, 1'b0);
     end else if (noise) begin
-      broadcast = scalar_new ? widen(zeta_rdata[lane_of(LaneW'(row))], 1'b1) : noise_scalar;
+      broadcast = entry_a(entry_noise, 1'b1);
     end else begin
-      broadcast = widen(entry_v, 1'b0);
+      broadcast = entry_a(entry_v, 1'b0);
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [    RowW:0] column;
@@ -104,6 +124,8 @@ module ilm_order_front_operand
       if (inv) begin
         on = on && column > (RowW + 1)'(col);
         entry = (column < (RowW + 1)'(Layers)) ? r_rdata[RowW'(column)] : '0;
+      end else if (zeta) begin
+        entry = tau_rdata[lane];
       end else if (noise) begin
         on = on && column >= (RowW + 1)'(row);
         entry = zeta_rdata[lane];
@@ -111,12 +133,12 @@ module ilm_order_front_operand
         entry = dev_rdata[lane];
       end else if (norm) begin
         entry = tau_rdata[lane];
-        opa_next[lane] = widen(entry, 1'b1);
+        opa_next[lane] = entry_a(entry, 1'b1);
       end else begin
         entry = own_row ? omega_rdata[lane] : psi_row[chunk*Lanes+lane];
-        opa_next[lane] = widen(omega_rdata[lane], 1'b1);
+        opa_next[lane] = entry_a(omega_rdata[lane], 1'b1);
       end
-      opb_next[lane] = on ? entry : '0;
+      opb_next[lane] = operand_b(entry, on);
     end
   end
 
@@ -126,9 +148,9 @@ module ilm_order_front_operand
       opb    <= opb_next;
       scalar <= entry_v;
       if (noise && scalar_new) begin
-        noise_scalar <= broadcast;
+        noise_entry <= entry_noise;
       end
-      if (!inv && !noise && !correct && !norm && own_row) begin
+      if (!inv && !zeta && !noise && !correct && !norm && own_row) begin
         psi_row[chunk*Lanes+:Lanes] <= omega_rdata;
       end
     end

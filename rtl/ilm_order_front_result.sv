@@ -5,6 +5,7 @@ module ilm_order_front_result
     parameter  int unsigned Lanes  = 8,
     parameter  int unsigned AccW   = 60,
     parameter  int unsigned GramW  = 54,
+    parameter  int unsigned ShiftW = 10,
     localparam int unsigned Chunks = (Layers + Lanes - 1) / Lanes,
     localparam int unsigned RowW   = $clog2(Layers),
     localparam int unsigned ChunkW = (Chunks > 1) ? $clog2(Chunks) : 1,
@@ -22,16 +23,24 @@ module ilm_order_front_result
     input logic        [ Lanes-1:0][ EntryW-1:0] own,
     input logic        [Layers-1:0][2*GramW-1:0] gram,
 
-    input logic              s5_valid,
-    input logic              s5_dev,
-    input logic              s5_correct,
-    input logic              s5_norm,
-    input logic              s5_psi,
-    input logic [  RowW-1:0] s5_row,
-    input logic [  RowW-1:0] s5_col,
-    input logic [ChunkW-1:0] s5_chunk,
-    input logic              s5_last,
-    input logic              s5_closing,
+    input logic                     s5_valid,
+    input logic                     s5_zeta,
+    input logic signed [ShiftW-1:0] s5_shift,
+    input logic                     s5_dev,
+    input logic                     s5_correct,
+    input logic                     s5_norm,
+    input logic                     s5_psi,
+    input logic        [  RowW-1:0] s5_row,
+    input logic        [  RowW-1:0] s5_col,
+    input logic        [ChunkW-1:0] s5_chunk,
+    input logic                     s5_last,
+    input logic                     s5_closing,
+
+    output logic                          zeta_we,
+    output logic [  RowW-1:0]             zeta_row,
+    output logic [ChunkW-1:0]             zeta_chunk,
+    output logic [ Lanes-1:0][EntryW-1:0] zeta_data,
+    output logic [Layers-1:0]             zeta_ready,
 
     output logic                          dev_we,
     output logic [  RowW-1:0]             dev_row,
@@ -61,7 +70,10 @@ module ilm_order_front_result
     output logic                  done
 );
 
-  localparam int unsigned DevW = ((GramW > AccW + 2) ? GramW : AccW + 2) + 1;
+  // H, the corrected-row sums, zeta, the norms and Psi hold at most L products of 24-bit parts
+  // and a rounding half, so their sums fit SumW bits
+  localparam int unsigned SumW = 2 * QrW + 2 + $clog2(Layers);
+  localparam int unsigned DevW = ((GramW > SumW + 2) ? GramW : SumW + 2) + 1;
   localparam int unsigned TreeStages = $clog2(Lanes);
 
   typedef logic signed [AccW-1:0] acc_t;
@@ -87,10 +99,10 @@ module ilm_order_front_result
 
   function automatic logic [QrW-1:0] sat_row(logic [QrW-1:0] own_part, acc_t sum,
                                              output logic clipped);
-    logic signed [AccW-1:0] value;
-    logic signed [AccW-1:0] high;
-    value = AccW'($signed(own_part)) - (sum >>> 24);
-    high = AccW'((1 << (QrW - 1)) - 1);
+    logic signed [31:0] value;
+    logic signed [31:0] high;
+    value = 32'($signed(own_part)) - 32'(sum >>> 24);
+    high = 32'((1 << (QrW - 1)) - 1);
     clipped = value > high || value < -high - 1;
     if (value > high) begin
       return QrW'(high);
@@ -101,11 +113,11 @@ module ilm_order_front_result
     return QrW'(value);
   endfunction
 
-  function automatic logic [PsiW-1:0] sat_psi(acc_t value, output logic clipped);
-    logic signed [AccW-1:0] rounded;
-    logic signed [AccW-1:0] high;
-    rounded = value >>> 14;
-    high = AccW'(32'h7fff_ffff);
+  function automatic logic [PsiW-1:0] sat_psi(logic signed [SumW-1:0] value, output logic clipped);
+    logic signed [SumW-15:0] rounded;
+    logic signed [SumW-15:0] high;
+    rounded = (SumW - 14)'(value >>> 14);
+    high = (SumW - 14)'(32'h7fff_ffff);
     clipped = rounded > high || rounded < -high - 1;
     if (rounded > high) begin
       return PsiW'(high);
@@ -115,6 +127,79 @@ module ilm_order_front_result
     end
     return PsiW'(rounded);
   endfunction
+
+  // zeta = sat_24(rnd(sigma-hat tau, 1 - h)); the sum carries the half of the rounding
+
+  localparam int ZetaMaxShift = 49;
+  localparam int unsigned ZetaW = 2 * QrW + 2;
+  localparam int unsigned ZetaLeftW = ZetaW + 12;
+
+  // a right shift drops the product below 24 bits, a left one of up to 12 bits widens it
+  function automatic logic [QrW-1:0] scale_zeta(
+      logic signed [ZetaW-1:0] product, logic signed [ShiftW-1:0] shift, output logic clipped);
+    logic signed [ZetaLeftW-1:0] scaled;
+    logic signed [ZetaLeftW-1:0] high;
+    if (shift <= 0) begin
+      scaled = ZetaLeftW'(product) <<< (-shift);
+    end else if (shift >= ShiftW'(ZetaMaxShift)) begin
+      scaled = ZetaLeftW'(product >>> ZetaMaxShift);
+    end else begin
+      scaled = ZetaLeftW'(product >>> shift);
+    end
+    high = ZetaLeftW'((1 << (QrW - 1)) - 1);
+    clipped = scaled > high || scaled < -high - 1;
+    if (scaled > high) begin
+      return QrW'(high);
+    end
+    if (scaled < -high - 1) begin
+      return QrW'(-high - 1);
+    end
+    return QrW'(scaled);
+  endfunction
+
+  logic [  Lanes-1:0][EntryW-1:0] zeta_value;
+  logic [2*Lanes-1:0]             zeta_sat;
+  logic                           zeta_last;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic in_row;
+      logic clip_re;
+      logic clip_im;
+      logic [QrW-1:0] value_re;
+      logic [QrW-1:0] value_im;
+      in_row = position(s5_chunk, (RowW + 1)'(lane)) < layers;
+      value_re = scale_zeta(ZetaW'($signed(acc_re[lane])), s5_shift, clip_re);
+      value_im = scale_zeta(ZetaW'($signed(acc_im[lane])), s5_shift, clip_im);
+      zeta_value[lane] = in_row ? {value_im, value_re} : '0;
+      zeta_sat[2*lane] = s5_valid && s5_zeta && in_row && clip_re;
+      zeta_sat[2*lane+1] = s5_valid && s5_zeta && in_row && clip_im;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zeta_we    <= 1'b0;
+      zeta_last  <= 1'b0;
+      zeta_ready <= '0;
+    end else begin
+      zeta_we <= s5_valid && s5_zeta;
+      zeta_last <= s5_valid && s5_zeta && (RowW + 1)'(s5_chunk) == ((layers - 1'b1) >> $clog2(
+          Lanes
+      ));
+      if (start) begin
+        zeta_ready <= '0;
+      end else if (zeta_last) begin
+        zeta_ready[zeta_row] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    zeta_row   <= s5_row;
+    zeta_chunk <= s5_chunk;
+    zeta_data  <= zeta_value;
+  end
 
   // deviation: e = G + 4 H, then D = rnd(e, 22) clamped to +-(2^23 - 1)
 
@@ -151,8 +236,8 @@ module ilm_order_front_result
         g_re = $signed(gram[RowW'(column)][GramW-1:0]);
         g_im = $signed(gram[RowW'(column)][2*GramW-1:GramW]);
       end
-      dev_e_re[lane] <= DevW'(g_re) + (DevW'($signed(acc_re[lane])) <<< 2);
-      dev_e_im[lane] <= DevW'(g_im) + (DevW'($signed(acc_im[lane])) <<< 2);
+      dev_e_re[lane] <= DevW'(g_re) + (DevW'(SumW'($signed(acc_re[lane]))) <<< 2);
+      dev_e_im[lane] <= DevW'(g_im) + (DevW'(SumW'($signed(acc_im[lane]))) <<< 2);
     end
   end
 
@@ -256,8 +341,8 @@ module ilm_order_front_result
 
   // lane sums of the norms and of Psi
 
-  acc_t tree_re[TreeStages+1][Lanes];
-  acc_t tree_im[TreeStages+1][Lanes];
+  logic signed [SumW-1:0] tree_re[TreeStages+1][Lanes];
+  logic signed [SumW-1:0] tree_im[TreeStages+1][Lanes];
   logic tree_valid[TreeStages+1];
   logic tree_psi[TreeStages+1];
   logic tree_closing[TreeStages+1];
@@ -266,8 +351,8 @@ module ilm_order_front_result
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      tree_re[0][lane] = acc_re[lane];
-      tree_im[0][lane] = acc_im[lane];
+      tree_re[0][lane] = SumW'($signed(acc_re[lane]));
+      tree_im[0][lane] = SumW'($signed(acc_im[lane]));
     end
     tree_valid[0]   = s5_valid && (s5_norm || s5_psi) && s5_last;
     tree_psi[0]     = s5_psi;
@@ -276,7 +361,6 @@ module ilm_order_front_result
     tree_col[0]     = s5_col;
   end
 
-  // AccW holds the norm and Psi sums of a whole row with bits to spare, so the tree keeps it
   for (genvar level = 1; level <= TreeStages; level++) begin : g_tree
     always_ff @(posedge clk) begin
       for (int node = 0; node < Lanes; node++) begin
@@ -305,7 +389,7 @@ module ilm_order_front_result
 
   assign norm_valid   = tree_valid[TreeStages] && !tree_psi[TreeStages];
   assign norm_row     = tree_row[TreeStages];
-  assign norm_sum     = tree_re[TreeStages][0];
+  assign norm_sum     = AccW'(tree_re[TreeStages][0]);
   assign norm_closing = tree_closing[TreeStages];
 
   // Psi = sat_32(rnd(sum, 14)), gathered into its row of the upper triangle
@@ -349,7 +433,8 @@ module ilm_order_front_result
   always_comb begin
     sat_count = WeightIncW'(psi_on && psi_clip_re) + WeightIncW'(psi_on && psi_clip_im);
     for (int flag = 0; flag < 2 * Lanes; flag++) begin
-      sat_count = sat_count + WeightIncW'(dev_sat[flag]) + WeightIncW'(omega_sat[flag]);
+      sat_count = sat_count + WeightIncW'(zeta_sat[flag]) + WeightIncW'(dev_sat[flag])
+          + WeightIncW'(omega_sat[flag]);
     end
   end
 

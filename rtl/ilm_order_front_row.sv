@@ -15,7 +15,6 @@ module ilm_order_front_row
 
     input logic                           start,
     input logic [       RowW:0]           layers,
-    input logic [      QrW-1:0]           sigma,
     input logic [MaxLayers-1:0][ QrW-1:0] inv_r_mant,
     input logic [MaxLayers-1:0][ExpW-1:0] inv_r_exp,
     input logic [   Layers-1:0]           row_complete,
@@ -32,24 +31,17 @@ module ilm_order_front_row
     output logic [  RowW-1:0]             tau_row,
     output logic [ChunkW-1:0]             tau_chunk,
     output logic [ Lanes-1:0][EntryW-1:0] tau_data,
-    output logic                          zeta_we,
-    output logic [  RowW-1:0]             zeta_row,
-    output logic [ChunkW-1:0]             zeta_chunk,
-    output logic [ Lanes-1:0][EntryW-1:0] zeta_data,
-    output logic [Layers-1:0]             zeta_ready,
+    output logic [Layers-1:0]             tau_ready,
 
     output logic                      h_valid,
     output logic        [   RowW-1:0] h_row,
     output logic signed [OrderHW-1:0] h_value,
 
-    output logic [2:0] sat_count
+    output logic [1:0] sat_count
 );
 
   localparam int unsigned LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
-  localparam int unsigned ShiftW = 9;
-  localparam int ZetaMaxShift = 49;
-  localparam int unsigned KW = ZetaMaxShift + 1;
-  localparam int unsigned ProdW = ((2 * QrW + 1 > KW) ? 2 * QrW + 1 : KW) + 1;
+  localparam int unsigned HW = 9;
 
   typedef enum logic [1:0] {
     RW_IDLE,
@@ -58,12 +50,6 @@ module ilm_order_front_row
     RW_ENTRY
   } row_state_e;
 
-  typedef struct packed {
-    logic [RowW-1:0]          row;
-    logic [RowW-1:0]          col;
-    logic                     last;
-    logic signed [ShiftW-1:0] shift;
-  } entry_t;
 
   function automatic logic [HrW-1:0] headroom_of(logic signed [TW-1:0] value);
     logic [HrW-1:0] room;
@@ -109,15 +95,14 @@ module ilm_order_front_row
 
   // row sequence: last row first, as rows of the inverse finish in that order
 
-  row_state_e               state;
-  logic        [  RowW-1:0] row;
-  logic        [  RowW-1:0] col;
-  logic        [   HrW-1:0] shift_n;
-  logic signed [ShiftW-1:0] shift_zeta;
-  logic        [      19:0] diag_value;
-  logic        [    RowW:0] count;
-  logic                     proceed;
-  logic                     diag_entry;
+  row_state_e            state;
+  logic       [RowW-1:0] row;
+  logic       [RowW-1:0] col;
+  logic       [ HrW-1:0] shift_n;
+  logic       [    19:0] diag_value;
+  logic       [  RowW:0] count;
+  logic                  proceed;
+  logic                  diag_entry;
 
   assign diag_entry = col == row;
   assign rd_valid = state == RW_ENTRY && !diag_entry;
@@ -171,20 +156,20 @@ module ilm_order_front_row
 
   always_ff @(posedge clk) begin
     if (state == RW_SETUP) begin
-      logic        [   QrW-1:0] mant;
-      logic        [      19:0] diag;
-      logic        [   HrW-1:0] room;
-      logic signed [ShiftW-1:0] h;
+      logic        [QrW-1:0] mant;
+      logic        [   19:0] diag;
+      logic        [HrW-1:0] room;
+      logic signed [ HW-1:0] h;
       mant = inv_r_mant[row];
       diag = 20'((25'(mant) + 25'd16) >> 5);
       room = headroom_of($signed(TW'(diag)));
       if (headroom[row] < room) begin
         room = headroom[row];
       end
-      h = ShiftW'($signed(inv_r_exp[row])) - ShiftW'(10) - ShiftW'(room);
+      h = HW'($signed(inv_r_exp[row])) - HW'(10) - HW'(room);
       diag_value <= diag;
       shift_n    <= room;
-      shift_zeta <= ShiftW'(1) - h;
+      h_value    <= OrderHW'(h);
     end
   end
 
@@ -196,16 +181,16 @@ module ilm_order_front_row
     end
   end
 
-  assign h_row   = row;
-  assign h_value = OrderHW'(ShiftW'(1) - shift_zeta);
+  assign h_row = row;
 
   // stage 1: tau = sat_24(rnd(t * 2^n, 8))
 
-  logic             s1_valid;
-  entry_t           s1;
-  logic   [HrW-1:0] s1_n;
-  logic             s1_diag;
-  logic   [   19:0] s1_diag_value;
+  logic            s1_valid;
+  logic [RowW-1:0] s1_row;
+  logic [RowW-1:0] s1_col;
+  logic [ HrW-1:0] s1_n;
+  logic            s1_diag;
+  logic [    19:0] s1_diag_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,10 +202,8 @@ module ilm_order_front_row
 
   always_ff @(posedge clk) begin
     if (proceed) begin
-      s1.row        <= row;
-      s1.col        <= col;
-      s1.last       <= (RowW + 1)'(col) + 1'b1 == count;
-      s1.shift      <= shift_zeta;
+      s1_row        <= row;
+      s1_col        <= col;
       s1_n          <= shift_n;
       s1_diag       <= diag_entry;
       s1_diag_value <= diag_value;
@@ -247,165 +230,46 @@ module ilm_order_front_row
     tau_im = normalize($signed(s1_t[2*TW-1:TW]), s1_n, tau_sat_im);
   end
 
-  // tau chunks are written when the chunk or the row ends
+  // tau chunks are written when the chunk or the row ends, and a row is ready with its last
 
-  logic             s2_valid;
-  entry_t           s2;
-  logic   [QrW-1:0] s2_tau_re;
-  logic   [QrW-1:0] s2_tau_im;
+  logic tau_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid <= 1'b0;
-      tau_we   <= 1'b0;
-      tau_data <= '0;
+      tau_we    <= 1'b0;
+      tau_last  <= 1'b0;
+      tau_data  <= '0;
+      tau_ready <= '0;
     end else begin
-      s2_valid <= s1_valid;
-      tau_we   <= s1_valid && lane_end(s1.col, count);
+      tau_we   <= s1_valid && lane_end(s1_col, count);
+      tau_last <= s1_valid && (RowW + 1)'(s1_col) + 1'b1 == count;
       if (start || (tau_we && !s1_valid)) begin
         tau_data <= '0;
       end else if (s1_valid) begin
         if (tau_we) begin
           tau_data <= '0;
         end
-        tau_data[lane_of(LaneW'(s1.col))] <= {tau_im, tau_re};
+        tau_data[lane_of(LaneW'(s1_col))] <= {tau_im, tau_re};
+      end
+      if (start) begin
+        tau_ready <= '0;
+      end else if (tau_last) begin
+        tau_ready[tau_row] <= 1'b1;
       end
     end
   end
+
+  logic [RowW-1:0] tau_col;
 
   always_ff @(posedge clk) begin
     if (s1_valid) begin
-      s2        <= s1;
-      s2_tau_re <= tau_re;
-      s2_tau_im <= tau_im;
+      tau_row <= s1_row;
+      tau_col <= s1_col;
     end
   end
 
-  assign tau_row   = s2.row;
-  assign tau_chunk = chunk_of(s2.col);
-
-  // stages 2 and 3: sigma * tau, with the rounding half of the zeta shift added
-
-  logic signed [KW-1:0] half;
-  logic signed [ProdW-1:0] prod_re;
-  logic signed [ProdW-1:0] prod_im;
-
-  always_comb begin
-    half = '0;
-    if (s2.shift >= ShiftW'(ZetaMaxShift)) begin
-      half = KW'(1) <<< (ZetaMaxShift - 1);
-    end else if (s2.shift > 0) begin
-      half = KW'(1) <<< (s2.shift - 1);
-    end
-  end
-
-  ilm_order_front_mult #(
-      .AW    (QrW),
-      .BW    (QrW + 1),
-      .KW    (KW),
-      .SliceW(QrW / 2)
-  ) u_sigma_re (
-      .clk(clk),
-      .a  ($signed(s2_tau_re)),
-      .b  ($signed({1'b0, sigma})),
-      .k  (half),
-      .p  (prod_re)
-  );
-
-  ilm_order_front_mult #(
-      .AW    (QrW),
-      .BW    (QrW + 1),
-      .KW    (KW),
-      .SliceW(QrW / 2)
-  ) u_sigma_im (
-      .clk(clk),
-      .a  ($signed(s2_tau_im)),
-      .b  ($signed({1'b0, sigma})),
-      .k  (half),
-      .p  (prod_im)
-  );
-
-  logic   s3_valid;
-  logic   s4_valid;
-  entry_t s3;
-  entry_t s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
-    end else begin
-      s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s3 <= s2;
-    s4 <= s3;
-  end
-
-  // stage 4: zeta = sat_24(rnd(sigma * tau, 1 - h))
-
-  logic [QrW-1:0] zeta_re;
-  logic [QrW-1:0] zeta_im;
-  logic           zeta_sat_re;
-  logic           zeta_sat_im;
-
-  function automatic logic signed [63:0] zeta_scale(logic signed [ProdW-1:0] value,
-                                                    logic signed [ShiftW-1:0] shift);
-    if (shift <= 0) begin
-      return 64'(value) <<< (-shift);
-    end
-    if (shift >= ShiftW'(ZetaMaxShift)) begin
-      return 64'(value) >>> ZetaMaxShift;
-    end
-    return 64'(value) >>> shift;
-  endfunction
-
-  always_comb begin
-    zeta_re = sat_part(zeta_scale(prod_re, s4.shift), zeta_sat_re);
-    zeta_im = sat_part(zeta_scale(prod_im, s4.shift), zeta_sat_im);
-  end
-
-  logic zeta_last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zeta_we    <= 1'b0;
-      zeta_data  <= '0;
-      zeta_ready <= '0;
-      zeta_last  <= 1'b0;
-    end else begin
-      zeta_we   <= s4_valid && lane_end(s4.col, count);
-      zeta_last <= s4_valid && s4.last;
-      if (start || (zeta_we && !s4_valid)) begin
-        zeta_data <= '0;
-      end else if (s4_valid) begin
-        if (zeta_we) begin
-          zeta_data <= '0;
-        end
-        zeta_data[lane_of(LaneW'(s4.col))] <= {zeta_im, zeta_re};
-      end
-      if (start) begin
-        zeta_ready <= '0;
-      end else if (zeta_last) begin
-        zeta_ready[zeta_row] <= 1'b1;
-      end
-    end
-  end
-
-  logic [RowW-1:0] zeta_col;
-
-  always_ff @(posedge clk) begin
-    zeta_row <= s4.row;
-    zeta_col <= s4.col;
-  end
-
-  assign zeta_chunk = chunk_of(zeta_col);
-
-  assign sat_count = 3'(s1_valid && tau_sat_re) + 3'(s1_valid && tau_sat_im)
-      + 3'(s4_valid && zeta_sat_re) + 3'(s4_valid && zeta_sat_im);
+  assign tau_chunk = chunk_of(tau_col);
+  assign sat_count = {s1_valid && tau_sat_im, s1_valid && tau_sat_re};
 
   // assertions
 

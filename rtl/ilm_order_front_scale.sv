@@ -2,6 +2,8 @@ module ilm_order_front_scale
   import ilm_pkg::*;
 #(
     parameter  int unsigned Layers    = 8,
+    // a multiplier for each part of t, or one that takes both in turn
+    parameter  bit          Paired    = 1'b1,
     parameter  int unsigned AccW      = 60,
     parameter  int unsigned ExpShiftW = 10,
     localparam int unsigned RowW      = $clog2(Layers),
@@ -53,9 +55,10 @@ module ilm_order_front_scale
   localparam int unsigned UPW = ((UAW + QrW + 1 > UKW) ? UAW + QrW + 1 : UKW) + 1;
   localparam int MuMaxShift = 58;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     UM_NONE,
-    UM_INV,
+    UM_INV_RE,
+    UM_INV_IM,
     UM_Q,
     UM_MU
   } use_e;
@@ -86,30 +89,53 @@ module ilm_order_front_scale
     return room;
   endfunction
 
-  // one multiplier pair: the inverse while it runs, then q and the norms of LMMSE rows
+  // the multipliers scale the entries of the inverse while it runs, then give q and the mu of
+  // LMMSE rows
 
   use_e                        use_1;
-  logic signed [      UAW-1:0] a_re;
-  logic signed [      UAW-1:0] a_im;
+  logic                        second;
+  logic signed [      UAW-1:0] a;
   logic        [      QrW-1:0] u;
   logic signed [      UKW-1:0] k;
   logic signed [ExpShiftW-1:0] shift;
-  logic signed [      UPW-1:0] p_re;
-  logic signed [      UPW-1:0] p_im;
+  logic signed [      UPW-1:0] p;
   logic        [      QrW-1:0] q_value;
+  logic signed [      UAW-1:0] held_a;
+  logic        [      QrW-1:0] held_u;
+  logic signed [      UKW-1:0] held_k;
+  logic        [     RowW-1:0] row_1;
+  logic        [     RowW-1:0] pos_1;
+  use_e                        use_2;
+  use_e                        use_3;
+  logic        [     RowW-1:0] row_2;
+  logic        [     RowW-1:0] row_3;
+  logic        [     RowW-1:0] pos_2;
+  logic        [     RowW-1:0] pos_3;
+  logic signed [ExpShiftW-1:0] shift_2;
+  logic signed [ExpShiftW-1:0] shift_3;
+  logic                        closing_2;
+  logic                        closing_3;
 
   always_comb begin
     logic signed [ExpShiftW-1:0] amount;
     use_1  = UM_NONE;
-    a_re   = '0;
-    a_im   = '0;
+    a      = '0;
     u      = '0;
     k      = '0;
     amount = '0;
-    if (fin_req) begin
-      use_1  = UM_INV;
-      a_re   = UAW'(fin_req_re >>> 19);
-      a_im   = UAW'(fin_req_im >>> 19);
+    row_1  = fin_req_row;
+    pos_1  = fin_req_pos;
+    if (second) begin
+      use_1  = UM_INV_IM;
+      a      = held_a;
+      u      = held_u;
+      k      = held_k;
+      amount = shift_2;
+      row_1  = row_2;
+      pos_1  = pos_2;
+    end else if (fin_req) begin
+      use_1  = UM_INV_RE;
+      a      = UAW'(fin_req_re >>> 19);
       u      = inv_r_mant[fin_req_pos];
       amount = ExpShiftW'(23) - ExpShiftW'($signed(inv_r_exp[fin_req_pos]));
       if (amount > ExpShiftW'(UMaxShift)) begin
@@ -118,14 +144,15 @@ module ilm_order_front_scale
       k = (amount > 0) ? -(UKW'(1) <<< (amount - 1)) - UKW'(1) : -UKW'(1);
     end else if (q_req) begin
       use_1 = UM_Q;
-      a_re  = UAW'(sigma_norm);
+      a     = UAW'(sigma_norm);
       u     = sigma_norm;
       k     = UKW'(1 << 23);
     end else if (mu_req) begin
       use_1  = UM_MU;
-      a_re   = UAW'(mu_req_norm);
+      a      = UAW'(mu_req_norm);
       u      = q_value;
       amount = mu_req_shift;
+      row_1  = mu_req_row;
       if (amount > ExpShiftW'(MuMaxShift)) begin
         amount = ExpShiftW'(MuMaxShift);
       end
@@ -141,51 +168,32 @@ module ilm_order_front_scale
       .BW    (QrW + 1),
       .KW    (UKW),
       .SliceW((UAW + 2) / 3)
-  ) u_re (
+  ) u_mult (
       .clk(clk),
-      .a  (a_re),
+      .a  (a),
       .b  ($signed({1'b0, u})),
       .k  (k),
-      .p  (p_re)
+      .p  (p)
   );
-
-  ilm_order_front_mult #(
-      .AW    (UAW),
-      .BW    (QrW + 1),
-      .KW    (UKW),
-      .SliceW((UAW + 2) / 3)
-  ) u_im (
-      .clk(clk),
-      .a  (a_im),
-      .b  ($signed({1'b0, u})),
-      .k  (k),
-      .p  (p_im)
-  );
-
-  use_e                        use_2;
-  use_e                        use_3;
-  logic        [     RowW-1:0] row_2;
-  logic        [     RowW-1:0] row_3;
-  logic        [     RowW-1:0] pos_2;
-  logic        [     RowW-1:0] pos_3;
-  logic signed [ExpShiftW-1:0] shift_2;
-  logic signed [ExpShiftW-1:0] shift_3;
-  logic                        closing_2;
-  logic                        closing_3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      use_2 <= UM_NONE;
-      use_3 <= UM_NONE;
+      second <= 1'b0;
+      use_2  <= UM_NONE;
+      use_3  <= UM_NONE;
     end else begin
-      use_2 <= use_1;
-      use_3 <= use_2;
+      second <= !Paired && use_1 == UM_INV_RE;
+      use_2  <= use_1;
+      use_3  <= use_2;
     end
   end
 
   always_ff @(posedge clk) begin
-    row_2     <= fin_req ? fin_req_row : mu_req_row;
-    pos_2     <= fin_req_pos;
+    held_a    <= UAW'(fin_req_im >>> 19);
+    held_u    <= u;
+    held_k    <= k;
+    row_2     <= row_1;
+    pos_2     <= pos_1;
     shift_2   <= shift;
     closing_2 <= mu_req_closing;
     row_3     <= row_2;
@@ -194,23 +202,56 @@ module ilm_order_front_scale
     closing_3 <= closing_2;
   end
 
-  // t, written to its bank now and kept a cycle for the step that needs it next
+  // t is written to its bank once both parts are out, and kept a cycle for the step that needs
+  // it next. A single multiplier gives the real part a cycle before the imaginary one.
 
-  logic [TW-1:0] t_re;
-  logic [TW-1:0] t_im;
-  logic          clip_re;
-  logic          clip_im;
+  logic [TW-1:0] t_part;
+  logic          clip;
+  logic [TW-1:0] t_other;
+  logic          clip_other;
 
   always_comb begin
-    t_re = sat_t(~(p_re >>> shift_3), clip_re);
-    t_im = sat_t(~(p_im >>> shift_3), clip_im);
+    t_part = sat_t(~(p >>> shift_3), clip);
   end
 
-  assign fin_valid = use_3 == UM_INV;
-  assign fin_row   = row_3;
-  assign fin_pos   = pos_3;
-  assign t_value   = {t_im, t_re};
-  assign t_sat     = fin_valid ? {clip_im, clip_re} : 2'b00;
+  if (Paired) begin : g_pair
+    logic signed [UPW-1:0] p_im;
+
+    ilm_order_front_mult #(
+        .AW    (UAW),
+        .BW    (QrW + 1),
+        .KW    (UKW),
+        .SliceW((UAW + 2) / 3)
+    ) u_mult_im (
+        .clk(clk),
+        .a  (UAW'(fin_req_im >>> 19)),
+        .b  ($signed({1'b0, u})),
+        .k  (k),
+        .p  (p_im)
+    );
+
+    always_comb begin
+      t_other = sat_t(~(p_im >>> shift_3), clip_other);
+    end
+
+    assign fin_valid = use_3 == UM_INV_RE;
+    assign t_value   = {t_other, t_part};
+    assign t_sat     = fin_valid ? {clip_other, clip} : 2'b00;
+  end else begin : g_single
+    always_ff @(posedge clk) begin
+      if (use_3 == UM_INV_RE) begin
+        t_other    <= t_part;
+        clip_other <= clip;
+      end
+    end
+
+    assign fin_valid = use_3 == UM_INV_IM;
+    assign t_value   = {t_part, t_other};
+    assign t_sat     = fin_valid ? {clip, clip_other} : 2'b00;
+  end
+
+  assign fin_row = row_3;
+  assign fin_pos = pos_3;
 
   logic            last_valid;
   logic [RowW-1:0] last_row;
@@ -250,33 +291,43 @@ module ilm_order_front_scale
 
   always_ff @(posedge clk) begin
     if (use_3 == UM_Q) begin
-      q_value <= QrW'(p_re >>> 24);
+      q_value <= QrW'(p >>> 24);
     end
   end
 
+  // the product with its half is below 2^58, and a left shift of 33 takes any nonzero one past
+  // the clamp
+  localparam int unsigned MuW = 58;
+
   always_comb begin
-    logic [127:0] value;
-    logic [  5:0] left;
-    left = '0;
+    logic [MuW-1:0] product;
+    logic [MuW-1:0] value;
+    logic [    5:0] left;
+    logic           over;
+    product = MuW'(p);
+    value   = '0;
+    over    = 1'b0;
+    left    = '0;
     if (shift_3 > 0) begin
-      value = 128'(p_re) >> shift_3;
+      value = product >> shift_3;
+      over  = value > MuW'(64'd1 << 32);
     end else begin
-      // beyond 40 any nonzero product is past 2^32 already
-      left  = (shift_3 < -ExpShiftW'(40)) ? 6'd40 : 6'(-shift_3);
-      value = 128'(p_re) << left;
+      left  = (shift_3 < -ExpShiftW'(33)) ? 6'd33 : 6'(-shift_3);
+      value = product << left;
+      over  = (product >> (6'd33 - left)) != '0 || value > MuW'(64'd1 << 32);
     end
     mu_valid   = use_3 == UM_MU;
     mu_row     = row_3;
     mu_closing = mu_valid && closing_3;
-    mu_value   = (value < 128'(64'd1 << 32)) ? OrderMuW'(value) : OrderMuW'(64'd1 << 32);
+    mu_value   = over ? OrderMuW'(64'd1 << 32) : OrderMuW'(value);
   end
 
   // assertions
 
   ilm_order_front_scale_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fin_req, q_req, mu_req}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({fin_req, q_req, mu_req, second}));
 
   ilm_order_front_scale_mu_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) mu_valid |-> p_re >= 0);
+  assert property (@(posedge clk) disable iff (!rst_n) mu_valid |-> p >= 0);
 
 endmodule

@@ -145,7 +145,7 @@ Job channel_job(ilm::Rng& rng, int layers, int mode, int list_size, Sigma sigma,
 
 // random 24-bit R and Q words, which drive t, tau, zeta, D, the corrected rows and Psi into their
 // clamps
-Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size) {
+Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size, bool singular = false) {
   Job job;
   job.layers = layers;
   job.mode = mode;
@@ -166,6 +166,8 @@ Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size) {
       qr.r[k][j] = cint(value.real() >> shift, value.imag() >> shift);
     }
   }
+  // one f_k of 24 or more makes the job singular, as a zero r_kk does
+  if (singular) qr.inv_r_exp[rng.uniform(0, layers - 1)] = rng.uniform(0, 1) ? 127 : rng.uniform(24, 30);
   qr.q1.assign(size_t(kPorts), {});
   for (int p = 0; p < kPorts; ++p)
     for (int m = 0; m < layers; ++m) qr.q1[size_t(p)][size_t(m)] = random_entry(rng);
@@ -353,6 +355,7 @@ class Bench {
         check.fail("job " + std::to_string(index) + ": row write to address " + std::to_string(top_->row_waddr));
       } else {
         if (rows_seen_[size_t(row)]++) check.fail(where(index, "row", row) + " written twice");
+        ++row_writes;
         for (int b = 0; b < kLayers; ++b)
           for (int part = 0; part < 2; ++part) {
             int64_t want = b < job.layers ? job.trace.corrected[row][b][part] : 0;
@@ -372,6 +375,7 @@ class Bench {
         check.fail("job " + std::to_string(index) + ": psi write to address " + std::to_string(top_->psi_waddr));
       } else {
         if (psi_seen_[size_t(row)]++) check.fail(where(index, "psi", row) + " written twice");
+        ++psi_writes;
         for (int j = 0; j < kLayers; ++j)
           for (int part = 0; part < 2; ++part) {
             int64_t want = (j >= row && j < job.layers) ? job.trace.psi[row][j][part] : 0;
@@ -422,6 +426,10 @@ class Bench {
   std::vector<int> psi_seen_;
   std::vector<long> sat_seen_;
   bool offered_flag_ = false;
+
+ public:
+  long row_writes = 0;
+  long psi_writes = 0;
 };
 
 struct Case {
@@ -482,11 +490,14 @@ int main(int argc, char** argv) {
   cases.push_back({"singular", 0.2, 0.3,
                    [](ilm::Rng& rng) {
                      std::vector<Job> jobs;
-                     for (int n = 0; n < 24; ++n) {
-                       int kind = n % 3;
+                     for (int n = 0; n < 32; ++n) {
+                       int kind = n % 4;
                        int mode = kind == 1 ? rng.uniform(1, 2) : random_mode(rng);
-                       jobs.push_back(channel_job(rng, rng.uniform(1, kLayers), mode, rng.uniform(0, 15),
-                                                  kind == 1 ? Sigma::kZero : Sigma::kInRange, kind == 0));
+                       if (kind == 3)
+                         jobs.push_back(synthetic_job(rng, rng.uniform(1, kLayers), mode, rng.uniform(0, 15), true));
+                       else
+                         jobs.push_back(channel_job(rng, rng.uniform(1, kLayers), mode, rng.uniform(0, 15),
+                                                    kind == 1 ? Sigma::kZero : Sigma::kInRange, kind == 0));
                      }
                      return jobs;
                    },
@@ -521,9 +532,10 @@ int main(int argc, char** argv) {
                      std::vector<Job> jobs;
                      for (int mode = 0; mode < 3; ++mode)
                        for (int layers = 1; layers <= kLayers; ++layers)
-                         for (int list : {1, 8}) {
-                           if ((mode == 2) != (list == 8)) continue;
-                           jobs.push_back(channel_job(rng, layers, mode, list, Sigma::kInRange));
+                         for (int n = 0; n < 3; ++n) {
+                           int list = mode == 2 ? 8 : 1;
+                           jobs.push_back(n == 2 ? synthetic_job(rng, layers, mode, list)
+                                                 : channel_job(rng, layers, mode, list, Sigma::kInRange));
                          }
                      return jobs;
                    },
@@ -573,8 +585,8 @@ int main(int argc, char** argv) {
       }
     }
     if (check.errors == 0) {
-      std::printf("PASS %s (%zu jobs, %d singular, %ld saturations)\n", c.name.c_str(), jobs.size(), singular,
-                  saturations);
+      std::printf("PASS %s (%zu jobs, %d singular, %ld row and %ld psi writes, %ld saturations)\n", c.name.c_str(),
+                  jobs.size(), singular, bench.row_writes, bench.psi_writes, saturations);
       ++passed;
     } else {
       std::printf("FAIL %s: %d errors\n", c.name.c_str(), check.errors);
