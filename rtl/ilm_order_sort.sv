@@ -168,19 +168,20 @@ module ilm_order_sort
   tick_t                           xi_span_prev;
   logic                            stepping;
   logic                            work;
-  logic                            alpha_late;
 
   assign stepping = state == SORT_DETECT && taken_count != '0;
 
-  // A stage asks for its weights after its pivot request, the last stage at once. With one layer
-  // the pivot comes so soon that the noise request may still hold the port, so that stage waits.
+  // a stage asks for its weights after its pivot request, the last stage at once, and step 0
+  // then asks for the noise level, squared by the weight multiplier two cycles before
   logic  alpha_tick;
   tick_t beta_at;
+  tick_t noise_at;
+  logic  noise_tick;
 
-  assign alpha_tick = stepping && (pivot_final ? alpha_late && tick == tick_t'(1)
-      : tick == tick_t'(AlphaAt));
-  assign beta_at = !pivot_final ? tick_t'(BetaAt) : alpha_late ? tick_t'(BetaAt - AlphaAt + 1)
-      : tick_t'(BetaAt - AlphaAt);
+  assign alpha_tick = stepping && !pivot_final && tick == tick_t'(AlphaAt);
+  assign beta_at = pivot_final ? tick_t'(BetaAt - AlphaAt) : tick_t'(BetaAt);
+  assign noise_at = beta_at + tick_t'(BetaAt - AlphaAt);
+  assign noise_tick = stepping && taken_count == CountW'(1) && tick == noise_at;
   assign work = stepping && step_rows != '0;
 
   // row walks: the job's rows into the norms, and per step the dot products, coefficients,
@@ -227,8 +228,9 @@ module ilm_order_sort
   assign xi_start = work && tick == xi_at - 1'b1;
 
   ilm_order_sort_walk #(
-      .Layers(Layers),
-      .BeatW (BeatW)
+      .Layers   (Layers),
+      .BeatW    (BeatW),
+      .Immediate(1'b1)
   ) u_load_walk (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -343,8 +345,15 @@ module ilm_order_sort
   logic                copy_valid;
   logic [    RowW-1:0] copy_row_1;
 
-  assign row_base  = RowAddrW'(row_slot * Layers);
-  assign copy_row  = RowW'(tick - 1'b1);
+  // the first row is read in the cycle of acceptance, before a job leaving the step has moved
+  // the slot on
+  logic [RowSlotW-1:0] row_slot_next;
+  logic [RowSlotW-1:0] row_slot_now;
+
+  assign row_slot_next = (row_slot == RowSlotW'(OrderRowSlots - 1)) ? '0 : row_slot + 1'b1;
+  assign row_slot_now = (state == SORT_DONE && out_ready) ? row_slot_next : row_slot;
+  assign row_base = RowAddrW'(row_slot_now * Layers);
+  assign copy_row = RowW'(tick - 1'b1);
   assign copy_read = state == SORT_LMMSE && tick != '0 && tick <= tick_t'(layers);
 
   always_comb begin
@@ -382,7 +391,6 @@ module ilm_order_sort
   logic        [RsqrtInW-1:0] alpha_value;
   logic                       beta_valid;
   logic        [RsqrtInW-1:0] beta_value;
-  logic        [         2:0] noise_pipe;
   logic        [   2*QrW-1:0] noise_square;
   logic        [     QrW-1:0] iota;
   logic signed [    ExpW-1:0] iota_exp;
@@ -403,7 +411,7 @@ module ilm_order_sort
     alpha_value = RsqrtInW'(pivot_mu);
     beta_valid  = 1'b0;
     beta_value  = RsqrtInW'(MuOne - pivot_mu);
-    if (pivot_event && pick_final && !alpha_late) begin
+    if (pivot_event && pick_final) begin
       alpha_valid = 1'b1;
       alpha_value = RsqrtInW'(pick_mu);
     end
@@ -432,7 +440,7 @@ module ilm_order_sort
       .alpha_value(alpha_value),
       .beta_valid (beta_valid),
       .beta_value (beta_value),
-      .noise_valid(noise_pipe[2]),
+      .noise_valid(noise_tick),
       .noise_value(RsqrtInW'(noise_square)),
       .req_valid  (rsqrt_req_valid),
       .req_ready  (rsqrt_req_ready),
@@ -680,7 +688,7 @@ module ilm_order_sort
   always_comb begin
     weight_start = 1'b0;
     weight_row   = stage;
-    if (pivot_event && pick_final && !alpha_late) begin
+    if (pivot_event && pick_final) begin
       weight_start = 1'b1;
       weight_row   = RowW'(taken_count);
     end
@@ -698,7 +706,7 @@ module ilm_order_sort
   ) u_weight (
       .clk         (clk),
       .rst_n       (rst_n),
-      .square_valid(noise_pipe[0]),
+      .square_valid(stepping && taken_count == CountW'(1) && tick == noise_at - tick_t'(2)),
       .square_value(tok.sigma),
       .square      (noise_square),
       .ctx_we      (ctx_we),
@@ -751,25 +759,21 @@ module ilm_order_sort
       taken <= '0;
       row_slot <= '0;
       stage_slot <= '0;
-      noise_pipe <= '0;
-      alpha_late <= 1'b0;
       xi_span_prev <= '0;
       copy_next <= '0;
       copy_phase <= '0;
       layers <= '0;
       beats <= '0;
     end else begin
-      noise_pipe <= {noise_pipe[1:0], load_start};
       if (tick != '1) begin
         tick <= tick + 1'b1;
       end
       if (state == SORT_DONE && out_ready) begin
         state <= SORT_IDLE;
-        row_slot <= (row_slot == RowSlotW'(OrderRowSlots - 1)) ? '0 : row_slot + 1'b1;
+        row_slot <= row_slot_next;
         stage_slot <= (stage_slot == StageSlotW'(OrderStageSlots - 1)) ? '0 : stage_slot + 1'b1;
       end
       if (accept) begin
-        alpha_late <= layers_in == CountW'(1);
         layers <= layers_in;
         beats <= beats_for(layers_in);
         taken_count <= '0;

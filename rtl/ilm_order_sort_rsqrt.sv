@@ -83,14 +83,16 @@ module ilm_order_sort_rsqrt
 
   logic        [      QrW-1:0] square;
   logic        [          1:0] square_valid;
-  logic        [RsqrtTagW-1:0] square_tag    [2];
-  logic signed [     ExpW-1:0] square_exp    [2];
+  logic        [RsqrtTagW-1:0] square_tag      [2];
+  logic signed [     ExpW-1:0] square_exp      [2];
   logic        [      QrW-1:0] iota_hold;
   logic signed [     ExpW-1:0] iota_exp_hold;
   logic        [      QrW-1:0] p1_hold;
   logic signed [     ExpW-1:0] p1_exp_hold;
   logic        [      QrW-1:0] g1_hold;
   logic signed [     ExpW-1:0] g1_exp_hold;
+  logic        [      QrW-1:0] noise_mant_hold;
+  logic signed [     ExpW-1:0] noise_exp_hold;
 
   ilm_order_sort_mult #(
       .AW   (QrW),
@@ -119,8 +121,8 @@ module ilm_order_sort_rsqrt
     square_tag[1] <= square_tag[0];
     square_exp[1] <= square_exp[0];
     if (rsp_valid && rsp.tag == TagNoise) begin
-      noise_mant <= rsp.mant;
-      noise_exp  <= rsp.exponent;
+      noise_mant_hold <= rsp.mant;
+      noise_exp_hold  <= rsp.exponent;
     end
     if (square_valid[1]) begin
       case (square_tag[1])
@@ -154,6 +156,8 @@ module ilm_order_sort_rsqrt
   assign p1 = square_alpha ? square : p1_hold;
   assign p1_exp = square_alpha ? square_exp[1] : p1_exp_hold;
   assign g1 = square_beta ? square : g1_hold;
+  assign noise_mant = (rsp_valid && rsp.tag == TagNoise) ? rsp.mant : noise_mant_hold;
+  assign noise_exp = (rsp_valid && rsp.tag == TagNoise) ? rsp.exponent : noise_exp_hold;
   assign g1_exp = square_beta ? square_exp[1] : g1_exp_hold;
 
 `ifndef SYNTHESIS

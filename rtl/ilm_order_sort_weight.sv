@@ -56,12 +56,12 @@ module ilm_order_sort_weight
 );
 
   // the rows follow one schedule from the alpha request, one multiplier op per offset
-  localparam int unsigned Span = 20;
+  localparam int unsigned Span = 19;
   localparam int unsigned AtP2 = 13;
   localparam int unsigned AtEnergy = 14;
-  localparam int unsigned AtP3 = 15;
-  localparam int unsigned AtG = 16;
-  localparam int unsigned AtBigG = 18;
+  localparam int unsigned AtG = 15;
+  localparam int unsigned AtP3 = 16;
+  localparam int unsigned AtBigG = 17;
   localparam int unsigned MultLat = 2;
   localparam int unsigned AW = OrderMuW;
   localparam int unsigned BW = QrW;
@@ -69,7 +69,14 @@ module ilm_order_sort_weight
   localparam int unsigned BitsW = $clog2(PW + 1);
   localparam int unsigned ExpCalcW = 11;
   localparam int unsigned MantW = WeightMantW;
-  localparam int unsigned ShiftTop = 2 ** WeightShiftW - 1;
+  // for a live row (d >= 2^24) both p3 and e lie in [2^45, 2^56), so their bit length is
+  // one of eleven values and their mantissas come from one window of the product
+  localparam int unsigned LengthLow = 46;
+  localparam int unsigned LengthHigh = 56;
+  localparam int unsigned WindowW = MantW + 2;
+  localparam logic [OrderMuW-1:0] LiveFloor = OrderMuW'(1) << QrW;
+  localparam logic [PW-1:0] Floor = PW'(1) << (LengthLow - 1);
+  localparam logic [PW-1:0] Ceiling = PW'(1) << LengthHigh;
   localparam logic [PW-1:0] Half = PW'(1) << (QrW - 1);
 
   typedef logic signed [ExpCalcW-1:0] exp_t;
@@ -110,23 +117,25 @@ module ilm_order_sort_weight
     endcase
   endfunction
 
-  function automatic logic [BitsW-1:0] bit_length(logic [PW-1:0] value);
-    logic [BitsW-1:0] bits;
-    bits = '0;
-    for (int position = 0; position < PW; position++) begin
-      if (value[position]) bits = BitsW'(position + 1);
-    end
-    return bits;
-  endfunction
+  typedef struct packed {
+    logic [BitsW-1:0] length;
+    logic [MantW:0]   mant;
+  } scaled_t;
 
-  // rnd(x, r) for r > 0 and x * 2^-r otherwise, cut to 17 bits
-  function automatic logic [MantW:0] scale(logic [PW-1:0] x, exp_t r);
-    logic [PW:0] halves;
-    if (r > 0) begin
-      halves = (PW + 1)'(x >> (r - 1)) + 1'b1;
-      return (MantW + 1)'(halves >> 1);
+  // bit length k of x and rnd(x, k - 16), which lies in [2^15, 2^16]
+  function automatic scaled_t top_bits(logic [PW-1:0] x);
+    scaled_t out;
+    logic [WindowW-1:0] window;
+    out.length = BitsW'(LengthLow);
+    window = x[LengthLow-MantW-1+:WindowW];
+    for (int length = LengthLow; length <= LengthHigh; length++) begin
+      if (x[length-1]) begin
+        out.length = BitsW'(length);
+        window = x[length-MantW-1+:WindowW];
+      end
     end
-    return (MantW + 1)'(x << (-r));
+    out.mant = (MantW + 1)'((WindowW'(window) + 1'b1) >> 1);
+    return out;
   endfunction
 
   // row context
@@ -165,10 +174,12 @@ module ilm_order_sort_weight
 
   // shared multiplier
 
-  logic [AW-1:0] mult_a;
-  logic [BW-1:0] mult_b;
-  logic [PW-1:0] mult_addend;
-  logic [PW-1:0] mult_p;
+  logic [QrW-1:0] p2;
+
+  logic [ AW-1:0] mult_a;
+  logic [ BW-1:0] mult_b;
+  logic [ PW-1:0] mult_addend;
+  logic [ PW-1:0] mult_p;
 
   always_comb begin
     mult_a = AW'(square_value);
@@ -181,13 +192,13 @@ module ilm_order_sort_weight
     end else if (at[AtEnergy]) begin
       mult_a = ctx_d_q[at_row[AtEnergy]];
       mult_b = inv_energy(ctx_code_q[at_row[AtEnergy]]);
-    end else if (at[AtP3]) begin
-      mult_a = ctx_d_q[at_row[AtP3]];
-      mult_b = mult_p[2*QrW-1:QrW];
     end else if (at[AtG]) begin
       mult_a = AW'(g1);
       mult_b = root(ctx_code_q[at_row[AtG]]);
       mult_addend = Half;
+    end else if (at[AtP3]) begin
+      mult_a = ctx_d_q[at_row[AtP3]];
+      mult_b = p2;
     end else if (at[AtBigG]) begin
       mult_a = AW'(mult_p[2*QrW:QrW]);
       mult_b = noise_mant;
@@ -208,6 +219,12 @@ module ilm_order_sort_weight
   );
 
   assign square = mult_p[2*QrW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (at[AtP2+MultLat]) begin
+      p2 <= mult_p[2*QrW-1:QrW];
+    end
+  end
 
   // exponents taken with the squared reciprocals
 
@@ -233,84 +250,56 @@ module ilm_order_sort_weight
 
   // energy weight: e = d V_M, v_sh the largest h with rnd(e, 32 + v_M - h) below 2^16
 
-  localparam int unsigned AtV1 = AtEnergy + MultLat;
+  localparam int unsigned AtV = AtEnergy + MultLat;
 
-  logic [   PW-1:0] energy_1;
-  logic [BitsW-1:0] energy_bits_1;
-  exp_t             energy_top_1;
-  exp_t             energy_exp_1;
+  scaled_t energy;
+  exp_t    energy_top;
 
-  always_ff @(posedge clk) begin
-    logic [BitsW-1:0] bits;
-    bits = bit_length(mult_p);
-    energy_1 <= mult_p;
-    energy_bits_1 <= bits;
-    energy_exp_1 <= inv_energy_exp(ctx_code_q[at_row[AtV1]]);
-    energy_top_1 <= exp_t'(48) + inv_energy_exp(ctx_code_q[at_row[AtV1]]) - exp_t'({1'b0, bits});
-  end
+  assign energy = top_bits(mult_p);
+  assign energy_top = exp_t'(48) + inv_energy_exp(
+      ctx_code_q[at_row[AtV]]
+  ) - exp_t'({1'b0, energy.length});
 
   always_ff @(posedge clk) begin
-    logic [MantW:0] mant;
-    if (energy_top_1 > exp_t'(ShiftTop)) begin
-      v_shift <= WeightShiftW'(ShiftTop);
-      v_mant  <= MantW'(scale(energy_1, energy_exp_1 - exp_t'(ShiftTop - 32)));
+    if (energy.mant[MantW]) begin
+      v_shift <= WeightShiftW'(energy_top - 1'b1);
+      v_mant  <= MantW'(1) << (MantW - 1);
     end else begin
-      mant = scale(energy_1, exp_t'({1'b0, energy_bits_1}) - exp_t'(MantW));
-      if (mant[MantW]) begin
-        v_shift <= WeightShiftW'(energy_top_1 - 1'b1);
-        v_mant  <= MantW'(1) << (MantW - 1);
-      end else begin
-        v_shift <= WeightShiftW'(energy_top_1);
-        v_mant  <= MantW'(mant);
-      end
+      v_shift <= WeightShiftW'(energy_top);
+      v_mant  <= MantW'(energy.mant);
     end
   end
 
-  assign v_valid = at[AtV1+2];
-  assign v_row   = at_row[AtV1+2];
+  assign v_valid = at[AtV+1];
+  assign v_row   = at_row[AtV+1];
 
   // LLR weight: w_s the largest s with rnd(p3, -(X + s)) below 2^16, clamped when even s = 0 is not
 
-  localparam int unsigned AtW1 = AtP3 + MultLat;
+  localparam int unsigned AtW = AtP3 + MultLat;
 
-  logic [   PW-1:0] weight_1;
-  logic [BitsW-1:0] weight_bits_1;
-  exp_t             weight_top_1;
-  exp_t             weight_x_1;
+  scaled_t weight;
+  exp_t    weight_top;
 
-  always_ff @(posedge clk) begin
-    logic [BitsW-1:0] bits;
-    bits = bit_length(mult_p);
-    weight_1 <= mult_p;
-    weight_bits_1 <= bits;
-    weight_x_1 <= weight_x;
-    weight_top_1 <= exp_t'(MantW) - exp_t'({1'b0, bits}) - weight_x;
-  end
+  assign weight = top_bits(mult_p);
+  assign weight_top = exp_t'(MantW) - exp_t'({1'b0, weight.length}) - weight_x;
 
   always_ff @(posedge clk) begin
-    logic [MantW:0] mant;
     w_clamp <= 1'b0;
     w_mant  <= '1;
     w_shift <= '0;
-    mant = scale(weight_1, exp_t'({1'b0, weight_bits_1}) - exp_t'(MantW));
-    if (weight_top_1 < 0) begin
+    if (weight_top < 0 || (weight.mant[MantW] && weight_top == '0)) begin
       w_clamp <= 1'b1;
-    end else if (weight_top_1 > exp_t'(ShiftTop)) begin
-      w_shift <= WeightShiftW'(ShiftTop);
-      w_mant  <= MantW'(scale(weight_1, -(weight_x_1 + exp_t'(ShiftTop))));
-    end else if (!mant[MantW]) begin
-      w_shift <= WeightShiftW'(weight_top_1);
-      w_mant  <= MantW'(mant);
-    end else if (weight_top_1 == '0) begin
-      w_clamp <= 1'b1;
-    end else begin
-      w_shift <= WeightShiftW'(weight_top_1 - 1'b1);
+    end else if (weight.mant[MantW]) begin
+      w_shift <= WeightShiftW'(weight_top - 1'b1);
       w_mant  <= MantW'(1) << (MantW - 1);
+    end else begin
+      w_shift <= WeightShiftW'(weight_top);
+      w_mant  <= MantW'(weight.mant);
     end
   end
 
-  assign w_valid     = at[AtW1+2];
-  assign w_row       = at_row[AtW1+2];
+  assign w_valid     = at[AtW+1];
+  assign w_row       = at_row[AtW+1];
 
   // row gains: g = rnd(g1 K_M, 24), then G = rnd(g beta_sigma, 24)
 
@@ -324,6 +313,12 @@ module ilm_order_sort_weight
   assign big_g       = mult_p[2*QrW:QrW];
 
 `ifndef SYNTHESIS
+  ilm_order_sort_weight_energy_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at[AtV] && ctx_d_q[at_row[AtV]] >= LiveFloor |-> mult_p >= Floor && mult_p < Ceiling);
+  ilm_order_sort_weight_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at[AtW] && ctx_d_q[at_row[AtW]] >= LiveFloor |-> mult_p >= Floor && mult_p < Ceiling);
   ilm_order_sort_weight_one_op :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {square_valid, at[AtP2], at[AtEnergy], at[AtP3], at[AtG], at[AtBigG]}

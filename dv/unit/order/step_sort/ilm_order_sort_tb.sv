@@ -43,6 +43,7 @@ module ilm_order_sort_tb
     output logic [   XiWordW-1:0] xi_wdata,
 
     input  logic                other_valid,
+    input  logic                other_mirror,
     input  logic [RsqrtInW-1:0] other_value,
     output logic                other_ready,
 
@@ -107,7 +108,9 @@ module ilm_order_sort_tb
   logic           [1:0] rsqrt_rsp_valid;
   ilm_rsqrt_rsp_t       rsqrt_rsp;
 
-  assign rsqrt_req_valid[0] = other_valid;
+  // a mirrored requester asks whenever the sort step does, so the arbiter makes every other
+  // sort request wait a cycle
+  assign rsqrt_req_valid[0] = other_valid || (other_mirror && rsqrt_req_valid[1]);
   assign rsqrt_req[0].value = other_value;
   assign rsqrt_req[0].tag = '1;
   assign other_ready = rsqrt_req_ready[0];

@@ -716,7 +716,7 @@ SortJob mse_job(int layers, ilm::Rng& rng, int which) {
 
 // the bench
 
-enum Other { kOtherIdle, kOtherRandom, kOtherAlways };
+enum Other { kOtherIdle, kOtherRandom, kOtherAlways, kOtherMirror };
 
 struct Case {
   std::string name;
@@ -819,10 +819,12 @@ class Bench {
       }
       if (presenting) present(jobs[fed]);
       top_->out_ready = uniform01(rng_) >= test.stall;
+      top_->other_mirror = test.other == kOtherMirror;
       switch (test.other) {
         case kOtherIdle: top_->other_valid = 0; break;
         case kOtherRandom: top_->other_valid = rng_.bits(1); break;
         case kOtherAlways: top_->other_valid = 1; break;
+        case kOtherMirror: top_->other_valid = rng_.uniform(0, 7) == 0; break;
       }
       top_->other_value = uint64_t(rng_.bits(32)) << rng_.uniform(0, 24);
       top_->clk = 0;
@@ -896,6 +898,7 @@ class Bench {
     top_->row_we = 0;
     top_->out_ready = 0;
     top_->other_valid = 0;
+    top_->other_mirror = 0;
   }
 
   void tick_clock() {
@@ -1066,7 +1069,7 @@ int main(int argc, char** argv) {
                    draw.list_size = mode == kChase ? (n == 0 ? 1 : rng.uniform(2, 15)) : rng.uniform(0, 15);
                    return draw;
                  },
-                 Other(rng.uniform(0, 2)), 0.2, 0.3);
+                 Other(rng.uniform(0, 3)), 0.2, 0.3);
   model_case("chase-list-one", 6,
              [&](int n) {
                Draw draw;
@@ -1151,10 +1154,10 @@ int main(int argc, char** argv) {
                kOtherRandom);
 
   // cycles: results always taken, tokens always offered, the other requester in each state
-  for (Other other : {kOtherIdle, kOtherAlways})
+  for (Other other : {kOtherIdle, kOtherAlways, kOtherMirror})
     for (int layers = 1; layers <= kLayers; ++layers) {
-      std::string name = std::string("cycles-") + (other == kOtherIdle ? "quiet" : "contended") +
-                         "-layers-" + std::to_string(layers);
+      const char* const names[] = {"quiet", "random", "contended", "mirrored"};
+      std::string name = std::string("cycles-") + names[other] + "-layers-" + std::to_string(layers);
       model_case(name, 9,
                  [&](int n) {
                    Draw draw;
@@ -1174,7 +1177,7 @@ int main(int argc, char** argv) {
                draw.zero = rng.uniform(0, 15) == 0;
                return draw;
              },
-             kOtherRandom, 0.1, 0.4);
+             kOtherMirror, 0.1, 0.4);
 
   Bench bench(seed);
   bench.reset();
