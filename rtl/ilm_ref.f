@@ -35,6 +35,12 @@ rtl/ilm_order_front_row.sv
 rtl/ilm_order_front_scale.sv
 rtl/ilm_order_front_result.sv
 rtl/ilm_order_front.sv
+rtl/ilm_order_select_lane.sv
+rtl/ilm_order_select_walk.sv
+rtl/ilm_order_select_coef.sv
+rtl/ilm_order_select_pick.sv
+rtl/ilm_order_select_slot.sv
+rtl/ilm_order_select_engine.sv
 rtl/ilm_order_select.sv
 rtl/ilm_order_sort_mult.sv
 rtl/ilm_order_sort_lane.sv
