@@ -24,7 +24,7 @@ package ilm_pkg;
       qr_lanes: 2,
       order_fill_lanes: 8,
       order_front_lanes: 8,
-      order_select_lanes: 8,
+      order_select_lanes: 16,
       order_sort_lanes: 8,
       order_filter_lanes: 16,
       prec_macs: 8
@@ -508,6 +508,7 @@ package ilm_pkg;
   } ilm_order_token_t;
 
   // word widths of the shared row RAMs, entry j of a word at [j*2*W +: 2*W], real part low
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned order_gram_w(ilm_cfg_t cfg);
     return 2 * QrW + 1 + $clog2(cfg.ports);
   endfunction
@@ -527,6 +528,7 @@ package ilm_pkg;
   function automatic int unsigned order_xi_word_w(ilm_cfg_t cfg);
     return cfg.layers * 2 * OrderXiW;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // precoder: a solved job, handed from the back-substitution to the scaling section
 
