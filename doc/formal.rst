@@ -217,7 +217,7 @@ The rules use the following terms, counted at a cache's ports since its last flu
 
 The cache proof (``ilm_formal_cache``) runs ``ilm_coef_cache`` (2 filter and 2 precoder words, direction free) and ``ilm_chase_fill`` (2 feedback words, hold free) side by side, each with its own copy of ``ilm_formal_fill``. That environment is built from registers and has no assumptions. It flushes at any time, sends vectors only of groups the cache shows as held, with any next group, and sends one prefetch of any group at most, before the first vector after a flush. Its weight-store model answers each accepted request in order, from the next cycle on, with a stream of any length that ends with ``last``, so short streams are covered. Groups are 9 bits wide, as in the package. The lemmas ``entries`` tie the entry states, the current entry and the fill machine of ``ilm_coef_entries`` to the environment's counts.
 
-The walk proof (``ilm_formal_frame``) runs three walks of ``ilm_io_frame`` side by side, each with its own copy of ``ilm_formal_walk``: the downlink and the uplink walk at ``FormalCfg`` (8 ports, 4 PRBs) and the uplink walk at ``FormalWideCfg`` (16 ports, so two beats per vector). The admission FIFOs are modelled as counters that are popped at any time. The slot and an allocation table of four entries are taken at a swap, which comes only while no symbol of a slot remains, and a slot can start only in the cycle after a swap. Entries are expanded as ``ilm_sched_commit`` expands them. The stream, ``wait_turn`` and the idle timeout (0 to 3 cycles) are free, except that symbol indices stay below 14. The proof assumes the allocation rules of the commit checks. Every entry of the slot is in range, starts on a group boundary and is a whole number of groups long unless it ends at the last PRB, and the entries of each direction are in PRB order without overlap. The lemmas ``walk`` place the walk against the table and state which group the caches are to see next.
+The walk proof (``ilm_formal_frame``) runs three walks of ``ilm_io_frame`` side by side, each with its own copy of ``ilm_formal_walk``: the downlink and the uplink walk at ``FormalCfg`` (8 ports, 4 PRBs) and the uplink walk at ``FormalWideCfg`` (16 ports, so two beats per vector). The admission FIFOs are modelled as counters that are popped at any time. The slot and an allocation table of four entries are taken at a swap, which comes only while no symbol of a slot remains, and a slot can start only in the cycle after a swap. Entries are expanded as ``ilm_sched_commit`` expands them. The stream, ``wait_turn`` and the idle timeout (0 to 3 cycles) are free, and a beat can carry any symbol index from 0 to 15. The proof assumes the allocation rules of the commit checks. Every entry of the slot is in range, starts on a group boundary and is a whole number of groups long unless it ends at the last PRB, and the entries of each direction are in PRB order without overlap. The lemmas ``walk`` place the walk against the table and state which group the caches are to see next. The lemmas ``hold_index`` and ``hold_sos`` describe the beat parked in the walk's hold register. A beat parked by an INDEX fill has its start of slot cleared, names a symbol still to come and is the fill's target, or the expected symbol once the walk has returned to ``FRAME_HEAD``. A beat parked at a start of slot can carry any index, 14 and 15 among them, and waits only in ``FRAME_WAIT``, ``FRAME_SEEK`` or a closing fill. Both lemmas are twins of the walk's own assertions ``ilm_io_frame_hold_index`` and ``ilm_io_frame_hold_sos``, which run in every top-level test.
 
 Both proofs are unbounded by k-induction with k = 4 (``smtbmc yices``). Their wrappers are read by Yosys only and have no simulation, because the rules they prove are the units' own assertions.
 
@@ -322,13 +322,13 @@ The handover, retirement, route, write-order, section, cache and walk proofs are
      - proved, unbounded
      - ``make formal-prove-cache``
    * - ``frame.sby``
-     - 9, under 3 table assumptions
+     - 15, under 3 table assumptions
      - proved, unbounded
      - ``make formal-prove-frame``
 
 ``make formal`` runs all thirteen. A simulation seed also fails if it sees fewer than 50 swaps, 50 retirements or 50 refill streams (for the route, 50 slots, 50 uplink jobs or 50 downlink jobs, for the lanes, 50 jobs on each lane and 50 walks, and for the write order, 50 jobs written, 50 detection jobs written and 50 jobs written with four more in the unit), because such a run would check too little. Its random stream asserts a reset about once every 4,096 cycles.
 
-One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). Run one at a time on the same machine, ``write.sby`` took 54 CPU-seconds, ``sections.sby`` 78, the Verilator build of the write-order twins 74 and its four seeds 17, so the write order adds about 225 CPU-seconds to the earlier proofs. Most of each new proof is spent reading the whole of ``ilm_order`` before the cut, and the solver takes under 20 seconds. The refill proofs add about 20 CPU-seconds. Run alone on a loaded machine, ``cache.sby`` took 2 CPU-seconds and ``frame.sby`` 18, and a whole ``make formal`` with an empty formal build folder but a warm compiler cache took 343.
+One run of ``make formal`` from an empty build folder took 376 CPU-seconds (user and system time, 4 make jobs and 2 Verilator jobs, on a machine shared with other builds). Run one at a time on the same machine, ``write.sby`` took 54 CPU-seconds, ``sections.sby`` 78, the Verilator build of the write-order twins 74 and its four seeds 17, so the write order adds about 225 CPU-seconds to the earlier proofs. Most of each new proof is spent reading the whole of ``ilm_order`` before the cut, and the solver takes under 20 seconds. The refill proofs add about 20 CPU-seconds. Run alone on a loaded machine, ``cache.sby`` took 2 CPU-seconds and ``frame.sby`` 15, and a whole ``make formal`` with an empty formal build folder, 2 make jobs and 2 Verilator jobs and no compiler cache took 275.
 
 Limits
 ------
@@ -339,5 +339,4 @@ Limits
 * The job count of a slot is taken from the commit engine. Whether it matches the descriptors is left to simulation.
 * Only the bank selection is proved. The data that a response carries is not compared with what was written, and the bank RAM contents are outside the proof.
 * No liveness is proved. ``swap_rule`` gives a swap in the first cycle its conditions hold, but not that they are ever reached. Likewise the drain rules do not show that a refill ends or that the first vector of a group is ever admitted.
-* The walk proof keeps symbol indices below 14. The walk discards a beat with index 14 or 15 as INDEX framing without reading past its symbol mask (``data_index_past_map``, ``dl_index_past_map``), but with such indices admitted the proof's induction fails at k = 4, and no stronger invariant was written.
 * Yosys defines ``SYNTHESIS``, so the proofs see the RAM wrapper's macro path with the simulation model of ``fakeram7_64x256``, and they do not see the units' own concurrent assertions. The Verilator twins use the flop path and run those assertions. The write-order and section proofs make ``ilm_ram_1r1w`` a black box.

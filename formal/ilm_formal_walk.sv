@@ -11,7 +11,9 @@ module ilm_formal_walk
     output logic                  table_ok,
     output logic                  named_ok,
     output logic                  after_ok,
-    output logic                  walk_ok
+    output logic                  walk_ok,
+    output logic                  hold_index_ok,
+    output logic                  hold_sos_ok
 );
 
   localparam int unsigned DataCountW = $clog2(FormalDataDepth + 1);
@@ -93,17 +95,6 @@ module ilm_formal_walk
     end
   end
 
-  // Beats carry symbol indices below NumSymbols. With 14 and 15, which the walk discards, the
-  // induction does not close at this depth.
-  logic [RxUserW-1:0] user;
-
-  always_comb begin
-    user = stim.user;
-    if (32'(stim.user[SymW-1:0]) >= NumSymbols) begin
-      user[SymW-1:0] = stim.user[SymW-1:0] - SymW'(NumSymbols);
-    end
-  end
-
   // admission fifos that take their heads at any time
 
   logic                  data_push;
@@ -156,7 +147,7 @@ module ilm_formal_walk
       .s_axis_tvalid     (stim.valid),
       .s_axis_tready     (s_axis_tready),
       .s_axis_tdata      ('0),
-      .s_axis_tuser      (user),
+      .s_axis_tuser      (stim.user),
       .s_axis_tlast      (stim.last),
       .active_slot       (active_slot),
       .active_alloc_index(active_alloc_index),
@@ -241,6 +232,7 @@ module ilm_formal_walk
   localparam logic [2:0] FrameFill = 3'd4;
   localparam logic [2:0] FrameWait = 3'd5;
   localparam logic [1:0] FillIndex = 2'd1;
+  localparam logic [1:0] FillClose = 2'd2;
 
   function automatic logic [GroupW-1:0] group_of(logic [PrbW-1:0] prb, logic [1:0] by);
     return GroupW'(prb >> by);
@@ -375,7 +367,6 @@ module ilm_formal_walk
       (u_frame.state == FrameFill || u_frame.prb < PrbW'(Cfg.prbs)) &&
       (u_frame.prb < PrbW'(Cfg.prbs) || (u_frame.sc_in_prb == '0 && u_frame.beat_index == '0)) &&
       32'(u_frame.beat_index) < u_frame.Beats &&
-      (!u_frame.hold_valid || 32'(u_frame.hold.user[SymW-1:0]) < NumSymbols) &&
       (u_frame.state != FrameWait || u_frame.remaining == '0) &&
       (u_frame.remaining != '0 || u_frame.state == FrameWait || u_frame.state == FrameSeek ||
        u_frame.state == FrameDiscard) &&
@@ -405,5 +396,22 @@ module ilm_formal_walk
        (u_frame.symbol_mask & ~((NumSymbols'(1) << lowest(u_frame.remaining)) - 1'b1)));
 
   assign walk_ok = slot_ok && position_ok && observer_ok;
+
+  // twins of the walk's hold_index and hold_sos assertions
+  logic [SymW-1:0] hold_symbol;
+  logic            index_fill;
+  logic            index_held;
+
+  assign hold_symbol = u_frame.hold.user[SymW-1:0];
+  assign index_fill = u_frame.state == FrameFill && u_frame.fill_mode == FillIndex;
+  assign index_held = u_frame.hold_valid && !u_frame.hold.user[4];
+
+  assign hold_index_ok = !(index_fill || index_held) || (index_held &&
+      32'(hold_symbol) < NumSymbols && u_frame.remaining[hold_symbol] &&
+      ((index_fill && u_frame.fill_target == hold_symbol) ||
+       (u_frame.state == FrameHead && hold_symbol == lowest(u_frame.remaining))));
+  assign hold_sos_ok = !u_frame.hold_valid || !u_frame.hold.user[4] ||
+      u_frame.state == FrameWait || u_frame.state == FrameSeek ||
+      (u_frame.state == FrameFill && u_frame.fill_mode == FillClose);
 
 endmodule

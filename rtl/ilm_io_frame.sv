@@ -707,6 +707,24 @@ module ilm_io_frame
       32'(in_entry) < NumSymbols && 32'(symbol) < NumSymbols && 32'(fill_target) < NumSymbols);
   ilm_io_frame_prb_range :
   assert property (@(posedge clk) disable iff (!rst_n) prb <= PrbW'(Prbs));
+
+  // parked beats
+  logic [SymW-1:0] hold_symbol;
+
+  assign hold_symbol = hold.user[SymW-1:0];
+
+  // a beat parked by an INDEX fill has its sos cleared and waits for its own symbol
+  ilm_io_frame_hold_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == FRAME_FILL && fill_mode == FILL_INDEX) || (hold_valid && !hold.user[4])
+      |-> hold_valid && !hold.user[4] && 32'(hold_symbol) < NumSymbols && remaining[hold_symbol]
+      && ((state == FRAME_FILL && fill_mode == FILL_INDEX && fill_target == hold_symbol)
+          || (state == FRAME_HEAD && hold_symbol == expected)));
+  // a beat parked at a start of slot can carry any index, 14 and 15 among them
+  ilm_io_frame_hold_sos :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_valid && hold.user[4] |-> state == FRAME_WAIT || state == FRAME_SEEK
+      || (state == FRAME_FILL && fill_mode == FILL_CLOSE));
   // the slot's last vector names no group beyond its own, which the caches were asked for last
   ilm_io_frame_last_named :
   assert property (@(posedge clk) disable iff (!rst_n)

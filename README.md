@@ -78,7 +78,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 99.47 % of 6,880,000 (99.19 % over every SNR point of the sweeps); largest pre-clip value 386,952 in a 24-bit word | `make accuracy` |
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
-| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 74 assertions in eight proofs at small sizes, 73 proved unbounded by k-induction (k = 4) and one by abc pdr, of which 20 prove the section contracts that the write-order proof assumes | `make formal` |
+| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 80 assertions in eight proofs at small sizes, 79 proved unbounded by k-induction (k = 4) and one by abc pdr, of which 20 prove the section contracts that the write-order proof assumes | `make formal` |
 | Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
 | Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
 | Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.5 % (`ilm_chase`) to 100 % | `make coverage` |
