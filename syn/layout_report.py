@@ -64,16 +64,15 @@ def unit_row(work, variant, unit):
 
     final_path = logs / "6_report.json"
     final = metrics(final_path)
+    # the flow's standard-cell totals leave out the fill cells
     cells = metric(final, "finish__design__instance__count__stdcell", final_path)
-    area = metric(final, "finish__design__instance__area", final_path)
-    fill_cells = metric(final, "finish__design__instance__count__class:fill_cell", final_path)
-    fill_area = metric(final, "finish__design__instance__area__class:fill_cell", final_path)
+    area = metric(final, "finish__design__instance__area__stdcell", final_path)
     macros = metric(final, "finish__design__instance__count__macros", final_path)
 
     slack = corner_slack(reports / "6_corner_slack.rpt")
     memory = peak_memory(logs)
 
-    figures = [f"{cells - fill_cells:,}", f"{macros}", f"{area - fill_area:,.0f}"]
+    figures = [f"{cells:,}", f"{macros}", f"{area:,.0f}"]
     figures += [f"{slack[corner, check]:+.1f}" for corner in CORNERS for check in ("setup", "hold")]
     figures += [f"{drc}", f"{memory:.1f}"]
     failed = drc != 0 or any(value < 0 for value in slack.values())
