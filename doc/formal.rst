@@ -98,7 +98,7 @@ The lane proof (``ilm_formal_lanes``) wraps ``ilm_io_ce`` alone at ``FormalRoute
    * - Assertion
      - Rule
    * - ``turn``
-     - Every beat offered to the QR lanes carries the lane of a reference counter, which is 0 after reset and moves on with the last beat of each job. Each job therefore goes whole to one lane, and jobs alternate between the lanes from lane 0.
+     - Every beat offered to the QR lanes carries the lane of a reference counter, which is 0 after reset and moves on with the last beat of each job. Each job therefore goes whole to one lane, and jobs alternate between the lanes from lane 0. The reset lane output ``ce_lane``, by which ``ilm_top`` selects ``ce_ready`` and the lane valids, equals the counter in every cycle, whether or not a beat is offered.
 
 The proofs of the scheduler and weight store also carry the lemmas of ``ilm_formal_bench`` (``pages``, ``write_page``, ``engine``, ``writes``, ``reads`` and ``tags``). They relate the page states, the commit engine, the write pipeline, the read stream and the slot tags, and they make the properties inductive. They are proved, not assumed.
 

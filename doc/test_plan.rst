@@ -220,7 +220,7 @@ Gate-level runs
 
 In the top-level harness, the unit's RTL file is taken out of ``rtl/ilm_impl.f`` and its netlist is built in its place with the ASAP7 combinational cell models, the RAM models of ``syn/models`` and the rest of the RTL. The netlist's packed ports connect by width to the struct ports of ``ilm_top``. Submodules that a hierarchical synthesis keeps are renamed with the unit's name as a prefix (``dv/gate/param_netlist.py``), and a second definition of any module stops the build. The harness runs ``ul_dl_short`` (``GATE_TEST``), a four-PRB LMMSE slot of one uplink symbol followed by a slot of one downlink symbol, and compares every output beat with the model as in ``make test-top``. The run must also end with the output digest of the same case on the RTL, which ``make gate`` runs first, so the netlist matches the RTL cycle for cycle on every transfer and APB read. The library's flop models keep their state in UDP tables, whose outputs Verilator updates at once on the clock edge, so an RTL flop clocked on the same edge can take the new value. The Verilator builds therefore use the flop models of ``dv/gate/asap7_seq.v``, which assign nonblocking.
 
-In Icarus (``iverilog -g2012``), with the library's own cell models, every flop and RAM word starts from X. A bench generated from the netlist's ports (``dv/gate/reset_bench.py``) holds every input at 0 and ``rst_n`` low for 8 cycles, releases ``rst_n`` between clock edges and samples the unit's control outputs in each of the next 32 cycles. The check fails on any X or Z bit. An output counts as control when the unit or pin that receives it acts on it in every cycle without a valid of the same interface to qualify it. These are the handshakes, ``irq``, event strobes, the saturation counts (added every cycle), and the slot, page, bank and register state that other units read. ``dv/gate/control.txt`` lists them per unit, with the struct fields that count in a mixed port (``ce_beat.lane`` of ``ilm_io``, which ``ilm_top`` uses to select ``ce_ready`` for any beat on offer, valid or not). Data under a valid (``prdata``, read data, ``out``, ``ws_write``, the AXI payload) is left out. The bench also prints, for the record, every output that is still X at the end and the number of flops with and without reset.
+In Icarus (``iverilog -g2012``), with the library's own cell models, every flop and RAM word starts from X. A bench generated from the netlist's ports (``dv/gate/reset_bench.py``) holds every input at 0 and ``rst_n`` low for 8 cycles, releases ``rst_n`` between clock edges and samples the unit's control outputs in each of the next 32 cycles. The check fails on any X or Z bit. An output counts as control when the unit or pin that receives it acts on it in every cycle without a valid of the same interface to qualify it. These are the handshakes, ``irq``, event strobes, the saturation counts (added every cycle), and the slot, page, bank and register state that other units read. ``dv/gate/control.txt`` lists them per unit, with the struct fields that count in a mixed port (``prefetch.valid`` of ``ilm_io``). Data under a valid (``prdata``, read data, ``out``, ``ws_write``, the AXI payload) is left out. The bench also prints, for the record, every output that is still X at the end and the number of flops with and without reset.
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
@@ -319,9 +319,47 @@ Results of ``make gate`` at the implementation configuration follow. The ``ilm_r
      -
      -
 
-The ``ilm_io`` row comes, like the ``ilm_regs`` row, from a netlist of the current RTL in a harness of the same tree. Its reset check fails because the lane field of ``ce_beat`` is a data register without reset, while ``ilm_top`` selects ``ce_ready`` with it whether or not ``ce_valid`` is high (``assign ce_ready = lane_ce_ready[ce_beat.lane]``). No transfer depends on that ready while ``ce_valid`` is low, so the case passes on the netlist, but the rule that every control output is known after reset is missed, and the finding is listed as a known issue. The ``ilm_qr`` netlist was not run for lack of time, and the synthesis of ``ilm_order`` had not finished, so these two units were not run. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 17.6 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` needs all ten unit netlists and was not run, so no check started the whole block from X.
+The ``ilm_io`` row comes, like the ``ilm_regs`` row, from a netlist of the RTL of that time in a harness of the same tree. Its reset check fails because the lane field of ``ce_beat`` is a data register without reset, while ``ilm_top`` selected ``ce_ready`` with it whether or not ``ce_valid`` was high (``assign ce_ready = lane_ce_ready[ce_beat.lane]``). No transfer depends on that ready while ``ce_valid`` is low, so the case passes on the netlist, but the rule that every control output is known after reset is missed. The RTL has since been changed (see Reset-known control paths below), and the control list now names ``ce_lane`` in place of ``ce_beat.lane``. ``ilm_io`` has not been synthesized again, so the row stands for the earlier netlist and the finding stays a known issue until ``make gate`` passes on a new one. The ``ilm_qr`` netlist was not run for lack of time, and the synthesis of ``ilm_order`` had not finished, so these two units were not run. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 17.6 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` needs all ten unit netlists and was not run, so no check started the whole block from X.
 
 Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
+
+Reset-known control paths
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A ready, a valid or another control signal must not be chosen by a data field without reset (a FIFO or skid entry, a RAM word or a pipeline register) in a cycle in which no valid qualifies that field, because the field is unknown from reset until it is first written. After the ``ilm_io`` finding above, the RTL (``rtl/*.sv``) was searched for this pattern in three ways:
+
+* By reading. A script, not kept in the repository, listed for each file the registers written without reset and the data outputs of its FIFO, skid and RAM instances, and every use of them in an index, a condition or a case select was read, together with every assignment to a ready, valid or other handshake signal that has a variable index or a condition.
+* ``make gate-reset-rtl`` (outside CI, ``GATE_UNITS`` as for ``make gate``) runs the reset bench of ``make gate`` on a unit's RTL, which Yosys elaborates to generic cells without mapping, so it needs no synthesis run. Case statements are turned into mux trees first, because a Verilog case on an unknown select falls to its default and would hide it. Run on the tree before the fixes below, ``make gate-reset-rtl-ilm_io`` failed like the netlist, with ``ce_beat.lane`` unknown in 32 of 32 cycles. The flop counts that the bench prints count mapped cells only, so they read 0 here.
+* Runs that are not kept as targets. A flattened generic netlist of ``ilm_top``, with ``ilm_order`` replaced by a stub, was started from X in Icarus, and every reset flop (1,530) and every wire with a handshake name (613) was checked in each of 40 cycles after reset. It ran once with every input at 0, and once more, after the ``ilm_llr`` fix below, with the data, ``tlast`` and APB address and data pins at X and every valid, select and ready pin at 0. ``ilm_order`` alone was run from X in the Yosys simulator with ``qr_valid`` low and ``qr_word`` unknown, because Icarus had not finished compiling its flattened netlist after 35 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 30 36
+
+   * - Module
+     - Signal
+     - Chosen by
+     - Fix
+   * - ``ilm_top``
+     - ``ce_ready`` and the lane valids
+     - ``ce_beat.lane``, an entry of the output FIFO of ``ilm_io_ce``
+     - ``ilm_io_ce`` keeps the lane of the head beat in a reset register, which ``ilm_io`` sends as ``ce_lane``. The lane proof shows it equal to the reference lane in every cycle, with or without a beat.
+   * - ``ilm_qr_route``
+     - ``lane_ready``
+     - the kind and direction of the head word, an entry of the result FIFO of ``ilm_qr_out``
+     - The lane in turn sees the route's own take as its ready, which is low without a word on offer.
+   * - ``ilm_order``
+     - ``qr_ready``
+     - ``qr_word.kind``, held in the route's skid buffer
+     - ``qr_ready`` is low while ``qr_valid`` is low.
+   * - ``ilm_llr``
+     - ``ctl_silent``, a pipeline with reset
+     - ``issue_list`` and ``issue_active``, registers without reset
+     - A stage is set only with ``issue_valid``, so the pipeline stays known. Every use was already under ``write_phase``.
+
+The ``ilm_qr_route`` and ``ilm_order`` cases were found by reading, and the Yosys run confirmed the second: on the earlier RTL ``qr_ready`` stayed unknown in every cycle, and with the fix it is known from the release of reset on. The first Icarus run of ``ilm_top`` found the ``ilm_llr`` case. In the second no reset flop was unknown, and the handshake-named wires that were unknown were all data read under a valid: FIFO entries and the fields listed below. Each fix changes its signal only in cycles without a valid word, so every transfer keeps its cycle, and ``make test-top`` passes all 87 cases with them. With the fixes ``make gate-reset-rtl`` passes for the nine units other than ``ilm_order``. It was not run to an end for ``ilm_order``, because Icarus had not compiled that flattened netlist after 35 minutes.
+
+Uses that were read and left as they are: ``ilm_rsqrt`` routes its response valid by the ``owner`` field of its pipeline, which has no reset, but each bit is the stage valid and a match of ``owner``, so it is low without a response. Data fields that are named like valids (``tag.next_valid`` at the caches, ``src_valid`` in ``ilm_prec_scale``, ``select_valid`` in ``ilm_order_sort``) are read only under ``arrive`` or inside a job that has loaded them. The pops of ``ilm_qr_scale``, the merge of ``ilm_ws_merge``, the admission of ``ilm_io_admit`` and the credit return of ``ilm_io_llr`` read head fields only under the head's valid.
 
 Cover points
 ------------

@@ -148,3 +148,27 @@ $(addprefix gate-reset-,$(GATE_ALL)): gate-reset-%: $(GATE_BUILD)/%/renamed.v \
 gate-reset-top: $(GATE_GLUE) $(GATE_ALL:%=$(GATE_BUILD)/%/renamed.v) $(GATE_BUILD)/fields/fields.txt \
 		dv/gate/reset_bench.py
 	$(call reset_check,$(GATE_BUILD)/top,ilm_top,$(GATE_GLUE) $(GATE_ALL:%=$(GATE_BUILD)/%/renamed.v),--units $(GATE_ALL))
+
+# Reset checks of the RTL, which need no synthesis run. Yosys elaborates the unit to generic cells
+# without mapping, and the same bench starts it from X in Icarus. Case statements become mux
+# trees first, because a Verilog case on an unknown select falls to its default and would hide it.
+GATE_RTL_BUILD := $(GATE_BUILD)/rtl_reset
+GATE_RTL_SCRIPT = read_slang --top $* -G Cfg=ilm_pkg::IlmCfgImpl -f rtl/ilm_impl.f $(GATE_MODELS); \
+	hierarchy -top $*; proc; flatten; opt_clean; memory -nomap; pmuxtree; bwmuxmap; opt_clean; \
+	write_verilog -noattr $@.tmp
+
+.PHONY: gate-reset-rtl $(addprefix gate-reset-rtl-,$(GATE_ALL))
+
+gate-reset-rtl:
+	@status=0; for unit in $(GATE_UNITS); do \
+		$(MAKE) --no-print-directory gate-reset-rtl-$$unit || status=1; \
+	done; exit $$status
+
+$(GATE_RTL_BUILD)/%/generic.v: rtl/ilm_impl.f $(wildcard rtl/*.sv) $(GATE_MODELS)
+	@mkdir -p $(@D)
+	$(YOSYS) -q -l $(@D)/yosys.log -p '$(GATE_RTL_SCRIPT)'
+	mv $@.tmp $@
+
+$(addprefix gate-reset-rtl-,$(GATE_ALL)): gate-reset-rtl-%: $(GATE_RTL_BUILD)/%/generic.v \
+		$(GATE_BUILD)/fields/fields.txt dv/gate/reset_bench.py
+	$(call reset_check,$(GATE_RTL_BUILD)/$*,$*,$<,)

@@ -64,6 +64,7 @@ module ilm_formal_lanes
   // verilator lint_on UNUSEDSIGNAL
   logic                         ce_valid;
   logic                         ce_ready;
+  logic           [QrLaneW-1:0] ce_lane;
 
   // estimate beats, held until taken
 
@@ -117,6 +118,7 @@ module ilm_formal_lanes
       .ce_valid           (ce_valid),
       .ce_ready           (ce_ready),
       .ce_beat            (ce_beat),
+      .ce_lane            (ce_lane),
       .events             (events)
   );
 
@@ -137,7 +139,8 @@ module ilm_formal_lanes
 
   logic turn_ok;
 
-  assign turn_ok = !ce_valid || ce_beat.lane == expected_lane;
+  // the lane that selects ce_ready follows the turn in every cycle, with or without a beat
+  assign turn_ok = (!ce_valid || ce_beat.lane == expected_lane) && ce_lane == expected_lane;
 
 `ifdef FORMAL
   assign activity = '0;

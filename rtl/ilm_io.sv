@@ -55,9 +55,10 @@ module ilm_io
     output logic                          ce_first_beat,
     output logic                          active_done,
 
-    output logic         ce_valid,
-    input  logic         ce_ready,
-    output ilm_ce_beat_t ce_beat,
+    output logic                       ce_valid,
+    input  logic                       ce_ready,
+    output ilm_ce_beat_t               ce_beat,
+    output logic         [QrLaneW-1:0] ce_lane,
 
     output logic             vec_valid,
     output ilm_vec_beat_t    vec_beat,
@@ -159,6 +160,7 @@ module ilm_io
       .ce_valid           (ce_valid),
       .ce_ready           (ce_ready),
       .ce_beat            (ce_beat),
+      .ce_lane            (ce_lane),
       .events             (ce_events)
   );
 

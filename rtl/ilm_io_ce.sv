@@ -22,9 +22,10 @@ module ilm_io_ce
 
     output logic ce_first_beat,
 
-    output logic         ce_valid,
-    input  logic         ce_ready,
-    output ilm_ce_beat_t ce_beat,
+    output logic                       ce_valid,
+    input  logic                       ce_ready,
+    output ilm_ce_beat_t               ce_beat,
+    output logic         [QrLaneW-1:0] ce_lane,
 
     output ilm_io_events_t events
 );
@@ -168,6 +169,11 @@ module ilm_io_ce
       .pop_data  (ce_beat),
       .count     (out_count)
   );
+
+  // lane of the head beat, reset because ilm_top selects ce_ready by it in every cycle
+  logic [QrLaneW-1:0] head_lane;
+
+  assign ce_lane = head_lane;
 
   // walk
 
@@ -353,6 +359,7 @@ module ilm_io_ce
       pending_block <= 1'b0;
       ready_q <= 1'b0;
       job_lane <= '0;
+      head_lane <= '0;
       events <= '0;
     end else begin
       state <= state_n;
@@ -388,6 +395,9 @@ module ilm_io_ce
       // jobs alternate between the lanes in sequence order
       if (out_push && out_beat.last) begin
         job_lane <= job_lane + 1'b1;
+      end
+      if (ce_valid && ce_ready && ce_beat.last) begin
+        head_lane <= head_lane + 1'b1;
       end
 
       if (take) begin
@@ -451,18 +461,8 @@ module ilm_io_ce
       && 32'(pending_alloc.layers) <= Cfg.layers);
 
   // lane turn
-  logic [QrLaneW-1:0] expected_lane;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      expected_lane <= '0;
-    end else if (ce_valid && ce_ready && ce_beat.last) begin
-      expected_lane <= expected_lane + 1'b1;
-    end
-  end
-
   ilm_io_ce_lane_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> ce_beat.lane == expected_lane);
+  assert property (@(posedge clk) disable iff (!rst_n) ce_valid |-> ce_beat.lane == head_lane);
   ilm_io_ce_input_stable :
   assume property (@(posedge clk) disable iff (!rst_n)
       s_axis_ce_tvalid && !s_axis_ce_tready |=> s_axis_ce_tvalid && $stable(

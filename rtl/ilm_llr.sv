@@ -382,7 +382,7 @@ module ilm_llr
       ctl_valid  <= {ctl_valid[Delay-2:0], issue_valid};
       ctl_phase  <= {ctl_phase[Delay-2:0], issue_phase};
       // a list vector without a live candidate gives zero LLRs, like an erased one
-      ctl_silent <= {ctl_silent[Delay-2:0], issue_list && !issue_active[0]};
+      ctl_silent <= {ctl_silent[Delay-2:0], issue_valid && issue_list && !issue_active[0]};
     end
   end
 

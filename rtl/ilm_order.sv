@@ -66,13 +66,17 @@ module ilm_order
   logic                                               r_release;
   logic                                               q_release;
 
-  // a Q word is taken only when the Gram array is free, which is once every Layers/2 cycles
+  // A Q word is taken only when the Gram array is free, which is once every Layers/2 cycles. The
+  // kind is read only with a word on offer, because the route's skid holding it has no reset.
   always_comb begin
-    case (qr_word.kind)
-      ILM_QRW_HEADER: qr_ready = cap_state == CAP_HEADER && !r_busy;
-      ILM_QRW_R: qr_ready = cap_state == CAP_BODY;
-      default: qr_ready = cap_state == CAP_BODY && !q_full[q_write_slot] && gram_in_ready;
-    endcase
+    qr_ready = 1'b0;
+    if (qr_valid) begin
+      case (qr_word.kind)
+        ILM_QRW_HEADER: qr_ready = cap_state == CAP_HEADER && !r_busy;
+        ILM_QRW_R: qr_ready = cap_state == CAP_BODY;
+        default: qr_ready = cap_state == CAP_BODY && !q_full[q_write_slot] && gram_in_ready;
+      endcase
+    end
   end
 
   assign take = qr_valid && qr_ready;

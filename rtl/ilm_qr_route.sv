@@ -48,9 +48,10 @@ module ilm_qr_route
   assign dl_push = head_valid && (head_dir == ILM_DIR_DL) && dl_push_ready;
   assign take = ul_push || dl_push;
 
+  // ready only with a word on offer, as the head's direction comes from a fifo entry without reset
   always_comb begin
     lane_ready = '0;
-    lane_ready[turn] = (head_dir == ILM_DIR_DL) ? dl_push_ready : ul_push_ready;
+    lane_ready[turn] = take;
   end
 
   // a job's words follow its header, then the turn passes to the other lane

@@ -181,6 +181,7 @@ module ilm_top
   logic           ce_valid;
   logic           ce_ready;
   ilm_ce_beat_t   ce_beat;
+  logic [QrLaneW-1:0] ce_lane;
   logic           qr_valid;
   logic           qr_ready;
   ilm_qr_word_t   qr_word;
@@ -211,9 +212,9 @@ module ilm_top
   ilm_qr_word_t [Cfg.qr_lanes-1:0] lane_word;
   logic [Cfg.qr_lanes-1:0][IncW-1:0] lane_sat_inc;
 
-  // each job's estimates go to the lane named in its beats
+  // each job's estimates go to the lane of the beat at the head
   for (genvar lane = 0; lane < Cfg.qr_lanes; lane++) begin : g_qr_lane
-    assign lane_ce_valid[lane] = ce_valid && (ce_beat.lane == QrLaneW'(lane));
+    assign lane_ce_valid[lane] = ce_valid && (ce_lane == QrLaneW'(lane));
 
     ilm_qr #(
         .Cfg(Cfg)
@@ -235,7 +236,7 @@ module ilm_top
     );
   end
 
-  assign ce_ready = lane_ce_ready[ce_beat.lane];
+  assign ce_ready = lane_ce_ready[ce_lane];
 
   always_comb begin
     qr_sat_inc = '0;
@@ -481,6 +482,7 @@ module ilm_top
       .ce_valid           (ce_valid),
       .ce_ready           (ce_ready),
       .ce_beat            (ce_beat),
+      .ce_lane            (ce_lane),
       .vec_valid          (vec_valid),
       .vec_beat           (vec_beat),
       .prefetch           (prefetch),

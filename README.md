@@ -84,7 +84,8 @@ Each figure is the one printed by the make target named beside it, at the config
 | Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.5 % (`ilm_chase`) to 100 % | `make coverage` |
 | Cover points of the test plan hit | every point | 109 of 109 | `make coverage` |
 | Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 8 of 10 units run, all 8 pass (`ilm_qr` and `ilm_order` not run) | `make gate` |
-| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 7 of 8 run pass; `ilm_io` fails on `ce_beat.lane` | `make gate` |
+| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 7 of 8 run pass; `ilm_io` fails on `ce_beat.lane` (netlist of the RTL before the `ce_lane` change) | `make gate` |
+| Unit RTL elaborated to generic cells and started from X in Icarus, control outputs known after reset | every unit | 9 of 10 pass; `ilm_order` not run (its flattened netlist did not compile in 35 minutes) | `make gate-reset-rtl` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
@@ -138,8 +139,8 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
 | Saturation counts inside the order unit's engines | Each selection and sort engine sums its own saturation flags in 7 bits. Their limits (64 and 65 flags per cycle) fit, so nothing wraps, but no assertion checks it, unlike the unit's total and the top-level `WEIGHT_SAT` sum. Found by reasoning. |
-| Gate-level sign-off | `make gate` ran eight unit netlists, each in place of its RTL in the top-level harness and from X in Icarus. `ilm_regs` and `ilm_io` ran from netlists of the current RTL in a harness of the same tree. The other six ran from netlists of an earlier tree in a harness of a still earlier one, so only `ilm_chase` among them compared a netlist with its own RTL (see the test plan, Gate-level runs). `ilm_qr` was not run for lack of time and `ilm_order` has no netlist. The whole top was neither joined in one build (the single-unit peaks add up to about 18 GB) nor started from X. |
-| `ce_beat.lane` after reset | The lane field of `ilm_io`'s estimate beat is a data register without reset, and `ilm_top` selects `ce_ready` with it whether or not `ce_valid` is high, so the gate-level reset check of `ilm_io` finds that control output unknown. No transfer uses the ready while `ce_valid` is low, so nothing is lost, but the sign-off rule that every control output is known after reset is missed. |
+| Gate-level sign-off | `make gate` ran eight unit netlists, each in place of its RTL in the top-level harness and from X in Icarus. `ilm_regs` ran from a netlist of the current RTL and `ilm_io` from one of the RTL before the `ce_lane` change, each in a harness of its own tree. The other six ran from netlists of an earlier tree in a harness of a still earlier one, so only `ilm_chase` among them compared a netlist with its own RTL (see the test plan, Gate-level runs). `ilm_qr` was not run for lack of time and `ilm_order` has no netlist. The whole top was neither joined in one build (the single-unit peaks add up to about 18 GB) nor started from X. |
+| `ce_beat.lane` after reset | The `make gate` reset check of `ilm_io` found `ce_ready` unknown after reset, because `ilm_top` selected it with the lane field of `ilm_io`'s estimate beat, a data register without reset, whether or not `ce_valid` was high. The RTL now selects it with `ce_lane`, a reset register of the head beat's lane, and a search of the RTL for the same pattern fixed three more places (test plan, Reset-known control paths). `make gate-reset-rtl-ilm_io` passes on the RTL, but `ilm_io` has not been synthesized again, so `make gate` has not checked a netlist with the fix. |
 | Downlink record word | The fields of `ilm_dl_rec_t` add up to 287 bits against the 288-bit store word. Found by reasoning; no test shows a fault from it. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
