@@ -167,7 +167,7 @@ In simulation the wrapper runs the real ``ilm_order``, with every section, the p
 Refill drain
 ------------
 
-The bank swap takes ``active_done`` as proof that neither coefficient cache has a refill of the active slot outstanding (``ilm_top_done_drained``). A proof of the whole path from reset is out of reach (see Assumptions), so the rule is split into local rules of the units that produce the refill requests and the vectors behind them. Each local rule is a concurrent assertion at the end of its unit, so it runs in every top-level test. The rules of the two caches and of the framing walk are also proved, each on its own unit.
+The bank swap takes ``active_done`` as proof that neither coefficient cache has a refill of the active slot outstanding (``ilm_top_done_drained``). A proof of the whole path from reset is out of reach (see Assumptions), so the rule is split into local rules of the units that produce the refill requests and the vectors behind them. Each local rule is a concurrent assertion at the end of its unit, so it runs in every top-level test. The two caches share their rules through ``ilm_refill_observer``, a simulation-only module that each of them instantiates. The rules of the two caches and of the framing walk are also proved, each on its own unit.
 
 The rules use the following terms, counted at a cache's ports since its last flush (``swap`` of the cache, which is ``sfa_flush`` for the combiner's cache and ``swap`` for the list detector's).
 
@@ -194,10 +194,10 @@ The rules use the following terms, counted at a cache's ports since its last flu
      - Assertion in the RTL
      - Proof
    * - A cache is refilling only while a group has been asked for since the flush and the cache does not hold the group asked for last, or while it is stale.
-     - ``ilm_coef_cache_drained``, ``ilm_chase_fill_drained``
+     - ``ilm_refill_observer_drained``, in ``ilm_coef_cache`` and in ``ilm_chase_fill``
      - ``cache.sby``
    * - A group that a cache holds stays held until a flush or an opening vector of another group.
-     - ``ilm_coef_cache_kept_0`` and ``_1``, ``ilm_chase_fill_kept_0`` and ``_1``
+     - ``ilm_refill_observer_kept_0`` and ``_1``, in ``ilm_coef_cache`` and in ``ilm_chase_fill``
      - ``cache.sby``
    * - In each direction the slot's last allocated vector names no group but its own, and its group is the one the walk named last, by the prefetch or by an opening vector.
      - ``ilm_io_frame_last_named``

@@ -584,7 +584,7 @@ A point counts once per source location, so it is hit when any instance in any c
    * - Group
      - Files
    * - ``common``
-     - ``ilm_pkg``, ``ilm_skid``, ``ilm_fifo``, ``ilm_ram_sp``, ``ilm_ram_1r1w``, ``ilm_coef_entries``, ``ilm_coef_cache``
+     - ``ilm_pkg``, ``ilm_skid``, ``ilm_fifo``, ``ilm_ram_sp``, ``ilm_ram_1r1w``, ``ilm_coef_entries``, ``ilm_coef_cache``, ``ilm_refill_observer``
    * - ``ilm_top``
      - ``ilm_top``, ``ilm_rst_sync``, ``ilm_rsqrt``, ``ilm_rsqrt_table``, ``ilm_qr_route``, ``ilm_ws_merge``
    * - each other unit

@@ -1,5 +1,5 @@
 CACHE_BUILD := $(BUILD)/cache
-CACHE_SRC := rtl/ilm_pkg.sv rtl/ilm_coef_entries.sv rtl/ilm_coef_cache.sv dv/unit/cache/ilm_coef_cache_tb.sv
+CACHE_SRC := rtl/ilm_pkg.sv rtl/ilm_coef_entries.sv rtl/ilm_refill_observer.sv rtl/ilm_coef_cache.sv dv/unit/cache/ilm_coef_cache_tb.sv
 
 # -O2 for the generated C++, never -march=native
 CACHE_VERILATOR_FLAGS := --binary --timing --assert $(COVERAGE_FLAGS) $(INLINE_FLAGS) -j $(VERILATOR_JOBS) -Wno-fatal --top-module ilm_coef_cache_tb \

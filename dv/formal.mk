@@ -45,8 +45,8 @@ formal-prove-write formal-prove-sections: formal-prove-%: formal/%.sby $(FORMAL_
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 formal-prove-cache: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_coef_entries.sv \
-		rtl/ilm_coef_cache.sv rtl/ilm_chase_fill.sv formal/ilm_formal_pkg.sv formal/ilm_formal_fill.sv \
-		formal/ilm_formal_cache.sv
+		rtl/ilm_refill_observer.sv rtl/ilm_coef_cache.sv rtl/ilm_chase_fill.sv formal/ilm_formal_pkg.sv \
+		formal/ilm_formal_fill.sv formal/ilm_formal_cache.sv
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 formal-prove-frame: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_io_frame.sv \

@@ -151,10 +151,6 @@ module ilm_coef_cache
   assign write_data = ws_rsp.data;
 
 `ifndef SYNTHESIS
-  function automatic logic cached(ilm_cache_state_t cache, logic [GroupW-1:0] group);
-    return (cache.valid[0] && cache.group[0] == group) || (cache.valid[1] && cache.group[1] == group);
-  endfunction
-
   localparam int unsigned UplinkWords = FilterWords + 1;
   localparam int unsigned EntryWords = UplinkWords > PrecoderWords ? UplinkWords : PrecoderWords;
 
@@ -185,51 +181,22 @@ module ilm_coef_cache
     end
   end
 
-  // refill requests since the last flush, seen at the ports
-
-  logic              opens;
-  logic              request;
-  logic              arrived;
-  logic [GroupW-1:0] arrived_group;
-  logic              asked;
-  logic [GroupW-1:0] asked_group;
-  logic [       1:0] streams_open;
-  logic              refilling;
-  logic              stale;
-
-  assign opens = arrive && (!arrived || arrive_group != arrived_group);
-  assign request = prefetch.valid || (opens && arrive_next_valid && arrive_next_group != arrive_group);
-  assign refilling = ws_req_valid || streams_open != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrived <= 1'b0;
-      arrived_group <= '0;
-      asked <= 1'b0;
-      asked_group <= '0;
-      streams_open <= '0;
-      stale <= 1'b0;
-    end else begin
-      streams_open <= streams_open + 2'(ws_req_valid && ws_req_ready) - 2'(ws_rsp_valid && ws_rsp.last);
-      if (swap) begin
-        arrived <= 1'b0;
-        asked   <= 1'b0;
-        stale   <= refilling;
-      end else begin
-        if (arrive) begin
-          arrived <= 1'b1;
-          arrived_group <= arrive_group;
-        end
-        if (request) begin
-          asked <= 1'b1;
-          asked_group <= prefetch.valid ? prefetch.group : arrive_next_group;
-        end
-        if (!refilling) begin
-          stale <= 1'b0;
-        end
-      end
-    end
-  end
+  // refill bookkeeping and its rules
+  ilm_refill_observer u_refill_observer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .swap             (swap),
+      .prefetch         (prefetch),
+      .cache_state      (cache_state),
+      .ws_req_valid     (ws_req_valid),
+      .ws_req_ready     (ws_req_ready),
+      .ws_rsp_valid     (ws_rsp_valid),
+      .ws_rsp_last      (ws_rsp.last),
+      .arrive           (arrive),
+      .arrive_group     (arrive_group),
+      .arrive_next_valid(arrive_next_valid),
+      .arrive_next_group(arrive_next_group)
+  );
 
   ilm_coef_cache_rsp_pending :
   assert property (@(posedge clk) disable iff (!rst_n) ws_rsp_valid |-> fill_state == FillWait);
@@ -254,23 +221,6 @@ module ilm_coef_cache
   // the direction changes only with a flush, so no fill crosses it
   ilm_coef_cache_fill_direction :
   assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> fill_dl == dl);
-  // a refill runs only for the group asked for last, until it is held, or is left from before a flush
-  ilm_coef_cache_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) refilling |-> stale || (asked && !cached(
-      cache_state, asked_group
-  )));
-  ilm_coef_cache_kept_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cache_state.valid[0] && !swap && !(opens && arrive_group != cache_state.group[0])
-      |=> cached(
-      cache_state, $past(cache_state.group[0])
-  ));
-  ilm_coef_cache_kept_1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cache_state.valid[1] && !swap && !(opens && arrive_group != cache_state.group[1])
-      |=> cached(
-      cache_state, $past(cache_state.group[1])
-  ));
   ilm_coef_cache_dl_words :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !dl || PrecoderWords != 0);
   ilm_coef_cache_ul_words :

@@ -5,6 +5,7 @@ rtl/ilm_fifo.sv
 rtl/ilm_ram_sp.sv
 rtl/ilm_ram_1r1w.sv
 rtl/ilm_coef_entries.sv
+rtl/ilm_refill_observer.sv
 rtl/ilm_coef_cache.sv
 rtl/ilm_io_ce.sv
 rtl/ilm_io_llr.sv

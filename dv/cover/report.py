@@ -10,7 +10,7 @@ LINE_LIMIT = 90.0
 
 # shared cells, and the glue that ilm_top instantiates beside its units
 COMMON = {"ilm_pkg", "ilm_skid", "ilm_fifo", "ilm_ram_sp", "ilm_ram_1r1w", "ilm_coef_entries",
-          "ilm_coef_cache"}
+          "ilm_coef_cache", "ilm_refill_observer"}
 TOP_GLUE = {"ilm_top", "ilm_rst_sync", "ilm_rsqrt", "ilm_rsqrt_table", "ilm_qr_route", "ilm_ws_merge"}
 UNITS = ["ilm_regs", "ilm_sched", "ilm_io", "ilm_qr", "ilm_order", "ilm_prec", "ilm_wstore", "ilm_sfa",
          "ilm_chase", "ilm_llr"]
