@@ -539,7 +539,7 @@ package ilm_pkg;
   } ilm_group_rec_t;
 
   typedef struct packed {
-    logic [WordW-14-1:0]    rsvd;
+    logic [WordW-13-1:0]    rsvd;
     logic [LayerCntW-1:0]   layers;
     logic signed [ExpW-1:0] precoder_shift;
     logic                   valid;

@@ -77,6 +77,9 @@ module ilm_sfa
   if (Layers == 0 || Layers > MaxLayers || (Beats * Layers) % VectorPeriod != 0) begin : g_bad_layers
     $error("ilm_sfa: ports x layers must be a multiple of 32 with at most 8 layers");
   end
+  if ($bits(ilm_group_rec_t) != WordW || $bits(ilm_dl_rec_t) != WordW) begin : g_bad_records
+    $error("ilm_sfa: the group and downlink records must fill a store word");
+  end
 
   // coefficient cache
 

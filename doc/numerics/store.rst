@@ -23,6 +23,28 @@ The record of a PRB group is ``ws_stride`` 288-bit words, and the weight engine 
      - ``Lmax * P/8 + 1``
      - Word ``l * P/8 + b`` holds ``w`` of layer ``l`` for ports ``8b`` to ``8b+7``. The last word holds ``ilm_dl_rec_t``.
 
+The downlink record ``ilm_dl_rec_t`` takes the whole 288-bit word:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Field
+     - Bits
+     - Content
+   * - ``valid``
+     - 0
+     - 1 in every record written
+   * - ``precoder_shift``
+     - 8:1
+     - ``s_W``, two's complement
+   * - ``layers``
+     - 12:9
+     - ``L``
+   * - ``rsvd``
+     - 287:13
+     - written as zero
+
 An uplink job writes the filter, feedback and record regions of its group, and a downlink job writes the precoder region. A group that has both an uplink and a downlink allocation in one slot therefore keeps both sets of terms.
 
 Read ports

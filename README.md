@@ -141,6 +141,5 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Saturation counts inside the order unit's engines | Each selection and sort engine sums its own saturation flags in 7 bits. Their limits (64 and 65 flags per cycle) fit, so nothing wraps, but no assertion checks it, unlike the unit's total and the top-level `WEIGHT_SAT` sum. Found by reasoning. |
 | Gate-level sign-off | `make gate` ran eight unit netlists, each in place of its RTL in the top-level harness and from X in Icarus. `ilm_regs` ran from a netlist of the current RTL and `ilm_io` from one of the RTL before the `ce_lane` change, each in a harness of its own tree. The other six ran from netlists of an earlier tree in a harness of a still earlier one, so only `ilm_chase` among them compared a netlist with its own RTL (see the test plan, Gate-level runs). `ilm_qr` was not run for lack of time and `ilm_order` has no netlist. The whole top was neither joined in one build (the single-unit peaks add up to about 18 GB) nor started from X. |
 | `ce_beat.lane` after reset | The `make gate` reset check of `ilm_io` found `ce_ready` unknown after reset, because `ilm_top` selected it with the lane field of `ilm_io`'s estimate beat, a data register without reset, whether or not `ce_valid` was high. The RTL now selects it with `ce_lane`, a reset register of the head beat's lane, and a search of the RTL for the same pattern fixed three more places (test plan, Reset-known control paths). `make gate-reset-rtl-ilm_io` passes on the RTL, but `ilm_io` has not been synthesized again, so `make gate` has not checked a netlist with the fix. |
-| Downlink record word | The fields of `ilm_dl_rec_t` add up to 287 bits against the 288-bit store word. Found by reasoning; no test shows a fault from it. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
