@@ -114,6 +114,8 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 
 .. include:: numerics/order_detect.rst
 
+.. include:: numerics/order_structure.rst
+
 .. include:: numerics/store.rst
 
 .. include:: numerics/detect.rst

@@ -220,31 +220,3 @@ Saturation count
 ~~~~~~~~~~~~~~~~
 
 A job adds to ``WEIGHT_SAT`` one count for each saturated part of ``t``, ``τ``, ``ζ`` and ``τ'`` in rows below ``L``, one for each clamped part of ``D_ab`` with ``a <= b``, one for each ``w_m`` of a live row clamped to ``2^16 - 1``, one for a clamped ``s_F`` and one for each saturated part of ``f``. A dead row still counts its ``t``, ``τ``, ``ζ`` and ``τ'`` saturations. A singular job counts nothing. The ``μ`` clamp is not counted.
-
-Structure and timing
-~~~~~~~~~~~~~~~~~~~~
-
-The unit is a pipeline of sections that each hold one job: capture with the Gram accumulation, the triangular inverse with the weights, the correction, the filter and the output. The sections of the detection modes, described in the next section, sit between the correction and the filter. The Q1 rows are kept in a RAM with one job slot for each section and engine (ten), so a job's rows stay readable from capture until its filter pass while later jobs are captured.
-
-Every section takes its complex products from the shared multiplier pool described under the order unit multiplier pool below. The Gram accumulation covers ``2 Lmax`` entries of ``G`` per grant, so one Q word takes ``ceil((Lmax + 1) / 4)`` grants and Q words are taken at most that often. The correction section multiplies one scalar by one row per grant. It forms ``ζ`` in ``Lmax`` grants, ``H`` in ``Lmax (Lmax + 1) / 2`` grants and ``τ'`` in another ``Lmax (Lmax + 1) / 2``, and drains its pipeline after each pass. The filter takes two rows of ``τ'`` against one port per grant and spans every column, so the full rows of ``τ'`` cost it no grants.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Figure
-     - Value
-     - Measured by
-   * - Job interval at ``L = 8``, reference configuration, back to back, average and worst
-     - 180.1 and 187 cycles
-     - ``make test-order``
-   * - Job interval at ``L = 4``, implementation configuration, back to back, average and worst
-     - 81.0 and 81 cycles
-     - ``make test-order``
-   * - Worst per-layer SINR deviation of the stored filter up to 30 dB
-     - -0.042 dB
-     - ``make accuracy``
-
-The specification's limits are 200 cycles per job at ``L = 8`` and 0.1 dB.
-
-.. include:: order_pool.rst

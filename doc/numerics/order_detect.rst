@@ -184,34 +184,3 @@ Saturation count
 ~~~~~~~~~~~~~~~~
 
 A job in decision-feedback or Chase mode adds to ``WEIGHT_SAT`` one count for each saturated part of ``t``, ``τ``, ``ζ`` and ``ω`` in rows below ``L``, one for each clamped part of ``D_ab`` with ``a <= b``, one for each saturated part in the post-sort updates of ``ω`` and ``ξ`` and each replaced ``s_j``, one for each saturated part of ``Ψ`` and ``W`` in the selection, one for each ``w_m`` of a live stage clamped to ``2^16 - 1``, one each for a clamped ``s_F`` and a clamped ``s_B``, and one for each saturated part of ``f`` and ``fb``. A singular job counts nothing. The ``μ`` clamp is not counted.
-
-Structure and timing
-~~~~~~~~~~~~~~~~~~~~
-
-The detection modes add three sections between the correction and the filter: the list-layer selection, the post-sort and the stage section, which forms the stage weights, filter gains and feedback terms. The correction section writes ``ω`` in place of ``τ'``, and the filter and output sections are shared with LMMSE mode. A job in LMMSE mode passes the new sections in a few cycles, and a decision-feedback job passes the selection likewise.
-
-The new sections draw their complex products from the shared multiplier pool. A selection or post-sort request covers up to ``order_detect_macs / Lmax`` rows of ``Lmax`` products each, and a stage request one row. At ``L = 8`` a Chase job needs about 170 pool requests: about 110 for the selection (the MSE matrix, then per step the pivot reciprocals, coefficients and Schur updates of all candidates), about 40 for the post-sort (norms, dot products, and row updates that carry the feedback row beside the working row) and 17 for the stage section. The coefficient mantissas of the post-sort (``d_j * ι``, 54 by 26 bits) use two multipliers of their own in each post-sort engine, and the stage weights use the weight datapath of the LMMSE section.
-
-Each step of the post-sort and of the selection waits on the reciprocal square root of its pivot, so a section's time per job is set by the number of steps rather than by its products. At ``L = 8`` a Chase job holds a selection engine for about 500 cycles and a post-sort engine for about 310. Three selection engines and two post-sort engines (``order_select_engines`` and ``order_sort_engines``) therefore take jobs in turn, and leave them in the same turn, so job order holds. The Q1 row store keeps one job for every job that can sit between capture and the filter pass, ten with these engine counts.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 20 30
-
-   * - Figure
-     - Value
-     - Measured by
-   * - Job interval at ``L = 8``, reference configuration, back to back, decision feedback, average and worst
-     - 182.6 and 194 cycles
-     - ``make test-order``
-   * - Job interval at ``L = 8``, reference configuration, back to back, Chase with ``q = 8``, average and worst
-     - 191.1 and 279 cycles
-     - ``make test-order``
-   * - Job interval at ``L = 4``, implementation configuration, back to back, decision feedback, average and worst
-     - 82.8 and 93 cycles
-     - ``make test-order``
-   * - Job interval at ``L = 4``, implementation configuration, back to back, Chase with ``q = 8``, average and worst
-     - 83.3 and 95 cycles
-     - ``make test-order``
-
-The specification's limit is 200 cycles per job in every mode. In the Chase throughput case at ``L = 8`` the average stays below it, but the worst single interval exceeds it.
