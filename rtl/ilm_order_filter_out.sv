@@ -385,35 +385,47 @@ module ilm_order_filter_out
   logic [Group-1:0][FieldW-1:0] s2_field;
   logic [2*Group-1:0] s2_sat;
 
+  logic [Group-1:0][FieldW-1:0] next_field;
+  logic [2*Group-1:0] next_sat;
+
+  always_comb begin
+    next_field = '0;
+    for (int field = 0; field < Group; field++) begin
+      for (int part = 0; part < 2; part++) begin
+        logic signed [WideW-1:0] wide;
+        logic signed [AmountW-1:0] amount;
+        logic over;
+        amount = $signed(s_add.amount[field]);
+        if (amount > 0) begin
+          wide = WideW'(sum[field][part] >>> amount);
+        end else begin
+          wide = WideW'(sum[field][part]) <<< (-amount);
+        end
+        over = !(&wide[WideW-1:CoefW-1] || ~|wide[WideW-1:CoefW-1]);
+        next_sat[2*field+part] = s_add.valid && s_add.keep[field] && over;
+        if (!s_add.keep[field]) begin
+          next_field[field][part*CoefW+:CoefW] = '0;
+        end else if (over) begin
+          next_field[field][part*CoefW+:CoefW] = {wide[WideW-1], {(CoefW - 1) {!wide[WideW-1]}}};
+        end else begin
+          next_field[field][part*CoefW+:CoefW] = CoefW'(wide);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2 <= '0;
       s2_sat <= '0;
     end else begin
       s2 <= s_add;
-      for (int field = 0; field < Group; field++) begin
-        for (int part = 0; part < 2; part++) begin
-          logic signed [WideW-1:0] wide;
-          logic signed [AmountW-1:0] amount;
-          logic over;
-          amount = $signed(s_add.amount[field]);
-          if (amount > 0) begin
-            wide = WideW'(sum[field][part] >>> amount);
-          end else begin
-            wide = WideW'(sum[field][part]) <<< (-amount);
-          end
-          over = !(&wide[WideW-1:CoefW-1] || ~|wide[WideW-1:CoefW-1]);
-          s2_sat[2*field+part] <= s_add.valid && s_add.keep[field] && over;
-          if (!s_add.keep[field]) begin
-            s2_field[field][part*CoefW+:CoefW] <= '0;
-          end else if (over) begin
-            s2_field[field][part*CoefW+:CoefW] <= {wide[WideW-1], {(CoefW - 1) {!wide[WideW-1]}}};
-          end else begin
-            s2_field[field][part*CoefW+:CoefW] <= CoefW'(wide);
-          end
-        end
-      end
+      s2_sat <= next_sat;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_field <= next_field;
   end
 
   // records
@@ -522,19 +534,23 @@ module ilm_order_filter_out
 
   // saturations: every part of the sub-step, then the two clamps once per job
 
+  logic [SatW-1:0] sat_count;
+
+  always_comb begin
+    sat_count = '0;
+    for (int flag = 0; flag < 2 * Group; flag++) begin
+      sat_count = sat_count + SatW'(s2_sat[flag]);
+    end
+    if (state == OUT_AMOUNT) begin
+      sat_count = sat_count + SatW'(filter_clamp) + SatW'(feedback_clamp);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      logic [SatW-1:0] count;
-      count = '0;
-      for (int flag = 0; flag < 2 * Group; flag++) begin
-        count = count + SatW'(s2_sat[flag]);
-      end
-      if (state == OUT_AMOUNT) begin
-        count = count + SatW'(filter_clamp) + SatW'(feedback_clamp);
-      end
-      sat_inc <= WeightIncW'(count);
+      sat_inc <= WeightIncW'(sat_count);
     end
   end
 

@@ -478,6 +478,21 @@ module ilm_order_filter_phi
     end
   end
 
+  // largest candidate exponent so far
+  logic                   best_any;
+  logic signed [TopW-1:0] best_exp;
+
+  always_comb begin
+    best_any = top_any;
+    best_exp = top_exp;
+    for (int row = 0; row < Rows; row++) begin
+      if (candidate_ok[row] && (!best_any || candidate[row] > best_exp)) begin
+        best_any = 1'b1;
+        best_exp = candidate[row];
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_ok <= '0;
@@ -486,28 +501,17 @@ module ilm_order_filter_phi
       done <= 1'b0;
     end else begin
       for (int row = 0; row < Rows; row++) begin
-        int index;
-        index = 32'(item[AtMsb].pass) * Rows + row;
         candidate_ok[row] <= item[AtMsb].valid && item[AtMsb].last
-            && item[AtMsb].port == PortW'(Ports - 1) && index < 32'(live_layers)
-            && row_live[IndexW'(index)] && row_or[row] != '0;
+            && item[AtMsb].port == PortW'(Ports - 1)
+            && 32'(item[AtMsb].pass) * Rows + row < 32'(live_layers)
+            && row_live[IndexW'(32'(item[AtMsb].pass)*Rows+row)] && row_or[row] != '0;
       end
       if (start) begin
         top_any <= 1'b0;
         top_exp <= '0;
       end else begin
-        logic any;
-        logic signed [TopW-1:0] best;
-        any  = top_any;
-        best = top_exp;
-        for (int row = 0; row < Rows; row++) begin
-          if (candidate_ok[row] && (!any || candidate[row] > best)) begin
-            any  = 1'b1;
-            best = candidate[row];
-          end
-        end
-        top_any <= any;
-        top_exp <= best;
+        top_any <= best_any;
+        top_exp <= best_exp;
       end
       done <= (start && layers == '0) || (item[AtTop].valid && item[AtTop].final_item);
     end

@@ -662,16 +662,16 @@ module ilm_order_front
     return ExpShiftW'(1) - ExpShiftW'($signed(job.row_h[row]));
   endfunction
 
-  logic signed [ExpShiftW-1:0] s4_shift;
+  logic signed [ExpShiftW-1:0] s3_shift;
   logic        [     AccW-1:0] zeta_half;
 
   always_comb begin
-    s4_shift  = zeta_shift(s4.row);
+    s3_shift  = zeta_shift(s3.row);
     zeta_half = '0;
-    if (s4_shift >= ExpShiftW'(ZetaMaxShift)) begin
+    if (s3_shift >= ExpShiftW'(ZetaMaxShift)) begin
       zeta_half = AccW'(1) << (ZetaMaxShift - 1);
-    end else if (s4_shift > 0) begin
-      zeta_half = AccW'(1) << (s4_shift - 1);
+    end else if (s3_shift > 0) begin
+      zeta_half = AccW'(1) << (s3_shift - 1);
     end
   end
 
@@ -695,20 +695,24 @@ module ilm_order_front
       .rst_n     (rst_n),
       .opa       (opa),
       .opb       (opb),
+      .s3_valid  (s3_valid),
       .s3_read   (s3_valid && s3.rmw && !s3.first),
       .s3_addr   (s3.acc_addr),
+      .s3_inv    (s3.op == OP_INV),
+      .s3_zeta   (s3.op == OP_ZETA),
+      .s3_half   (zeta_half),
+      .s3_noise  (s3.op == OP_NOISE || s3.op == OP_DEV),
+      .s3_correct(s3.op == OP_CORRECT),
+      .s3_norm   (s3.op == OP_NORM),
+      .s3_row    (s3.row),
+      .s3_chunk  (s3.chunk),
+      .s3_first  (s3.first),
+      .s3_rmw    (s3.rmw),
       .s4_valid  (s4_valid),
-      .s4_inv    (s4.op == OP_INV),
-      .s4_zeta   (s4.op == OP_ZETA),
-      .s4_half   (zeta_half),
-      .s4_noise  (s4.op == OP_NOISE || s4.op == OP_DEV),
       .s4_correct(s4.op == OP_CORRECT),
-      .s4_norm   (s4.op == OP_NORM),
-      .s4_row    (s4.row),
       .s4_col    (s4.col),
       .s4_chunk  (s4.chunk),
       .s4_first  (s4.first),
-      .s4_rmw    (s4.rmw),
       .s4_write  (s4.acc_write),
       .s4_addr   (s4.acc_addr),
       .s4_scalar (s4_v),
@@ -859,6 +863,7 @@ module ilm_order_front
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_lanes :
@@ -882,5 +887,6 @@ module ilm_order_front
   ilm_order_front_quiet_out :
   assert property (@(posedge clk) disable iff (!rst_n)
       state != ST_RUN |-> !s0_valid && !row_we && !psi_we);
+`endif
 
 endmodule

@@ -19,22 +19,26 @@ module ilm_order_front_accum #(
     input logic [Lanes-1:0][3*AW:0] opa,
     input logic [Lanes-1:0][3*BW:0] opb,
 
-    // stage 3 reads the accumulator RAM for stage 4
+    // stage 3 reads the accumulator RAM and picks the start of each sum for stage 4
+    input logic                s3_valid,
     input logic                s3_read,
     input logic [AccAddrW-1:0] s3_addr,
+    input logic                s3_inv,
+    input logic                s3_zeta,
+    input logic [    AccW-1:0] s3_half,
+    input logic                s3_noise,
+    input logic                s3_correct,
+    input logic                s3_norm,
+    input logic [    RowW-1:0] s3_row,
+    input logic [  ChunkW-1:0] s3_chunk,
+    input logic                s3_first,
+    input logic                s3_rmw,
 
     input logic                s4_valid,
-    input logic                s4_inv,
-    input logic                s4_zeta,
-    input logic [    AccW-1:0] s4_half,
-    input logic                s4_noise,
     input logic                s4_correct,
-    input logic                s4_norm,
-    input logic [    RowW-1:0] s4_row,
     input logic [    RowW-1:0] s4_col,
     input logic [  ChunkW-1:0] s4_chunk,
     input logic                s4_first,
-    input logic                s4_rmw,
     input logic                s4_write,
     input logic [AccAddrW-1:0] s4_addr,
     input logic [  EntryW-1:0] s4_scalar,
@@ -92,49 +96,56 @@ module ilm_order_front_accum #(
       .rdata(acc_rdata)
   );
 
-  // a sum written in the cycle of the read is taken from the register instead
-  logic                written;
-  logic [AccAddrW-1:0] written_addr;
-  logic                forward;
-  acc_t                sum_re       [Lanes];
-  acc_t                sum_im       [Lanes];
+  // The start of each sum is picked a stage early, so that stage 4 holds a select and the
+  // adder only: the init value, the sum read from the RAM, or the lane's own register. A sum
+  // written in the cycle of its read comes from the register instead.
+  logic use_init;
+  logic use_ram;
+  acc_t init_re  [Lanes];
+  acc_t init_im  [Lanes];
+  acc_t sum_re   [Lanes];
+  acc_t sum_im   [Lanes];
 
-  assign acc_we  = s4_valid && s4_write;
-  assign forward = written && written_addr == s4_addr;
+  assign acc_we = s4_valid && s4_write;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
+    use_init <= s3_first;
+    use_ram  <= s3_rmw && !s3_first && !(acc_we && s4_addr == s3_addr);
     for (int lane = 0; lane < Lanes; lane++) begin
-      acc_t init_re;
-      acc_t init_im;
-      acc_t prev_re;
-      acc_t prev_im;
       logic diagonal;
-      diagonal = position(s4_chunk, (RowW + 1)'(lane)) == (RowW + 1)'(s4_row);
+      diagonal = position(s3_chunk, (RowW + 1)'(lane)) == (RowW + 1)'(s3_row);
       // each init carries the rounding half of its result: rnd(A, 19) of t, that of zeta,
       // rnd(e, 22) of D as 4 (H + 2^19) with the 2^46 of -I on the diagonal, rnd(x, 24) of the
       // corrected rows, rnd(N, 19) of the norms and rnd(Psi, 14)
-      init_re  = '0;
-      init_im  = '0;
-      if (s4_inv) begin
-        init_re = AccW'(1 << 18);
-        init_im = AccW'(1 << 18);
-      end else if (s4_zeta) begin
-        init_re = s4_half;
-        init_im = s4_half;
-      end else if (s4_noise) begin
-        init_re = AccW'(1 << 19) - (diagonal ? AccW'(64'd1 << 44) : '0);
-        init_im = AccW'(1 << 19);
-      end else if (s4_correct) begin
-        init_re = AccW'(1 << 23);
-        init_im = AccW'(1 << 23);
+      init_re[lane] <= '0;
+      init_im[lane] <= '0;
+      if (s3_inv) begin
+        init_re[lane] <= AccW'(1 << 18);
+        init_im[lane] <= AccW'(1 << 18);
+      end else if (s3_zeta) begin
+        init_re[lane] <= s3_half;
+        init_im[lane] <= s3_half;
+      end else if (s3_noise) begin
+        init_re[lane] <= AccW'(1 << 19) - (diagonal ? AccW'(64'd1 << 44) : '0);
+        init_im[lane] <= AccW'(1 << 19);
+      end else if (s3_correct) begin
+        init_re[lane] <= AccW'(1 << 23);
+        init_im[lane] <= AccW'(1 << 23);
       end else if (lane == 0) begin
-        init_re = s4_norm ? AccW'(1 << 18) : AccW'(1 << 13);
-        init_im = s4_norm ? '0 : AccW'(1 << 13);
+        init_re[lane] <= s3_norm ? AccW'(1 << 18) : AccW'(1 << 13);
+        init_im[lane] <= s3_norm ? '0 : AccW'(1 << 13);
       end
-      if (s4_first) begin
-        prev_re = init_re;
-        prev_im = init_im;
-      end else if (s4_rmw && !forward) begin
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      acc_t prev_re;
+      acc_t prev_im;
+      if (use_init) begin
+        prev_re = init_re[lane];
+        prev_im = init_im[lane];
+      end else if (use_ram) begin
         prev_re = AccW'($signed(acc_rdata[lane*2*StoreW+:StoreW]));
         prev_im = AccW'($signed(acc_rdata[lane*2*StoreW+StoreW+:StoreW]));
       end else begin
@@ -147,16 +158,7 @@ module ilm_order_front_accum #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      written <= 1'b0;
-    end else begin
-      written <= acc_we;
-    end
-  end
-
   always_ff @(posedge clk) begin
-    written_addr <= s4_addr;
     if (s4_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         acc_re[lane] <= sum_re[lane];
@@ -178,9 +180,11 @@ module ilm_order_front_accum #(
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_accum_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_read |=> s4_valid && s4_rmw && !s4_first);
+  assert property (@(posedge clk) disable iff (!rst_n) s3_read |-> s3_valid && s3_rmw && !s3_first);
+`endif
 
 endmodule

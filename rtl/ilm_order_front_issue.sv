@@ -271,6 +271,7 @@ module ilm_order_front_issue #(
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_issue_one :
@@ -283,5 +284,6 @@ module ilm_order_front_issue #(
 
   ilm_order_front_issue_zeta_row :
   assert property (@(posedge clk) disable iff (!rst_n) zeta |-> !zeta_ready[zeta_row]);
+`endif
 
 endmodule

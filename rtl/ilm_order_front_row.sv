@@ -271,6 +271,7 @@ module ilm_order_front_row
   assign tau_chunk = chunk_of(tau_col);
   assign sat_count = {s1_valid && tau_sat_im, s1_valid && tau_sat_re};
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_row_read :
@@ -278,5 +279,6 @@ module ilm_order_front_row
 
   ilm_order_front_row_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> state == RW_IDLE);
+`endif
 
 endmodule

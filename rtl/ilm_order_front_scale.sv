@@ -322,6 +322,7 @@ module ilm_order_front_scale
     mu_value   = over ? OrderMuW'(64'd1 << 32) : OrderMuW'(value);
   end
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_scale_one :
@@ -329,5 +330,6 @@ module ilm_order_front_scale
 
   ilm_order_front_scale_mu_positive :
   assert property (@(posedge clk) disable iff (!rst_n) mu_valid |-> p >= 0);
+`endif
 
 endmodule

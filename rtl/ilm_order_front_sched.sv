@@ -155,6 +155,7 @@ module ilm_order_front_sched #(
     end
   end
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_sched_lock :
@@ -164,5 +165,6 @@ module ilm_order_front_sched #(
   ilm_order_front_sched_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       fin_valid |-> (RowW + 1)'(fin_pos) == (RowW + 1)'(final_pos[fin_row]) + 1'b1);
+`endif
 
 endmodule

@@ -76,10 +76,12 @@ module ilm_order_front_tbank #(
   assign inv_rdata = bank_rdata[inv_bank_q];
   assign row_rdata = bank_rdata[row_bank_q];
 
+`ifndef SYNTHESIS
   // assertions
 
   ilm_order_front_tbank_upper :
   assert property (@(posedge clk) (we |-> wpos > wrow) and (inv_re |-> inv_bank > inv_addr)
       and (row_grant |-> row_bank > row_addr));
+`endif
 
 endmodule

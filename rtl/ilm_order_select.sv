@@ -372,16 +372,20 @@ module ilm_order_select
 
   // saturations of W
 
+  logic [SumSatW-1:0] sat_sum;
+
+  always_comb begin
+    sat_sum = '0;
+    for (int engine = 0; engine < Engines; engine++) begin
+      sat_sum = sat_sum + SumSatW'(engine_sat[engine]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      logic [SumSatW-1:0] sum;
-      sum = '0;
-      for (int engine = 0; engine < Engines; engine++) begin
-        sum = sum + SumSatW'(engine_sat[engine]);
-      end
-      sat_inc <= WeightIncW'(sum);
+      sat_inc <= WeightIncW'(sat_sum);
     end
   end
 
