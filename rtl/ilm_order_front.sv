@@ -116,6 +116,21 @@ module ilm_order_front
     logic [AccAddrW-1:0] acc_addr;
   } mid_t;
 
+  // what stage 4 needs of an operation
+  typedef struct packed {
+    op_e                 op;
+    logic [RowW-1:0]     row;
+    logic [RowW-1:0]     col;
+    logic [ChunkW-1:0]   chunk;
+    logic                first;
+    logic                last;
+    logic                closing;
+    logic                fin;
+    logic [RowW-1:0]     pos;
+    logic                acc_write;
+    logic [AccAddrW-1:0] acc_addr;
+  } late_t;
+
   // what stage 5 still needs of an operation
   typedef struct packed {
     op_e               op;
@@ -562,7 +577,7 @@ module ilm_order_front
   ctl_t                       s1;
   mid_t                       s2;
   mid_t                       s3;
-  mid_t                       s4;
+  late_t                      s4;
   tail_t                      s5;
   logic  [ Lanes-1:0][3*AW:0] opa;
   logic  [ Lanes-1:0][3*BW:0] opb;
@@ -603,7 +618,19 @@ module ilm_order_front
         acc_addr: s1.acc_addr
     };
     s3 <= s2;
-    s4 <= s3;
+    s4 <= '{
+        op: s3.op,
+        row: s3.row,
+        col: s3.col,
+        chunk: s3.chunk,
+        first: s3.first,
+        last: s3.last,
+        closing: s3.closing,
+        fin: s3.fin,
+        pos: s3.pos,
+        acc_write: s3.acc_write,
+        acc_addr: s3.acc_addr
+    };
     s5 <= '{
         op: s4.op,
         row: s4.row,
