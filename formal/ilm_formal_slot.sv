@@ -30,15 +30,19 @@ module ilm_formal_slot #(
     end
   end
 
-  // the newest job of the step owns slot taken - 1
+  // the newest job of the step owns slot taken - 1, and a job being taken owns slot taken, which
+  // a step may read in the cycle it accepts the job
 
   logic [SlotW-1:0] slot;
   logic [     31:0] base;
+  logic [     31:0] next_base;
   logic             access_ok;
 
   assign slot = (taken == '0) ? SlotW'(Slots - 1) : taken - 1'b1;
   assign base = 32'(slot) * Rows;
-  assign access_ok = !access || (held && 32'(addr) >= base && 32'(addr) < base + Rows);
+  assign next_base = 32'(taken) * Rows;
+  assign access_ok = !access || (held && 32'(addr) >= base && 32'(addr) < base + Rows)
+      || (in_take && 32'(addr) >= next_base && 32'(addr) < next_base + Rows);
 
   if (Check) begin : g_check
 `ifdef FORMAL
