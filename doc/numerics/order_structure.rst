@@ -86,7 +86,7 @@ Each step has ``order_<step>_lanes`` complex multipliers (lanes) of its own, siz
    * - front
      - 8
      - 1
-     - FRONT_FORMULA
+     - Decision feedback ``F(L) + B L (L + 1) / 2 + 7``, where ``F(L)``, the start of the correction, is set by the issue order of the triangular inverse (23, 33, 42, 51, 60, 70, 81 and 93 cycles for ``L = 1`` to 8 with 8 lanes, 23, 36, 50 and 67 with one lane). LMMSE adds the row norms and Chase with a list adds ``Ψ``. 136, 148 and 175 cycles at ``L = 8`` in decision-feedback, LMMSE and Chase mode, 114, 125 and 154 at ``L = 4``.
    * - select
      - 16
      - 1
@@ -110,10 +110,10 @@ The interval between job starts is the longest of these for the jobs in the pipe
      - Value
      - Measured by
    * - Job interval at ``L = 8``, reference configuration, back to back, worst over all modes and mixed sequences
-     - REF_INTERVAL
+     - 198 cycles, averages 182.3 (LMMSE) to 187.2 (Chase, list of 2)
      - ``make test-order``
    * - Job interval at ``L = 4``, implementation configuration, back to back, worst over all modes and mixed sequences
-     - IMPL_INTERVAL
+     - 154 cycles, averages 123.0 (LMMSE) to 141.8 (Chase, list of 2)
      - ``make test-order``
    * - Worst per-layer SINR deviation of the stored filter up to 30 dB
      - -0.042 dB
