@@ -24,18 +24,40 @@ rtl/ilm_chase.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
-rtl/ilm_order_mult.sv
-rtl/ilm_order_cmult.sv
-rtl/ilm_order_correct.sv
-rtl/ilm_order_filter.sv
-rtl/ilm_order_gram.sv
-rtl/ilm_order_weight.sv
-rtl/ilm_order_inverse.sv
-rtl/ilm_order_pool.sv
+rtl/ilm_order_fill.sv
+rtl/ilm_order_front_mult.sv
+rtl/ilm_order_front_lane.sv
+rtl/ilm_order_front_accum.sv
+rtl/ilm_order_front_dstore.sv
+rtl/ilm_order_front_tbank.sv
+rtl/ilm_order_front_operand.sv
+rtl/ilm_order_front_sched.sv
+rtl/ilm_order_front_issue.sv
+rtl/ilm_order_front_row.sv
+rtl/ilm_order_front_scale.sv
+rtl/ilm_order_front_result.sv
+rtl/ilm_order_front.sv
+rtl/ilm_order_select_lane.sv
+rtl/ilm_order_select_walk.sv
+rtl/ilm_order_select_coef.sv
+rtl/ilm_order_select_pick.sv
+rtl/ilm_order_select_slot.sv
+rtl/ilm_order_select_engine.sv
 rtl/ilm_order_select.sv
+rtl/ilm_order_sort_mult.sv
+rtl/ilm_order_sort_lane.sv
+rtl/ilm_order_sort_norm.sv
+rtl/ilm_order_sort_coef.sv
+rtl/ilm_order_sort_walk.sv
+rtl/ilm_order_sort_rsqrt.sv
+rtl/ilm_order_sort_rows.sv
+rtl/ilm_order_sort_weight.sv
 rtl/ilm_order_sort.sv
-rtl/ilm_order_stage.sv
-rtl/ilm_order_output.sv
+rtl/ilm_order_filter_mult.sv
+rtl/ilm_order_filter_phi.sv
+rtl/ilm_order_filter_eta.sv
+rtl/ilm_order_filter_out.sv
+rtl/ilm_order_filter.sv
 rtl/ilm_rsqrt_table.sv
 rtl/ilm_rsqrt.sv
 rtl/ilm_order.sv
