@@ -23,8 +23,8 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - Chase selection evaluated as eight full 8x8 sorted QRs costs about 6,000 complex MACs per job, so a full slot's weights take 82,000 to 109,000 cycles against 64,000.
      - critical
      - Candidate pivot norms come from a Schur-complement recursion, the full sorted QR of the triangular inverse runs once, and ``ilm_order`` is a pipeline of sections of at most 200 cycles each.
-     - ``make test-order`` measures the job interval per mode at 8 layers: 180 cycles LMMSE, 183 decision feedback and 191 Chase on average, with single Chase intervals up to 279 cycles, a listed miss. ``ref_weight_latency`` measures a full Chase slot's weights from the last estimate beat (2,253 cycles). Every section shares one pool of complex multipliers, 16 at the implementation configuration and 64 at the reference configuration against 32, which is listed as a known issue.
-     - In the last full ``make test`` run ``make test-order`` measured 180.1, 182.6 and 191.1 cycles on average with single Chase intervals up to 279 (a listed miss), and ``ref_weight_latency`` measured 2,253 cycles from the last and 55,910 from the first estimate beat, both within 64,000.
+     - ``make test-order`` measures the interval between job starts per mode and layer count against 200 cycles, and ``ref_weight_latency`` a full Chase slot's weights from the first and the last estimate beat.
+     - On the final tree the worst interval at 8 layers was 198 cycles in every mode (``make test-order``). ``ref_weight_latency`` measured 1,607 cycles from the last and 55,252 from the first accepted estimate beat, both within 64,000.
    * - DR-03
      - With two layers and a full QPSK list, slicing the biased MMSE-DF value picks the inner 16QAM point where ML picks the outer one, so the decision differs from exhaustive ML.
      - major
@@ -124,24 +124,24 @@ The plan was reviewed before design work by readers who had no part in it, worki
    * - DR-19
      - Chase at 8 layers and 32 ports: a row operation holds ``L = 8`` lanes however few entries are live, so the Schur recursion costs 2,240 lane-cycles instead of 672 and a Chase job about 5,900. On 32 shared lanes one job's filter phase collides with the next job's recursion, the job period stretches to about 240 to 250 cycles, and 273 jobs take about 66,500 cycles from the first accepted estimate beat.
      - critical
-     - At most 48 lanes at the reference configuration, a Chase budget stated in lane-cycles (about 62 % busy), and four job contexts: one filling, two in compute and one draining.
+     - Five steps (fill, front, select, sort, filter), each with multipliers of its own and one job at a time, so no step waits on another's lanes. A step's rows live in RAM rings written by one step and read by one, and its cycle count is fixed per mode and layer count. The reference configuration has 56 complex multipliers, 8 more than the plan's 48 (a listed miss), because the selection and the filter need 16 each to stay within 200 cycles at 8 layers.
      - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) fails above 64,000 cycles from the last accepted estimate beat. From the first beat it gives the figure and checks LATE_JOB against it, but does not fail above 64,000.
-     - Against the rebuilt unit as it stood in the work tree at commit e17187a, with seeds 1 to 3 (reference) and 4 to 6 (implementation) of ``make test-order``, every interval was within 200 cycles. At 8 layers the worst was 200 cycles in LMMSE, decision feedback and Chase with lists of 2 and more, and 181 in Chase with a list of one, with averages of 186 to 193 cycles. At 4 layers the worst was 145. The same run failed only ``unused-fields``, whose LMMSE group records lose the received ``perm`` entries at or above ``L``. A later run on the tree at commit 6597147, after a change to the filter step, passed ``unused-fields`` and every case at the implementation configuration (worst interval 146), but Chase jobs with lists of 2 and more at 8 layers started 213 cycles apart, so every reference seed failed the Chase cases at 8 layers and the mixed sequences. ``ref_weight_latency``, run on the tree at commit a7adeab, passed at 1,623 cycles from the last and 55,820 from the first accepted estimate beat.
+     - On the final tree, ``make test-order`` passed all 810 runs of ``dv/tests/cases/order.txt``. The worst interval at 8 layers was 198 cycles in every mode, set by the post-sort of the sort step, with averages of 182.3 (LMMSE) to 187.2 cycles (Chase, list of 2); at 4 layers the worst was 154. ``ref_weight_latency`` measured 1,607 cycles from the last and 55,252 from the first accepted estimate beat, both within 64,000.
    * - DR-20
      - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.
      - major
-     - The selection step owns one 1R1W wrapper of ``L`` words and one permutation register per candidate. The context holds ``R`` and five ``L x L`` matrices, and ``F`` overwrites ``Q1`` row by row and stays until its job retires.
+     - The selection step keeps one 1R1W wrapper of ``L`` rows and one pivot register per candidate, and runs its candidates side by side. ``R`` and ``Q1`` are in RAM rings, and the filter keeps ``φ`` in a RAM of its own until the job's words are written.
      - ``chase-distinct-candidate-orders`` in ``make test-order``: Chase jobs at the configuration's largest layer count in which every candidate except the one the free recursion starts with orders the remaining rows differently from the free order, bit-exact. RAM-port assertions of the selection step.
-     - ``chase-distinct-candidate-orders`` passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, on the tree at commit e17187a. On the tree at commit 6597147 its words were still bit-exact, but it failed at the reference configuration on the 213-cycle interval of DR-19.
+     - ``chase-distinct-candidate-orders`` passed at both configurations with every seed of ``dv/tests/cases/order.txt`` on the final tree.
    * - DR-21
      - Chase with list size 1 run through the Chase program ties the score of Selection Algorithm #1 exactly when two orders detect the weakest layer last (three layers, ``G = [[10, 5, 0.5], [5, 12, 0.5], [0.5, 0.5, 1.2]]``, ``σ^2 = 1``), and then puts layer 1 first where decision feedback puts layer 2, so list size 1 differs from decision feedback.
      - major
      - A Chase job with list size 0 or 1 runs the decision-feedback program. Score ties follow the rule of the numerics specification in the RTL and both models.
      - ``chase-list-one-is-df`` in ``make test-order``: random channels and the three-layer case, each QR result once in decision-feedback mode and once as Chase with list size 1, every word equal apart from the group record's mode and list size. The two scores are equal in exact arithmetic, while in the model's integers they differ by a few units in most placements of the channel on the ports, so the tests draw random isometries onto the ports until the model's scores are equal. ``list_one_equals_df_tie`` (``make test-top``): the same slot in both modes with the three-layer case on a quarter of its PRBs, LLRs equal beat for beat.
-     - ``chase-list-one-is-df`` passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, and ``list_one_equals_df_tie`` and ``list_one_equals_df`` passed at the implementation configuration, in the same run.
+     - ``chase-list-one-is-df`` passed at both configurations with every seed of ``dv/tests/cases/order.txt`` on the final tree, and ``list_one_equals_df_tie`` and ``list_one_equals_df`` passed in ``make test-top`` on the final tree.
    * - DR-22
      - With two jobs interleaved on shared lanes, an LMMSE job started 200 cycles after a Chase job waits about 20 cycles for lanes, so a cycle count fixed per mode and layer count does not hold.
      - minor
-     - The specification states a bound per mode and layer count that depends on no data value, at most 200 cycles between job starts.
+     - Each step has lanes of its own, so a job waits only for the step ahead of it to be free, and the select and sort steps share only the reciprocal square root. The bound is 200 cycles between job starts for every mode and layer count.
      - ``make test-order``: ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full`` and ``interval-random-mix-*``, every interval against the bound of the job that opens it.
-     - The four cases passed at both configurations, with every seed of ``dv/tests/cases/order.txt``, on the tree at commit e17187a. On the tree at commit 6597147 they failed at the reference configuration, because a job that follows a Chase job at 8 layers starts 213 cycles after it.
+     - The four cases passed at both configurations with every seed of ``dv/tests/cases/order.txt`` on the final tree, worst interval 198 cycles at 8 layers and 154 at 4 layers.

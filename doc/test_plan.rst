@@ -137,6 +137,8 @@ A job starts when its header word is accepted. In every case that offers QR word
 
 ``list_one_equals_df_tie`` in ``make test-top`` places the same three-layer case, with the same tie condition, on a quarter of the PRBs of an implementation-configuration slot, detects the slot in decision-feedback mode and again as Chase with list size 1, and requires equal LLR beats besides the comparison of both slots with the model.
 
+Each step of the order unit also has a bench of its own, ``make test-order-STEP`` for ``fill``, ``front``, ``select``, ``sort`` and ``filter`` (``dv/unit/order/step_STEP``), which builds the step alone at both configurations, drives its token and the RAM rows it reads from the model's ``OrderTrace``, and compares every RAM write, every token field, the saturation total and the cycles per job with the trace. The benches add cases that real QR results rarely reach: saturating rows, clamped shifts, dead rows and stages, tied norms, rsqrt contention from a second requester and random backpressure. They run outside CI, because their ten Verilator builds would lengthen a two-core CI run that already takes most of its 90-minute aim. Their run time in CI was not measured. On the final tree every step bench passed at seed 1 in both configurations (fill 9 and 9 cases, front 14 and 14, select 9 and 9, sort 71 and 43, filter 74 and 58, reference and implementation).
+
 Design review
 -------------
 
@@ -267,7 +269,7 @@ In Icarus (``iverilog -g2012``), with the library's own cell models, every flop 
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
-Results of ``make gate`` at the implementation configuration follow. The ``ilm_regs`` row comes from a netlist of the current RTL, run in a harness built from the same tree. The other rows come from netlists of an earlier tree (commit 3c50ffb), run in a harness built from a still earlier one (commit 6308bc8). Between those two, ``ilm_regs``, ``ilm_sched``, ``ilm_wstore``, ``ilm_llr``, ``ilm_sfa_dl``, ``ilm_prec_solve``, ``ilm_qr``, ``ilm_order`` and the package changed, and the ``ilm_chase`` files did not, so of these rows only ``ilm_chase`` compares a netlist with its own RTL, and the others show that each netlist gave the outputs of the older RTL in this case. The synthesized logic of ``ilm_sched``, ``ilm_wstore``, ``ilm_llr``, ``ilm_sfa``, ``ilm_chase`` and ``ilm_prec`` has not changed since their netlists were made, but their rows have not been repeated in one tree. Times are wall-clock on a shared machine, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist, each kept submodule counted once per instance. The RTL run of ``ul_dl_short`` ended with digest 0xb1a28e52f8c5901f at cycle 2685, and every unit that passed ended with the same digest.
+Results of ``make gate`` at the implementation configuration follow, with the harness built from the final tree. The netlists of ``ilm_regs`` and ``ilm_order`` come from commit 88357a0, and the others from commit 628eab4, whose files of those units are the current ones and whose package differs only in types and widths that those units do not use, so every row compares a netlist with its own RTL. Times are wall-clock on a machine shared with other builds, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist. The RTL run of ``ul_dl_short`` ended with digest 0xeaf5b7eef47ae707 at cycle 2,669, and every unit that passed ended with the same digest.
 
 .. list-table::
    :header-rows: 1
@@ -282,87 +284,79 @@ Results of ``make gate`` at the implementation configuration follow. The ``ilm_r
      - Icarus compile
      - Icarus run
    * - ``ilm_regs``
-     - 25,522
+     - 26,469
      - PASS, RTL digest
-     - 230 s, 0.72 GB
+     - 212 s, 0.86 GB
      - 0.4 s
      - PASS, 8 outputs
-     - 4.4 s, 0.37 GB
-     - 6.5 s, 0.15 GB
+     - 3.9 s, 0.36 GB
+     - 4.8 s, 0.14 GB
    * - ``ilm_sched``
      - 40,784
      - PASS, RTL digest
-     - 211 s, 0.82 GB
-     - 0.5 s
+     - 219 s, 0.82 GB
+     - 0.8 s
      - PASS, 18 outputs
-     - 5.6 s, 0.42 GB
-     - 4.5 s, 0.15 GB
+     - 5.0 s, 0.42 GB
+     - 4.6 s, 0.15 GB
    * - ``ilm_wstore``
      - 3,098
      - PASS, RTL digest
-     - 94 s, 0.43 GB
+     - 110 s, 0.63 GB
      - 0.2 s
      - PASS, 4 outputs
      - 0.6 s, 0.06 GB
      - 0.3 s, 0.02 GB
    * - ``ilm_llr``
-     - 85,099
+     - 85,516
      - PASS, RTL digest
-     - 382 s, 1.69 GB
-     - 0.9 s
+     - 488 s, 1.70 GB
+     - 0.6 s
      - PASS, 2 outputs
-     - 11 s, 0.86 GB
-     - 7.1 s, 0.31 GB
-   * - ``ilm_sfa``
-     - 128,030
-     - PASS, RTL digest
-     - 538 s, 2.57 GB
-     - 1.1 s
-     - PASS, 6 outputs
-     - 13 s, 1.29 GB
-     - 11 s, 0.48 GB
-   * - ``ilm_chase``
-     - 274,898
-     - PASS, RTL digest
-     - 2,026 s, 5.35 GB
-     - 2.1 s
+     - 10 s, 0.86 GB
+     - 7.2 s, 0.31 GB
+   * - ``ilm_qr``
+     - 293,691
+     - not run
+     - not run
+     - not run
      - PASS, 4 outputs
-     - 31 s, 2.79 GB
-     - 26 s, 1.02 GB
+     - 25 s, 2.86 GB
+     - 21 s, 1.04 GB
    * - ``ilm_prec``
      - 326,259
      - PASS, RTL digest
-     - 2,930 s, 6.17 GB
-     - 6.9 s
+     - 3195 s, 6.16 GB
+     - 1.8 s
      - PASS, 3 outputs
-     - 51 s, 3.21 GB
-     - 49 s, 1.17 GB
-   * - ``ilm_qr``
-     -
-     - not run
-     -
-     -
-     - not run
-     -
-     -
-   * - ``ilm_io``
-     - 122,845
+     - 36 s, 3.21 GB
+     - 32 s, 1.17 GB
+   * - ``ilm_sfa``
+     - 128,030
      - PASS, RTL digest
-     - 736 s, 2.29 GB
-     - 0.9 s
-     - FAIL, ``ce_beat.lane`` unknown in 32 of 32 cycles
-     - 19 s, 1.17 GB
-     - 16 s, 0.42 GB
-   * - ``ilm_order``
-     -
-     - not run
-     -
-     -
-     - not run
-     -
-     -
+     - 848 s, 2.57 GB
+     - 0.6 s
+     - PASS, 6 outputs
+     - 15 s, 1.29 GB
+     - 14 s, 0.48 GB
+   * - ``ilm_chase``
+     - 274,898
+     - PASS, RTL digest
+     - 2537 s, 5.35 GB
+     - 1.4 s
+     - PASS, 4 outputs
+     - 23 s, 2.79 GB
+     - 23 s, 1.02 GB
+   * - ``ilm_io``
+     - 122,484
+     - PASS, RTL digest
+     - 655 s, 2.18 GB
+     - 1.0 s
+     - PASS, 17 outputs
+     - 20 s, 1.17 GB
+     - 17 s, 0.42 GB
 
-The ``ilm_io`` row comes, like the ``ilm_regs`` row, from a netlist of the RTL of that time in a harness of the same tree. Its reset check fails because the lane field of ``ce_beat`` is a data register without reset, while ``ilm_top`` selected ``ce_ready`` with it whether or not ``ce_valid`` was high (``assign ce_ready = lane_ce_ready[ce_beat.lane]``). No transfer depends on that ready while ``ce_valid`` is low, so the case passes on the netlist, but the rule that every control output is known after reset is missed. The RTL has since been changed (see Reset-known control paths below), and the control list now names ``ce_lane`` in place of ``ce_beat.lane``. ``ilm_io`` has not been synthesized again, so the row stands for the earlier netlist and the finding stays a known issue until ``make gate`` passes on a new one. The ``ilm_qr`` netlist was not run for lack of time, and the synthesis of ``ilm_order`` had not finished, so these two units were not run. ``make gate-top`` was not tried. Its Verilator build would hold every netlist at once, and the single-unit peaks above add up to 17.6 GB against the roughly 9 GB that one build could take while other work ran on the machine. ``make gate-reset-top`` needs all ten unit netlists and was not run, so no check started the whole block from X.
+The ilm_qr netlist passed its reset check, but its harness build was killed by the kernel for memory at 8 GB, beside other builds, and a second build had not finished when these results were written. The ilm_order netlist (358,998 cells) was synthesized last and was not run. make gate-top and make gate-reset-top were not run: the first joins every netlist in one Verilator build, whose single-unit peaks above add up to more than the machine holds beside other work, and the second needs the glue netlist of make synth-top, which was not run. So no check started the whole block from X. The ilm_io netlist now passes the reset check with ce_lane in its control list, which the earlier netlist failed on ce_beat.lane.
 
 Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
 
@@ -635,7 +629,7 @@ A point counts once per source location, so it is hit when any instance in any c
 
 The report is ``build/coverage/report/report.md``. The points not hit are listed per group in ``build/coverage/report/GROUP.txt``, and ``build/coverage/report/annotated`` holds the annotated sources.
 
-The figures of the ``make coverage`` run of a six-core ``.ci/run`` of the final tree, over every unit and top-level test, with no exclusions, are below. The same run hit every one of the 109 cover points of ``dv/tests/cases/cover_points.txt``.
+The figures of the ``make coverage`` run of a four-core ``.ci/run`` of the final tree, over every unit and top-level test, with no exclusions, are below. The same run hit every one of the 109 cover points of ``dv/tests/cases/cover_points.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -650,21 +644,21 @@ The figures of the ``make coverage`` run of a six-core ``.ci/run`` of the final 
      - 127
      - 100.0
    * - ``ilm_chase``
-     - 307
-     - 290
-     - 94.5
+     - 293
+     - 276
+     - 94.2
    * - ``ilm_io``
-     - 452
-     - 444
-     - 98.2
+     - 450
+     - 443
+     - 98.4
    * - ``ilm_llr``
      - 191
      - 184
      - 96.3
    * - ``ilm_order``
-     - 1,259
-     - 1,196
-     - 95.0
+     - 1,776
+     - 1,719
+     - 96.8
    * - ``ilm_prec``
      - 381
      - 373
@@ -686,8 +680,8 @@ The figures of the ``make coverage`` run of a six-core ``.ci/run`` of the final 
      - 164
      - 97.6
    * - ``ilm_top``
-     - 1,104
-     - 1,104
+     - 1,102
+     - 1,102
      - 100.0
    * - ``ilm_wstore``
      - 50

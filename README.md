@@ -18,7 +18,7 @@ Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz
 - APB registers, three descriptor pages with COMMIT, malformed-descriptor checks for every field, uplink and downlink allocation groups with co-scheduled UEs, interrupts and saturation counters (combiner, LLR clipping, downlink clipping, weight engine, list detector).
 - Channel-estimate ingest matched by slot tag, direction and PRB (`NEXT_TAG` lets software continue the tags across a reset), with group averaging over 1, 2 or 4 PRBs (and a short last group of any length), conjugated loads and `sqrt(alpha)` for downlink jobs.
 - Two sorted modified Gram-Schmidt QR lanes on the extended matrix, sharing one table-and-Newton reciprocal square root, with results routed in job sequence order.
-- The order unit: the LMMSE filter with a correction for the loss of orthogonality of the 24-bit QR; the BLAST post-sort, unit-triangular feedback terms and unbiased front-end filter for decision feedback; the list layer of Selection Algorithm #1 through a Schur-complement recursion for Chase mode.
+- The order unit: the LMMSE filter with a correction for the loss of orthogonality of the 24-bit QR; the BLAST post-sort, unit-triangular feedback terms and unbiased front-end filter for decision feedback; the list layer of Selection Algorithm #1 through a Schur-complement recursion for Chase mode. It is a pipeline of five steps with complex multipliers of their own, which hand each job on with a token and keep its rows in shared RAM rings.
 - The precoder: `W = Q1 R^-H` by back-substitution, layer amplitudes and per-port power normalization by `beta = min(1, sqrt(Plimit / max P))`.
 - Double-buffered weight banks written in job sequence order, which swap only when the pending slot's jobs have retired and the active slot has drained in both directions. Each bank holds one store for the combiner and one for the list detector, each with its own read port, so the reads of a group never wait on the other reader.
 - The combining array (ports x layers / 4 complex MACs) for uplink combining and downlink precoding, the list detector (eight stages, two candidates per cycle each, fixed work per vector) with an ML-consistent cost, max-log LLRs with the fallback for bits without a counter-hypothesis, in NR bit order, and per-UE LLR packing with TDEST, TKEEP and TLAST.
@@ -26,7 +26,7 @@ Illimani-MIMO is a multi-user MIMO detector and precoder for one 273-PRB, 30 kHz
 
 ## Configurations
 
-The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 64 order-unit pool multipliers and 8 precoder multipliers) is the product. Its order-unit pool is twice the specification's 32 multipliers, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, 16 order-unit and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and every flow run uses the implementation configuration.
+The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs, 2 QR lanes, 8 precoder multipliers, and 8, 8, 16, 8 and 16 complex multipliers in the fill, front, select, sort and filter steps of the order unit) is the product. Its 56 order-unit multipliers are 8 more than the specification's 48, as listed under known issues. The implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs, 2 QR lanes, one complex multiplier in each order-unit step and 4 precoder multipliers) is the same RTL at a smaller size, and it is the one used for synthesis and place-and-route. 8 ports and 4 layers are the smallest sizes the RTL accepts, because the combining array needs ports x layers to be a multiple of 32, and the PRB count reaches only the framing, register, scheduler and weight-store logic. `rtl/ilm_ref.f` and `rtl/ilm_impl.f` list the files of each build, and every flow run uses the implementation configuration.
 
 ## Layout
 
@@ -55,7 +55,7 @@ make lint elab test coverage mutants
 
 `make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` derives the initial value of every flop from each case's seed and prints that seed (`+verilator+seed+N` replaces it), so a command repeats its run exactly. `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs, and `make test-top-sweep`, outside CI, runs the implementation case list from new initial seeds and prints the command that repeats each failure. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
-A run of `.ci/run` on a fresh clone with an empty HOME, pinned to two cores of this machine (`taskset -c 0,1 bash .ci/run`), passed in 4,034 s (67 minutes): lint 19 s, elaboration, tests and coverage 2,666 s (5,163 CPU-seconds), and the mutants 1,338 s (2,638 CPU-seconds, with 5,690 ccache hits and 1,519 misses), 46 killed and 2 proved equivalent of 48 run. That is within the 90-minute aim for a two-core run. At the same time a second fresh clone on the other six cores (`taskset -c 2-7 bash .ci/run`) passed in 2,819 s (47 minutes): lint 19 s, elaboration, tests and coverage 1,878 s (5,266 CPU-seconds), mutants 913 s (2,941 CPU-seconds). Both ran while synthesis and gate-level builds used the machine, so neither is a quiet-machine figure, and no eight-core run of the final tree was made. Both ran the tree before the last README, test plan and synthesis-script changes.
+A run of `.ci/run` on a fresh clone of the final tree with an empty HOME, pinned to four cores of this machine (`taskset -c 0-3 bash .ci/run`), passed in 2,332 s (39 minutes): lint 24 s, elaboration, tests and coverage 1,299 s (3,572 CPU-seconds), and the mutants 1,009 s (2,381 CPU-seconds, with 7,025 ccache hits and 2,420 misses), 46 killed and 2 proved equivalent of 48 run. It ran beside gate-level builds and synthesis, so it is not a quiet-machine figure. No two-core run of the final tree was made. The last two-core run, of the tree before the order unit was rebuilt, passed in 4,034 s with 7,801 CPU-seconds in its test and mutant stages, against 5,953 here.
 
 ## Measured results
 
@@ -64,12 +64,12 @@ Each figure is the one printed by the make target named beside it, at the config
 | Figure | Limit | Measured | Target |
 |---|---|---|---|
 | QR lane, cycles per 40 x 8 job, back to back (reference) | 400 | 366 per lane, 183 on average with two lanes | `make test-qr` |
-| Order unit, cycles per job at 8 layers (reference) | 200 | LMMSE 180.1, decision feedback 182.6, Chase (list of 8) 191.1 on average; longest single interval 187, 194 and 279 (Chase missed) | `make test-order` |
-| Order unit, cycles per job at 4 layers (implementation) | 200 | LMMSE 81.0, decision feedback 82.8, Chase 83.3 on average; longest single interval 95 | `make test-order` |
+| Order unit, cycles between job starts at 8 layers (reference), back to back and in mixed sequences | 200 | 198 in every mode; averages 182.3 (LMMSE), 184.7 (decision feedback), 186.8 (Chase, list of 8) | `make test-order` |
+| Order unit, cycles between job starts at 4 layers (implementation), back to back and in mixed sequences | 200 | 154 in every mode; averages 123.0 (LMMSE), 124.7 (decision feedback), 130.5 (Chase, list of 8) | `make test-order` |
 | Precoder, cycles per job at 32 ports and 8 layers (reference) | 200 | 151.2 on average, longest single interval 176 | `make test-prec` |
 | List detector, cycles per vector with a group change every 48 cycles | 4 | 4.000 | `make test-chase` |
-| Uplink weights of a full 273-PRB Chase slot, cycles from the last estimate beat (reference) | 64,000 | 2,253 | `make test-top-ref` (`ref_weight_latency`) |
-| The same, from the first accepted estimate beat, estimates at line rate (reference) | 64,000 | 55,910 | `make test-top-ref` (`ref_weight_latency`) |
+| Uplink weights of a full 273-PRB Chase slot, cycles from the last estimate beat (reference) | 64,000 | 1,607 | `make test-top-ref` (`ref_weight_latency`) |
+| The same, from the first accepted estimate beat, estimates at line rate (reference) | 64,000 | 55,252 | `make test-top-ref` (`ref_weight_latency`) |
 | Input wait cycles in a full 273-PRB, 8-layer, 256QAM, list-of-8, per-PRB Chase slot, LLR port ready (reference) | 0 | 0 | `make test-top-ref` (`ref_full_slot`, also under LLR backpressure in `ref_full_slot_backpressure`) |
 | Input wait cycles in per-PRB LMMSE, decision-feedback and Chase slots at line rate (reference) | 0 | 0 | `make test-top-ref` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
 | Input wait cycles in a per-PRB slot at line rate (implementation) | 0 | 0 | `make test-top` (`per_prb_line_rate`, `detect_per_prb_line_rate`) |
@@ -78,45 +78,45 @@ Each figure is the one printed by the make target named beside it, at the config
 | Pre-clip LLRs within 2 LSB of float max-log from the same candidate list | 99 % | 99.47 % of 6,880,000 (99.19 % over every SNR point of the sweeps); largest pre-clip value 386,952 in a 24-bit word | `make accuracy` |
 | Precoded port EVM against float64 RZF, 32 ports, 8 layers, 273 PRBs, every group scaled by its power limit | -45 dB | -61.41 dB | `make accuracy-dl` |
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
-| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 80 assertions in eight proofs at small sizes, 79 proved unbounded by k-induction (k = 4) and one by abc pdr, of which 20 prove the section contracts that the write-order proof assumes | `make formal` |
+| Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 89 assertions in twelve proofs at small sizes, 88 proved unbounded by k-induction (k = 2 to 6) and one by abc pdr, of which 32 prove the step contracts that the order unit's write-order proof assumes | `make formal` |
 | Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
 | Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
-| Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.5 % (`ilm_chase`) to 100 % | `make coverage` |
+| Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %, `ilm_order` 96.8 % | `make coverage` |
 | Cover points of the test plan hit | every point | 109 of 109 | `make coverage` |
-| Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 8 of 10 units run, all 8 pass (`ilm_qr` and `ilm_order` not run) | `make gate` |
-| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 7 of 8 run pass; `ilm_io` fails on `ce_beat.lane` (netlist of the RTL before the `ce_lane` change) | `make gate` |
-| Unit RTL elaborated to generic cells and started from X in Icarus, control outputs known after reset | every unit | 9 of 10 pass; `ilm_order` not run (its flattened netlist did not compile in 35 minutes) | `make gate-reset-rtl` |
+| Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 8 of 10 run, all 8 pass with the RTL's digest; the `ilm_qr` build was killed for memory and `ilm_order` was not run | `make gate` |
+| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 9 of 10 run, all 9 pass, `ilm_io` now with `ce_lane`; `ilm_order` not run | `make gate` |
+| Unit RTL elaborated to generic cells and started from X in Icarus, control outputs known after reset | every unit | 9 of 10 pass, on commit 0568b36, whose RTL of those nine units is the current one; `ilm_order` not run (the flattened netlist of the earlier unit did not compile in 35 minutes, and the rebuilt unit was not tried) | `make gate-reset-rtl` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, every unit from the current RTL). Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of one run on a machine shared with other builds:
+Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, every unit from the current RTL: `ilm_order` and `ilm_regs` from commit 88357a0, the others from commit 628eab4, whose files of those units are the current ones and whose package differs only in types and widths that those units do not use). Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of one run on a machine shared with other builds:
 
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Wall time | Peak memory |
 |---|---|---|---|---|---|---|
 | `ilm_qr` (two lanes) | 293,691 | 35,043 | +232.9 | 122 (16) | 47 min | 1.8 GB |
-| `ilm_order` | not obtained from the current RTL (one run from the RTL before the 9-bit saturation sums misses by 356.6 ps, see the known issues) | | | 16 complex in the shared pool by configuration | 4 h 30 min | 8.7 GB |
+| `ilm_order` | 358,998 and 5 `fakeregfile_128x64` | 48,842 | +246.3 | 67 | 28 min | 1.4 GB |
 | `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 37 min | 2.0 GB |
 | `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 41 min | 1.8 GB |
 | `ilm_sfa` | 128,030 | 16,407 | +693.6 | 40 | 18 min | 1.0 GB |
-| `ilm_io` | 122,845 and 3 `fakeregfile_128x64` | 17,335 | +661.0 | none | 14 min | 1.0 GB |
-| `ilm_llr` | 85,099 | 10,973 | +443.2 | 27 | 8 min | 0.7 GB |
+| `ilm_io` | 122,484 and 3 `fakeregfile_128x64` | 17,340 | +570.1 | none | 9 min | 0.5 GB |
+| `ilm_llr` | 85,516 | 11,031 | +485.3 | 27 | 8 min | 0.5 GB |
 | `ilm_sched` | 40,784 | 5,599 | +163.6 | 3 (1) | 6 min | 0.5 GB |
-| `ilm_regs` | 25,522 | 3,488 | +543.2 | none | 2 min | 0.5 GB |
+| `ilm_regs` | 26,469 | 3,529 | +518.0 | none | 1 min | 0.5 GB |
 | `ilm_wstore` | 3,098 and 8 `fakeram7_256x256` | 22,406 | +951.5 | 4 (4) | under 1 min | 0.3 GB |
 | top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 26,267 | 3,638 | not reported | 5 | | |
 
-`ilm_order` is synthesized with its hierarchy kept (`SYNTH_HIERARCHICAL = 1`, `SYNTH_MINIMUM_KEEP_SIZE = 1000`), so that ABC maps one section at a time, after three flat runs stopped in the final mapping near 8 GB. The hierarchical run of this release finished, but from the RTL before the unit's saturation sums were widened to 9 bits, and it misses the clock in its selection and sort engines (see the known issues). `make synth-sections-ilm_order` reports cells, area and the worst path of each section from such a netlist.
+`ilm_order` is synthesized flat with the stock flow, like the other units.
 
 Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It needs the netlists of all ten units and has run once, from the RTL before the last `ilm_io` and saturation-sum changes (see the known issues). A flat synthesis of the whole top was not attempted.
 
-Layout (`make pnr-UNIT`, implementation configuration, current RTL). No layout of the current RTL has completed:
+Layout (`make pnr-UNIT`, implementation configuration, whole units, four threads, each run alone apart from unit tests and synthesis beside it). One layout finished, of `ilm_regs`, read by `syn/layout_report.py` (cells and area leave out fill cells):
 
-| Unit | Instances | Setup slack (ps) | Hold | Routing DRC | Peak memory | Result |
-|---|---|---|---|---|---|---|
-| `ilm_regs` | 28,156 after global routing, 3,647 um^2 at 43 % utilization | +68.9 after global routing, both corners, 0 violations | met at both corners after global routing, 0 violations | not finished: detailed routing reached its second iteration (1,435 violations at 40 %) | 9.3 GB | two runs, both ended by signal 9 in detailed routing when other builds beside them took the rest of the machine's memory |
-| `ilm_sched` | 41,563 after global routing | +0.55 after global routing, both corners | +8.57 after global routing | not finished: stopped by hand in the first iteration of detailed routing (90 %, 9,429 violations) to free memory | 12.7 GB | second of two runs; the first, from the RTL before `active_cfg` was registered, reached -34.7 ps after global routing |
+| Unit | Cells | Area (um^2) | WC setup slack (ps) | WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Routing DRC | Peak memory | RTL |
+|---|---|---|---|---|---|---|---|---|---|
+| `ilm_regs` | 29,119 | 3,686 | +19.8 | +38.9 | +511.8 | +29.5 | 0 | 9.4 GB | commit cc1aeca, whose WEIGHT_SAT increment was one bit wider than in the current package; `rtl/ilm_regs.sv` itself is unchanged |
+| `ilm_sched` | 41,563 after global routing | | +0.55 after global routing | +8.57 after global routing | | | not finished: stopped by hand in the first optimization iteration of detailed routing (15,041 violations after the first pass), to leave memory for the CI run | 12.7 GB | commit 1f63f0b, the current `rtl/ilm_sched.sv` |
 
-About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. So `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are not laid out at any configuration, and no trial of `ilm_io` or `ilm_llr` with fewer threads was made, because a 28,000-instance run already needed 9.3 GB. `ilm_wstore` and the top-level glue have not been laid out from the current RTL. Earlier layouts of `ilm_regs` and `ilm_wstore` completed with no violation, but from RTL that has since changed, so they are not reported. `syn/layout_report.py` reads slack per corner, DRC, cells, area and peak memory from a finished run and fails on a missing report. It has not been run, because no run finished.
+The `ilm_sched` run was the third, and each of the three stopped in detailed routing. About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. No largest repeated sub-block of `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` or `ilm_llr` has been laid out, and `ilm_wstore`, `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` have not been laid out from the current RTL.
 
 ## Known issues
 
@@ -124,22 +124,23 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 
 | Item | Reason |
 |---|---|
-| Order-unit multipliers and job interval | Every section of `ilm_order` takes its complex products from one pool. At the implementation configuration the pool has 16 complex multipliers, the specification's figure. At the reference configuration the configuration states and builds 64 against the specification's 32, because the selection section alone uses about 3,200 products per job at 8 layers in Chase mode and, with the post-sort, holds the base 32 lanes for about 148 of every 200 cycles. Single Chase job intervals reach 279 cycles at 8 layers against the specification's 200, although the average is 191.1 (`make test-order`). Two rounds of redesign have not met either figure. Besides the pool, the unit has 19 real multipliers in the inverse, weight, filter-gain, energy and post-sort sections, four of them 54 x 25. |
-| Synthesis of `ilm_order` | The hierarchical run of this release finished after 4 h 30 min with an 8.7 GB peak, but from the RTL before the unit's saturation sums were widened to 9 bits, so it is not a row of the synthesis table. It gave 1,572,558 cells, 174 multiplier products (2 by constants) and a worst setup slack of -356.6 ps. By `make synth-sections-ilm_order` the shared pool meets timing (+614.0 ps), and the selection engines (worst `r1_cand[1]` to `work_im[0][62]` in `g_select[2]`, -356.6 ps, the others -154.2 and -143.1 ps) and the sort engines (worst `u_pool/rsp_im[710]` to `sum_im[3][51]`, -225.4 and -205.1 ps) miss. Their RTL has not been pipelined further. |
+| Order-unit multipliers | The order unit has 56 complex multipliers at the reference configuration (8, 8, 16, 8 and 16 in its fill, front, select, sort and filter steps) against the specification's 48. The selection needs 16 to keep a Chase job at 8 layers within 200 cycles (167 cycles with 16, 193 with 8), and the filter needs 16 for its 2,048 products per job. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
-| Layout | No layout of the current RTL completed. `ilm_regs` was killed twice by the memory of other builds in detailed routing, after meeting setup (+68.9 ps) and hold at both corners after global routing. `ilm_sched` met setup (+0.55 ps) and hold (+8.57 ps) after global routing in its second run and was stopped in detailed routing with 9,429 violations to free memory, and its first run, from older RTL, missed setup by 34.7 ps. Their routed slack and DRC counts are unknown. `ilm_wstore` and the glue were not laid out from the current RTL, and the arithmetic units do not fit (see Units too large for layout). |
-| Whole-top synthesis | `make synth-top` ran once with timing models of all ten units, but from netlists of the RTL before the `ilm_io` index guard and the 9-bit saturation sums, so its figures are for that RTL. The worst top-level path met with +186.3 ps (`ilm_sched` `active_slot` through `ilm_io` and `active_alloc` to the `ilm_sfa` prefetch), and the glue met with +186.3 ps. It has not been repeated with the current netlists of `ilm_io` and `ilm_regs`. No flat synthesis of the top was attempted. |
+| Layout | One layout finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners: `ilm_regs`, from the RTL before the WEIGHT_SAT increment was narrowed from 9 to 8 bits. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing. The sub-blocks of the arithmetic units, `ilm_wstore` and the top-level units `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` were not laid out. |
+| Whole-top synthesis | `make synth-top` ran once, from netlists of the RTL before the `ilm_io` index guard, the 9-bit saturation sums and the rebuilt order unit, so its figures are for that RTL. The worst top-level path met with +186.3 ps (`ilm_sched` `active_slot` through `ilm_io` and `active_alloc` to the `ilm_sfa` prefetch). Netlists of all ten units of the current RTL now exist (see the synthesis table), but they lie in two work folders and `make synth-top` was not run on them. No flat synthesis of the top was attempted. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. The last `make synth-top` run, with models of four units and made before the current RTL of `ilm_regs` and `ilm_wstore`, listed these outputs as arriving later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
+| Area of `ilm_order` | The flat synthesis of the current RTL at the implementation configuration gives 358,998 cells against the specification's 150,000, with the clock met (+246.3 ps). Its 67 multipliers do not explain that size: 43,095 of the cells are flops, mostly the RAM arrays below 4,096 bits that the wrapper builds from flops (the shared row RAMs, the candidate rows of the selection, the working rows of the front and sort steps) and the token register of every step. Runs of single steps outside the project flow, made while they were written, gave about 51,000 cells for the front, 83,000 for the selection, 84,000 for the sort and 39,000 for the filter step. This was the first synthesis of the rebuilt unit. |
+| Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs. |
+| Selection at one layer | The numerics specification skips the list-layer selection when `L = 1`, while the model forms `Psi` there for Chase jobs with a list of two or more and counts its saturations, and the front step follows the model. `Psi_00` of a consistent QR result stays below 2^30, so no count can arise from it by reasoning, but no test shows it. Found by comparing the model with the specification. |
+| Multipliers of the order steps | The front, select, sort and filter steps each have a complex-multiplier module of their own (`ilm_order_front_mult`, `ilm_order_select_lane`, `ilm_order_sort_lane`, `ilm_order_filter_mult`) beside `ilm_qr_cmul`, which the fill step uses. Their operand widths and pipeline cuts differ, but one parameterized module could serve most of them. The five step benches and `tb_order.cpp` likewise each carry their own copy of the bit-packing and channel helpers, which one shared header could hold. Found by reading the change. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
 | Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
-| Formal environment | The lane turns of the estimate walk are proved (abc pdr), and the order unit's write order is proved with its arithmetic sections cut away, under section contracts that a second proof discharges. That the datapath has no refill open when it reports a slot done (`ilm_top_done_drained`) is proved only in parts. The rules of the two coefficient caches and of the framing walk are proved on those units, while the arrival, prefetch and admission rules, the pipeline order from `ilm_io` to both caches and `ilm_llr`, and the weight store's stream contract are held in simulation only (`doc/formal.rst`, Refill drain). That each QR lane returns its own jobs in order is asserted (`ilm_qr_lane_order`) and not proved. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
+| Formal environment | The lane turns of the estimate walk are proved (abc pdr), and the order unit's write order is proved with its five steps cut away, under step contracts that a proof of each step discharges. The front and sort steps' RAM slot contracts and the stability of their own token fields are held in simulation only, and no progress bound is proved for any step but the fill. That the datapath has no refill open when it reports a slot done (`ilm_top_done_drained`) is proved only in parts. The rules of the two coefficient caches and of the framing walk are proved on those units, while the arrival, prefetch and admission rules, the pipeline order from `ilm_io` to both caches and `ilm_llr`, and the weight store's stream contract are held in simulation only (`doc/formal.rst`, Refill drain). That each QR lane returns its own jobs in order is asserted (`ilm_qr_lane_order`) and not proved. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
-| Saturation counts inside the order unit's engines | Each selection and sort engine sums its own saturation flags in 7 bits. Their limits (64 and 65 flags per cycle) fit, so nothing wraps, but no assertion checks it, unlike the unit's total and the top-level `WEIGHT_SAT` sum. Found by reasoning. |
-| Gate-level sign-off | `make gate` ran eight unit netlists, each in place of its RTL in the top-level harness and from X in Icarus. `ilm_regs` ran from a netlist of the current RTL and `ilm_io` from one of the RTL before the `ce_lane` change, each in a harness of its own tree. The other six ran from netlists of an earlier tree in a harness of a still earlier one, so only `ilm_chase` among them compared a netlist with its own RTL (see the test plan, Gate-level runs). `ilm_qr` was not run for lack of time and `ilm_order` has no netlist. The whole top was neither joined in one build (the single-unit peaks add up to about 18 GB) nor started from X. |
-| `ce_beat.lane` after reset | The `make gate` reset check of `ilm_io` found `ce_ready` unknown after reset, because `ilm_top` selected it with the lane field of `ilm_io`'s estimate beat, a data register without reset, whether or not `ce_valid` was high. The RTL now selects it with `ce_lane`, a reset register of the head beat's lane, and a search of the RTL for the same pattern fixed three more places (test plan, Reset-known control paths). `make gate-reset-rtl-ilm_io` passes on the RTL, but `ilm_io` has not been synthesized again, so `make gate` has not checked a netlist with the fix. |
+| Gate-level sign-off | `make gate` ran nine of the ten unit netlists of the current RTL from X in Icarus and eight of them in the top-level harness, and all passed (see the test plan, Gate-level runs). The `ilm_qr` harness build was killed by the kernel for memory beside other builds, and a second build had not finished when the results were written. The `ilm_order` netlist was made last and was not run. The whole top was neither joined in one build (`make gate-top`) nor started from X (`make gate-reset-top`, which needs the glue netlist of `make synth-top`). |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
