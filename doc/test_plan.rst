@@ -323,6 +323,14 @@ Results of ``make gate`` at the implementation configuration follow, with the ha
      - PASS, 4 outputs
      - 25 s, 2.86 GB
      - 21 s, 1.04 GB
+   * - ``ilm_order``
+     - 358,998
+     - not run
+     - not run
+     - not run
+     - PASS, 3 outputs
+     - 32 s, 3.43 GB
+     - 32 s, 1.25 GB
    * - ``ilm_prec``
      - 326,259
      - PASS, RTL digest
@@ -356,7 +364,7 @@ Results of ``make gate`` at the implementation configuration follow, with the ha
      - 20 s, 1.17 GB
      - 17 s, 0.42 GB
 
-The ilm_qr netlist passed its reset check, but its harness build was killed by the kernel for memory at 8 GB, beside other builds, and a second build had not finished when these results were written. The ilm_order netlist (358,998 cells) was synthesized last and was not run. make gate-top and make gate-reset-top were not run: the first joins every netlist in one Verilator build, whose single-unit peaks above add up to more than the machine holds beside other work, and the second needs the glue netlist of make synth-top, which was not run. So no check started the whole block from X. The ilm_io netlist now passes the reset check with ce_lane in its control list, which the earlier netlist failed on ce_beat.lane.
+The ``ilm_qr`` and ``ilm_order`` netlists passed their reset checks but were not run in the harness. The ``ilm_qr`` harness build was killed by the kernel for memory at 8 GB, beside other builds, and a second build had not finished when these results were written. The ``ilm_order`` netlist was synthesized last, and its harness build, which would take about as long as those of ``ilm_prec`` and ``ilm_chase`` above, was not started. ``make gate-top`` and ``make gate-reset-top`` were not run: the first joins every netlist in one Verilator build, whose single-unit peaks above add up to more than the machine holds beside other work, and the second needs the glue netlist of ``make synth-top``, which was not run. So no check started the whole block from X. The ``ilm_io`` netlist now passes the reset check with ``ce_lane`` in its control list, which the earlier netlist failed on ``ce_beat.lane``.
 
 Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
 

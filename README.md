@@ -84,7 +84,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %, `ilm_order` 96.8 % | `make coverage` |
 | Cover points of the test plan hit | every point | 109 of 109 | `make coverage` |
 | Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 8 of 10 run, all 8 pass with the RTL's digest; the `ilm_qr` build was killed for memory and `ilm_order` was not run | `make gate` |
-| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 9 of 10 run, all 9 pass, `ilm_io` now with `ce_lane`; `ilm_order` not run | `make gate` |
+| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 10 of 10 pass, `ilm_io` now with `ce_lane` | `make gate` |
 | Unit RTL elaborated to generic cells and started from X in Icarus, control outputs known after reset | every unit | 9 of 10 pass, on commit 0568b36, whose RTL of those nine units is the current one; `ilm_order` not run (the flattened netlist of the earlier unit did not compile in 35 minutes, and the rebuilt unit was not tried) | `make gate-reset-rtl` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
@@ -141,6 +141,6 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
-| Gate-level sign-off | `make gate` ran nine of the ten unit netlists of the current RTL from X in Icarus and eight of them in the top-level harness, and all passed (see the test plan, Gate-level runs). The `ilm_qr` harness build was killed by the kernel for memory beside other builds, and a second build had not finished when the results were written. The `ilm_order` netlist was made last and was not run. The whole top was neither joined in one build (`make gate-top`) nor started from X (`make gate-reset-top`, which needs the glue netlist of `make synth-top`). |
+| Gate-level sign-off | `make gate` ran all ten unit netlists of the current RTL from X in Icarus and eight of them in the top-level harness, and all passed (see the test plan, Gate-level runs). The `ilm_qr` harness build was killed by the kernel for memory beside other builds, and a second build had not finished when the results were written. The harness build of the `ilm_order` netlist, made last, was not started. The whole top was neither joined in one build (`make gate-top`) nor started from X (`make gate-reset-top`, which needs the glue netlist of `make synth-top`). |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
