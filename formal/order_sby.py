@@ -28,7 +28,8 @@ NO_SLOTS = ["front", "sort"]
 
 DEPTH = {"write": 2, "filter": 6}
 
-COMMON_BLACKBOXES = ["ilm_ram_1r1w", "ilm_rsqrt_table"]
+# the shared multiplier is datapath, cut in every proof
+COMMON_BLACKBOXES = ["ilm_ram_1r1w", "ilm_rsqrt_table", "ilm_order_mult"]
 BENCH = ["ilm_formal_pkg.sv", "ilm_formal_step.sv", "ilm_formal_slot.sv", "ilm_formal_write.sv"]
 
 

@@ -124,7 +124,7 @@ module ilm_order_sort_coef
       end
     end
 
-    ilm_order_sort_mult #(
+    ilm_order_mult #(
         .AW     (HalfW),
         .BW     (QrW),
         .ASigned(1'b1),
@@ -163,7 +163,7 @@ module ilm_order_sort_coef
       end
     end
   end else begin : g_parallel
-    ilm_order_sort_mult #(
+    ilm_order_mult #(
         .AW     (DotW),
         .BW     (QrW),
         .ASigned(1'b1),
@@ -177,7 +177,7 @@ module ilm_order_sort_coef
         .p     (x_re)
     );
 
-    ilm_order_sort_mult #(
+    ilm_order_mult #(
         .AW     (DotW),
         .BW     (QrW),
         .ASigned(1'b1),

@@ -94,7 +94,7 @@ module ilm_order_sort_rsqrt
   logic        [      QrW-1:0] noise_mant_hold;
   logic signed [     ExpW-1:0] noise_exp_hold;
 
-  ilm_order_sort_mult #(
+  ilm_order_mult #(
       .AW   (QrW),
       .BW   (QrW),
       .PW   (2 * QrW),

@@ -206,7 +206,7 @@ module ilm_order_sort_weight
     end
   end
 
-  ilm_order_sort_mult #(
+  ilm_order_mult #(
       .AW(AW),
       .BW(BW),
       .PW(PW)

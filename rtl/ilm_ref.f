@@ -43,7 +43,7 @@ rtl/ilm_order_select_pick.sv
 rtl/ilm_order_select_slot.sv
 rtl/ilm_order_select_engine.sv
 rtl/ilm_order_select.sv
-rtl/ilm_order_sort_mult.sv
+rtl/ilm_order_mult.sv
 rtl/ilm_order_sort_lane.sv
 rtl/ilm_order_sort_norm.sv
 rtl/ilm_order_sort_coef.sv

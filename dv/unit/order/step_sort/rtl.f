@@ -2,7 +2,7 @@ rtl/ilm_pkg.sv
 rtl/ilm_ram_1r1w.sv
 rtl/ilm_rsqrt_table.sv
 rtl/ilm_rsqrt.sv
-rtl/ilm_order_sort_mult.sv
+rtl/ilm_order_mult.sv
 rtl/ilm_order_sort_lane.sv
 rtl/ilm_order_sort_norm.sv
 rtl/ilm_order_sort_coef.sv

@@ -1,4 +1,4 @@
-module ilm_order_sort_mult #(
+module ilm_order_mult #(
     parameter int unsigned AW      = 24,
     parameter int unsigned BW      = 24,
     parameter bit          ASigned = 1'b0,
