@@ -25,7 +25,6 @@ rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
 rtl/ilm_llr.sv
 rtl/ilm_order_fill.sv
-rtl/ilm_order_front_mult.sv
 rtl/ilm_order_front_lane.sv
 rtl/ilm_order_front_accum.sv
 rtl/ilm_order_front_dstore.sv

@@ -100,49 +100,6 @@ module ilm_order_front
     logic [AccAddrW-1:0] acc_addr;
   } ctl_t;
 
-  // what stages 2 to 4 need of an operation
-  typedef struct packed {
-    op_e                 op;
-    logic [RowW-1:0]     row;
-    logic [RowW-1:0]     col;
-    logic [ChunkW-1:0]   chunk;
-    logic                first;
-    logic                last;
-    logic                closing;
-    logic                fin;
-    logic [RowW-1:0]     pos;
-    logic                rmw;
-    logic                acc_write;
-    logic [AccAddrW-1:0] acc_addr;
-  } mid_t;
-
-  // what stage 4 needs of an operation
-  typedef struct packed {
-    op_e                 op;
-    logic [RowW-1:0]     row;
-    logic [RowW-1:0]     col;
-    logic [ChunkW-1:0]   chunk;
-    logic                first;
-    logic                last;
-    logic                closing;
-    logic                fin;
-    logic [RowW-1:0]     pos;
-    logic                acc_write;
-    logic [AccAddrW-1:0] acc_addr;
-  } late_t;
-
-  // what stage 5 still needs of an operation
-  typedef struct packed {
-    op_e               op;
-    logic [RowW-1:0]   row;
-    logic [RowW-1:0]   col;
-    logic [ChunkW-1:0] chunk;
-    logic              last;
-    logic              closing;
-    logic              fin;
-    logic [RowW-1:0]   pos;
-  } tail_t;
-
   function automatic logic [RowW:0] position(logic [ChunkW-1:0] chunk, logic [RowW:0] lane);
     return (RowW + 1)'(chunk) * (RowW + 1)'(Lanes) + lane;
   endfunction
@@ -569,21 +526,24 @@ module ilm_order_front
 
   // stage 1: operands
 
-  logic                       s1_valid;
-  logic                       s2_valid;
-  logic                       s3_valid;
-  logic                       s4_valid;
-  logic                       s5_valid;
-  ctl_t                       s1;
-  mid_t                       s2;
-  mid_t                       s3;
-  late_t                      s4;
-  tail_t                      s5;
-  logic  [ Lanes-1:0][3*AW:0] opa;
-  logic  [ Lanes-1:0][3*BW:0] opb;
-  logic  [EntryW-1:0]         s2_v;
-  logic  [EntryW-1:0]         s3_v;
-  logic  [EntryW-1:0]         s4_v;
+  logic                      s1_valid;
+  logic                      s2_valid;
+  logic                      s3_valid;
+  logic                      s4_valid;
+  logic                      s5_valid;
+  ctl_t                      s1;
+  ctl_t                      s2;
+  ctl_t                      s3;
+  ctl_t                      s4;
+  // verilator lint_off UNUSEDSIGNAL
+  // stage 5 reads no accumulator field, and synthesis drops their flops
+  ctl_t                      s5;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ Lanes-1:0][3*AW:0] opa;
+  logic [ Lanes-1:0][3*BW:0] opb;
+  logic [EntryW-1:0]         s2_v;
+  logic [EntryW-1:0]         s3_v;
+  logic [EntryW-1:0]         s4_v;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -603,44 +563,10 @@ module ilm_order_front
 
   always_ff @(posedge clk) begin
     s1 <= s0;
-    s2 <= '{
-        op: s1.op,
-        row: s1.row,
-        col: s1.col,
-        chunk: s1.chunk,
-        first: s1.first,
-        last: s1.last,
-        closing: s1.closing,
-        fin: s1.fin,
-        pos: s1.pos,
-        rmw: s1.rmw,
-        acc_write: s1.acc_write,
-        acc_addr: s1.acc_addr
-    };
+    s2 <= s1;
     s3 <= s2;
-    s4 <= '{
-        op: s3.op,
-        row: s3.row,
-        col: s3.col,
-        chunk: s3.chunk,
-        first: s3.first,
-        last: s3.last,
-        closing: s3.closing,
-        fin: s3.fin,
-        pos: s3.pos,
-        acc_write: s3.acc_write,
-        acc_addr: s3.acc_addr
-    };
-    s5 <= '{
-        op: s4.op,
-        row: s4.row,
-        col: s4.col,
-        chunk: s4.chunk,
-        last: s4.last,
-        closing: s4.closing,
-        fin: s4.fin,
-        pos: s4.pos
-    };
+    s4 <= s3;
+    s5 <= s4;
   end
 
   ilm_order_front_operand #(

@@ -163,17 +163,19 @@ module ilm_order_front_scale
     shift = amount;
   end
 
-  ilm_order_front_mult #(
-      .AW    (UAW),
-      .BW    (QrW + 1),
-      .KW    (UKW),
-      .SliceW((UAW + 2) / 3)
+  ilm_order_mult #(
+      .AW     (QrW),
+      .BW     (UAW),
+      .ASigned(1'b0),
+      .BSigned(1'b1),
+      .PW     (UPW),
+      .SliceW ((UAW + 2) / 3)
   ) u_mult (
-      .clk(clk),
-      .a  (a),
-      .b  ($signed({1'b0, u})),
-      .k  (k),
-      .p  (p)
+      .clk   (clk),
+      .a     (u),
+      .b     (a),
+      .addend(UPW'(k)),
+      .p     (p)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -217,17 +219,19 @@ module ilm_order_front_scale
   if (Paired) begin : g_pair
     logic signed [UPW-1:0] p_im;
 
-    ilm_order_front_mult #(
-        .AW    (UAW),
-        .BW    (QrW + 1),
-        .KW    (UKW),
-        .SliceW((UAW + 2) / 3)
+    ilm_order_mult #(
+        .AW     (QrW),
+        .BW     (UAW),
+        .ASigned(1'b0),
+        .BSigned(1'b1),
+        .PW     (UPW),
+        .SliceW ((UAW + 2) / 3)
     ) u_mult_im (
-        .clk(clk),
-        .a  (UAW'(fin_req_im >>> 19)),
-        .b  ($signed({1'b0, u})),
-        .k  (k),
-        .p  (p_im)
+        .clk   (clk),
+        .a     (u),
+        .b     (UAW'(fin_req_im >>> 19)),
+        .addend(UPW'(k)),
+        .p     (p_im)
     );
 
     always_comb begin

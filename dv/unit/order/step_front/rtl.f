@@ -1,6 +1,6 @@
 rtl/ilm_pkg.sv
 rtl/ilm_ram_1r1w.sv
-rtl/ilm_order_front_mult.sv
+rtl/ilm_order_mult.sv
 rtl/ilm_order_front_lane.sv
 rtl/ilm_order_front_accum.sv
 rtl/ilm_order_front_dstore.sv
