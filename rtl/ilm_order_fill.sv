@@ -43,12 +43,13 @@ module ilm_order_fill
   localparam int unsigned PhaseW = (Phases > 1) ? $clog2(Phases) : 1;
   localparam int unsigned PortW = (Ports > 1) ? $clog2(Ports) : 1;
   localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1;
-  localparam int unsigned ProductW = 2 * QrW + 2;
+  localparam int unsigned SumPartW = QrW + 1;
   localparam int unsigned QBaseLast = (OrderQSlots - 1) * Ports;
   localparam int unsigned RBaseLast = (OrderRSlots - 1) * Layers;
   localparam logic signed [ExpW-1:0] SingularExp = ExpW'(24);
 
   typedef logic signed [QrW-1:0] part_t;
+  typedef logic signed [SumPartW-1:0] pair_t;
   typedef logic signed [GramW-1:0] sum_t;
 
   typedef enum logic [2:0] {
@@ -266,14 +267,23 @@ module ilm_order_fill
 
   // kappa row of the Q word in the lanes
 
-  part_t kappa_re[Layers];
-  part_t kappa_im[Layers];
+  part_t kappa_re   [Layers];
+  part_t kappa_im   [Layers];
+  pair_t kappa_plus [Layers];
+  pair_t kappa_minus[Layers];
 
+  // the sums of the three-product form are taken here, so that no adder sits before a multiplier
   always_ff @(posedge clk) begin
     if (take_q) begin
       for (int col = 0; col < Layers; col++) begin
-        kappa_re[col] <= live_column[col] ? qr_word.data[col][QrW-1:0] : '0;
-        kappa_im[col] <= live_column[col] ? qr_word.data[col][2*QrW-1:QrW] : '0;
+        part_t value_re;
+        part_t value_im;
+        value_re = live_column[col] ? qr_word.data[col][QrW-1:0] : '0;
+        value_im = live_column[col] ? qr_word.data[col][2*QrW-1:QrW] : '0;
+        kappa_re[col]    <= value_re;
+        kappa_im[col]    <= value_im;
+        kappa_plus[col]  <= SumPartW'(value_re) + SumPartW'(value_im);
+        kappa_minus[col] <= SumPartW'(value_re) - SumPartW'(value_im);
       end
     end
   end
@@ -306,65 +316,105 @@ module ilm_order_fill
     tag_first <= {tag_first[0], word_first};
   end
 
-  // Gram lanes, conj(kappa_a) kappa_b for the entries of one phase
+  // Gram lanes, conj(kappa_a) kappa_b for the entries of one phase, from three real products:
+  // re = ar br + ai bi and im = (ar - ai) (br + bi) - ar br + ai bi
 
   sum_t gram_re[Entries];
   sum_t gram_im[Entries];
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    part_t                      col_re     [Phases];
-    part_t                      col_im     [Phases];
-    part_t                      row_re     [Phases];
-    part_t                      row_im     [Phases];
-    sum_t                       held_re    [Phases];
-    sum_t                       held_im    [Phases];
-    part_t                      a_re;
-    part_t                      a_im;
-    logic signed [       QrW:0] b_re;
-    logic signed [       QrW:0] b_im;
-    logic signed [ProductW-1:0] product_re;
-    logic signed [ProductW-1:0] product_im;
-    sum_t                       sum_re;
-    sum_t                       sum_im;
+    part_t                  col_re     [Phases];
+    part_t                  col_im     [Phases];
+    pair_t                  col_plus   [Phases];
+    part_t                  row_re     [Phases];
+    part_t                  row_im     [Phases];
+    pair_t                  row_minus  [Phases];
+    sum_t                   held_re    [Phases];
+    sum_t                   held_im    [Phases];
+    logic  [     2*QrW-1:0] real_part;
+    logic  [     2*QrW-1:0] imag_part;
+    logic  [2*SumPartW-1:0] cross_part;
+    sum_t                   sum_re;
+    sum_t                   sum_im;
 
     for (genvar step = 0; step < Phases; step++) begin : g_step
       localparam int Entry = step * Lanes + lane;
       if (Entry < Entries) begin : g_entry
-        assign row_re[step]  = kappa_re[entry_row(Entry)];
-        assign row_im[step]  = kappa_im[entry_row(Entry)];
-        assign col_re[step]  = kappa_re[entry_col(Entry)];
-        assign col_im[step]  = kappa_im[entry_col(Entry)];
-        assign held_re[step] = gram_re[Entry];
-        assign held_im[step] = gram_im[Entry];
+        assign row_re[step]    = kappa_re[entry_row(Entry)];
+        assign row_im[step]    = kappa_im[entry_row(Entry)];
+        assign row_minus[step] = kappa_minus[entry_row(Entry)];
+        assign col_re[step]    = kappa_re[entry_col(Entry)];
+        assign col_im[step]    = kappa_im[entry_col(Entry)];
+        assign col_plus[step]  = kappa_plus[entry_col(Entry)];
+        assign held_re[step]   = gram_re[Entry];
+        assign held_im[step]   = gram_im[Entry];
       end else begin : g_spare
-        assign row_re[step]  = '0;
-        assign row_im[step]  = '0;
-        assign col_re[step]  = '0;
-        assign col_im[step]  = '0;
-        assign held_re[step] = '0;
-        assign held_im[step] = '0;
+        assign row_re[step]    = '0;
+        assign row_im[step]    = '0;
+        assign row_minus[step] = '0;
+        assign col_re[step]    = '0;
+        assign col_im[step]    = '0;
+        assign col_plus[step]  = '0;
+        assign held_re[step]   = '0;
+        assign held_im[step]   = '0;
       end
     end
 
-    assign a_re = row_re[phase];
-    assign a_im = row_im[phase];
-    assign b_re = (QrW + 1)'(col_re[phase]);
-    assign b_im = (QrW + 1)'(col_im[phase]);
-
-    ilm_qr_cmul u_gram_mult (
+    ilm_order_mult #(
+        .AW     (QrW),
+        .BW     (QrW),
+        .ASigned(1'b1),
+        .BSigned(1'b1),
+        .SliceW (QrW / 2)
+    ) u_real (
         .clk   (clk),
-        .a_re  (a_re),
-        .a_im  (a_im),
-        .conj_a(1'b1),
-        .b_re  (b_re),
-        .b_im  (b_im),
-        .p_re  (product_re),
-        .p_im  (product_im)
+        .a     (row_re[phase]),
+        .b     (col_re[phase]),
+        .addend('0),
+        .p     (real_part)
+    );
+
+    ilm_order_mult #(
+        .AW     (QrW),
+        .BW     (QrW),
+        .ASigned(1'b1),
+        .BSigned(1'b1),
+        .SliceW (QrW / 2)
+    ) u_imag (
+        .clk   (clk),
+        .a     (row_im[phase]),
+        .b     (col_im[phase]),
+        .addend('0),
+        .p     (imag_part)
+    );
+
+    ilm_order_mult #(
+        .AW     (SumPartW),
+        .BW     (SumPartW),
+        .ASigned(1'b1),
+        .BSigned(1'b1),
+        .SliceW ((SumPartW + 1) / 2)
+    ) u_cross (
+        .clk   (clk),
+        .a     (row_minus[phase]),
+        .b     (col_plus[phase]),
+        .addend('0),
+        .p     (cross_part)
     );
 
     // the first Q word of a job starts every sum afresh
-    assign sum_re = (tag_first[1] ? '0 : held_re[tag_phase[1]]) + GramW'(product_re);
-    assign sum_im = (tag_first[1] ? '0 : held_im[tag_phase[1]]) + GramW'(product_im);
+    assign sum_re = (tag_first[1] ? '0 : held_re[tag_phase[1]]) + GramW'($signed(
+        real_part
+    )) + GramW'($signed(
+        imag_part
+    ));
+    assign sum_im = (tag_first[1] ? '0 : held_im[tag_phase[1]]) + GramW'($signed(
+        cross_part
+    )) - GramW'($signed(
+        real_part
+    )) + GramW'($signed(
+        imag_part
+    ));
 
     for (genvar step = 0; step < Phases; step++) begin : g_accumulate
       localparam int Entry = step * Lanes + lane;

@@ -152,6 +152,7 @@ module ilm_order_front
   logic             [$clog2(OrderPsiSlots)-1:0] psi_slot;
   logic                                         skip;
   logic             [            LayerCntW-1:0] in_layers;
+  logic             [                      4:0] sigma_lead;
 
   assign in_ready = state == ST_IDLE;
   assign out_valid = state == ST_OUT;
@@ -159,6 +160,16 @@ module ilm_order_front
   assign in_layers = (in_token.job.layers > LayerCntW'(Layers)) ? LayerCntW'(Layers)
                                                                  : in_token.job.layers;
   assign skip = in_token.singular || in_layers == '0;
+
+  // leading zeros of sigma-hat, 0 when it is 0
+  always_comb begin
+    sigma_lead = '0;
+    for (int bit_index = 0; bit_index < QrW; bit_index++) begin
+      if (in_token.sigma[bit_index]) begin
+        sigma_lead = 5'(QrW - 1 - bit_index);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,14 +222,8 @@ module ilm_order_front
       count      <= (RowW + 1)'(in_layers);
       lmmse      <= in_token.job.mode != 2'd1 && in_token.job.mode != 2'd2;
       with_psi   <= in_token.job.mode == 2'd2 && in_token.job.list_size >= 4'd2;
-      lambda     <= '0;
-      sigma_norm <= in_token.sigma;
-      for (int bit_index = 0; bit_index < QrW; bit_index++) begin
-        if (in_token.sigma[bit_index]) begin
-          lambda     <= 5'(QrW - 1 - bit_index);
-          sigma_norm <= in_token.sigma << (QrW - 1 - bit_index);
-        end
-      end
+      lambda     <= sigma_lead;
+      sigma_norm <= in_token.sigma << sigma_lead;
     end else if (state == ST_RUN) begin
       if (h_valid) begin
         job.row_h[h_row] <= h_value;

@@ -59,13 +59,15 @@ module ilm_order_front_operand
   // into the sum so that one adder follows the selection
   function automatic logic [3*AW:0] operand_a(logic signed [AW-1:0] re, logic signed [AW-1:0] im,
                                               logic conjugate);
-    logic signed [AW:0] sum;
-    sum = conjugate ? (AW + 1)'(re) - (AW + 1)'(im) : (AW + 1)'(re) + (AW + 1)'(im);
+    logic signed [AW-1:0] flipped;
+    logic signed [  AW:0] sum;
+    flipped = conjugate ? ~im : im;
+    sum = (AW + 1)'(re) + (AW + 1)'(flipped) + (AW + 1)'(conjugate);
     return {sum, conjugate ? -im : im, re};
   endfunction
 
-  function automatic logic [3*AW:0] entry_a(logic [EntryW-1:0] value, logic conjugate);
-    return operand_a(AW'($signed(value[QrW-1:0])), AW'($signed(value[EntryW-1:QrW])), conjugate);
+  function automatic logic [2*AW-1:0] widen(logic [EntryW-1:0] value);
+    return {AW'($signed(value[EntryW-1:QrW])), AW'($signed(value[QrW-1:0]))};
   endfunction
 
   function automatic logic [3*BW:0] operand_b(logic [EntryW-1:0] value, logic on);
@@ -81,7 +83,8 @@ module ilm_order_front_operand
   // correction
   logic [      EntryW-1:0]             noise_entry;
   logic [Chunks*Lanes-1:0][EntryW-1:0] psi_row;
-  logic [          3*AW:0]             broadcast;
+  logic [        2*AW-1:0]             broadcast;
+  logic                                broadcast_conj;
   logic [      EntryW-1:0]             entry_v;
   logic [      EntryW-1:0]             entry_noise;
   logic                                own_row;
@@ -105,22 +108,27 @@ module ilm_order_front_operand
     v_word = lmmse ? tau_rdata : zeta_rdata;
     entry_v = v_word[lane_of(LaneW'(col))];
     entry_noise = scalar_new ? zeta_rdata[lane_of(LaneW'(row))] : noise_entry;
+    broadcast_conj = 1'b0;
     if (inv) begin
-      broadcast = operand_a($signed(t_word[AW-1:0]), $signed(t_word[2*AW-1:AW]), 1'b0);
+      broadcast = t_word;
     end else if (zeta) begin
-      broadcast = operand_a(AW'(sigma), '0, 1'b0);
+      broadcast = {AW'(0), AW'(sigma)};
     end else if (noise) begin
-      broadcast = entry_a(entry_noise, 1'b1);
+      broadcast = widen(entry_noise);
+      broadcast_conj = 1'b1;
     end else begin
-      broadcast = entry_a(entry_v, 1'b0);
+      broadcast = widen(entry_v);
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       logic [    RowW:0] column;
       logic              on;
       logic [EntryW-1:0] entry;
+      logic [  2*AW-1:0] source;
+      logic              conjugate;
       column = position(chunk, (RowW + 1)'(lane));
       on = column < layers;
-      opa_next[lane] = broadcast;
+      source = broadcast;
+      conjugate = broadcast_conj;
       if (inv) begin
         on = on && column > (RowW + 1)'(col);
         entry = (column < (RowW + 1)'(Layers)) ? r_rdata[RowW'(column)] : '0;
@@ -133,11 +141,14 @@ module ilm_order_front_operand
         entry = dev_rdata[lane];
       end else if (norm) begin
         entry = tau_rdata[lane];
-        opa_next[lane] = entry_a(entry, 1'b1);
+        source = widen(entry);
+        conjugate = 1'b1;
       end else begin
         entry = own_row ? omega_rdata[lane] : psi_row[chunk*Lanes+lane];
-        opa_next[lane] = entry_a(omega_rdata[lane], 1'b1);
+        source = widen(omega_rdata[lane]);
+        conjugate = 1'b1;
       end
+      opa_next[lane] = operand_a($signed(source[AW-1:0]), $signed(source[2*AW-1:AW]), conjugate);
       opb_next[lane] = operand_b(entry, on);
     end
   end

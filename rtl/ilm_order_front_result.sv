@@ -132,20 +132,22 @@ module ilm_order_front_result
 
   localparam int ZetaMaxShift = 49;
   localparam int unsigned ZetaW = 2 * QrW + 2;
-  localparam int unsigned ZetaLeftW = ZetaW + 12;
+  localparam int ZetaMaxLeft = 12;
+  localparam int unsigned ZetaLeftW = ZetaW + ZetaMaxLeft;
 
-  // a right shift drops the product below 24 bits, a left one of up to 12 bits widens it
+  // A right shift drops the product below 24 bits, and a left one of up to 12 bits widens it.
+  // The product is moved up by 12 bits first, so that one right shift serves both.
   function automatic logic [QrW-1:0] scale_zeta(
       logic signed [ZetaW-1:0] product, logic signed [ShiftW-1:0] shift, output logic clipped);
     logic signed [ZetaLeftW-1:0] scaled;
     logic signed [ZetaLeftW-1:0] high;
-    if (shift <= 0) begin
-      scaled = ZetaLeftW'(product) <<< (-shift);
-    end else if (shift >= ShiftW'(ZetaMaxShift)) begin
-      scaled = ZetaLeftW'(product >>> ZetaMaxShift);
+    logic        [          5:0] amount;
+    if (shift >= ShiftW'(ZetaMaxShift)) begin
+      amount = 6'(ZetaMaxShift + ZetaMaxLeft);
     end else begin
-      scaled = ZetaLeftW'(product >>> shift);
+      amount = 6'(shift + ShiftW'(ZetaMaxLeft));
     end
+    scaled = (ZetaLeftW'(product) <<< ZetaMaxLeft) >>> amount;
     high = ZetaLeftW'((1 << (QrW - 1)) - 1);
     clipped = scaled > high || scaled < -high - 1;
     if (scaled > high) begin
@@ -439,5 +441,14 @@ module ilm_order_front_result
   end
 
   assign done = omega_closing || psi_closing;
+
+`ifndef SYNTHESIS
+  // assertions
+
+  // h is at most 13 for a job that is not singular
+  ilm_order_front_result_zeta_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5_valid && s5_zeta |-> s5_shift >= -ShiftW'(ZetaMaxLeft));
+`endif
 
 endmodule

@@ -54,6 +54,9 @@ module ilm_order_front_scale
   localparam int unsigned UKW = UMaxShift + 1;
   localparam int unsigned UPW = ((UAW + QrW + 1 > UKW) ? UAW + QrW + 1 : UKW) + 1;
   localparam int MuMaxShift = 58;
+  // the mu product with its half is below 2^58, and a left shift of 33 takes any nonzero one past
+  // the clamp
+  localparam int unsigned MuW = 58;
 
   typedef enum logic [2:0] {
     UM_NONE,
@@ -102,7 +105,6 @@ module ilm_order_front_scale
   logic        [      QrW-1:0] q_value;
   logic signed [      UAW-1:0] held_a;
   logic        [      QrW-1:0] held_u;
-  logic signed [      UKW-1:0] held_k;
   logic        [     RowW-1:0] row_1;
   logic        [     RowW-1:0] pos_1;
   use_e                        use_2;
@@ -118,10 +120,10 @@ module ilm_order_front_scale
 
   always_comb begin
     logic signed [ExpShiftW-1:0] amount;
+    logic        [      UKW-1:0] half;
     use_1  = UM_NONE;
     a      = '0;
     u      = '0;
-    k      = '0;
     amount = '0;
     row_1  = fin_req_row;
     pos_1  = fin_req_pos;
@@ -129,7 +131,6 @@ module ilm_order_front_scale
       use_1  = UM_INV_IM;
       a      = held_a;
       u      = held_u;
-      k      = held_k;
       amount = shift_2;
       row_1  = row_2;
       pos_1  = pos_2;
@@ -141,12 +142,10 @@ module ilm_order_front_scale
       if (amount > ExpShiftW'(UMaxShift)) begin
         amount = ExpShiftW'(UMaxShift);
       end
-      k = (amount > 0) ? -(UKW'(1) <<< (amount - 1)) - UKW'(1) : -UKW'(1);
     end else if (q_req) begin
       use_1 = UM_Q;
       a     = UAW'(sigma_norm);
       u     = sigma_norm;
-      k     = UKW'(1 << 23);
     end else if (mu_req) begin
       use_1  = UM_MU;
       a      = UAW'(mu_req_norm);
@@ -156,10 +155,15 @@ module ilm_order_front_scale
       if (amount > ExpShiftW'(MuMaxShift)) begin
         amount = ExpShiftW'(MuMaxShift);
       end
-      if (amount > 0) begin
-        k = UKW'(1) <<< (amount - 1);
-      end
     end
+    // the half of the rounding; -half - 1 of t is its complement
+    half = (amount > 0) ? UKW'(1) << (amount - 1) : '0;
+    unique case (use_1)
+      UM_INV_RE, UM_INV_IM: k = ~half;
+      UM_Q: k = UKW'(1 << 23);
+      UM_MU: k = half;
+      default: k = '0;
+    endcase
     shift = amount;
   end
 
@@ -193,7 +197,6 @@ module ilm_order_front_scale
   always_ff @(posedge clk) begin
     held_a    <= UAW'(fin_req_im >>> 19);
     held_u    <= u;
-    held_k    <= k;
     row_2     <= row_1;
     pos_2     <= pos_1;
     shift_2   <= shift;
@@ -207,13 +210,17 @@ module ilm_order_front_scale
   // t is written to its bank once both parts are out, and kept a cycle for the step that needs
   // it next. A single multiplier gives the real part a cycle before the imaginary one.
 
-  logic [TW-1:0] t_part;
-  logic          clip;
-  logic [TW-1:0] t_other;
-  logic          clip_other;
+  logic        [ TW-1:0] t_part;
+  logic                  clip;
+  logic        [ TW-1:0] t_other;
+  logic                  clip_other;
 
+  logic signed [UPW-1:0] shifted;
+
+  // mu takes the shifter of t for its right shifts
   always_comb begin
-    t_part = sat_t(~(p >>> shift_3), clip);
+    shifted = ((use_3 == UM_MU) ? $signed(UPW'(p[MuW-1:0])) : p) >>> shift_3;
+    t_part  = sat_t(~shifted, clip);
   end
 
   if (Paired) begin : g_pair
@@ -299,31 +306,27 @@ module ilm_order_front_scale
     end
   end
 
-  // the product with its half is below 2^58, and a left shift of 33 takes any nonzero one past
-  // the clamp
-  localparam int unsigned MuW = 58;
-
+  // a left shift passes the clamp exactly when the product exceeds 2^32 shifted right as far,
+  // so only 33 bits are shifted
   always_comb begin
-    logic [MuW-1:0] product;
-    logic [MuW-1:0] value;
-    logic [    5:0] left;
-    logic           over;
+    logic [     MuW-1:0] product;
+    logic [OrderMuW-1:0] value;
+    logic [         5:0] left;
+    logic                over;
     product = MuW'(p);
-    value   = '0;
-    over    = 1'b0;
     left    = '0;
     if (shift_3 > 0) begin
-      value = product >> shift_3;
-      over  = value > MuW'(64'd1 << 32);
+      value = OrderMuW'(shifted);
+      over  = MuW'(shifted) > MuW'(64'd1 << 32);
     end else begin
       left  = (shift_3 < -ExpShiftW'(33)) ? 6'd33 : 6'(-shift_3);
-      value = product << left;
-      over  = (product >> (6'd33 - left)) != '0 || value > MuW'(64'd1 << 32);
+      value = OrderMuW'(product) << left;
+      over  = product > MuW'((64'd1 << 32) >> left);
     end
     mu_valid   = use_3 == UM_MU;
     mu_row     = row_3;
     mu_closing = mu_valid && closing_3;
-    mu_value   = over ? OrderMuW'(64'd1 << 32) : OrderMuW'(value);
+    mu_value   = over ? OrderMuW'(64'd1 << 32) : value;
   end
 
 `ifndef SYNTHESIS

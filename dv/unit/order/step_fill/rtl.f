@@ -1,4 +1,4 @@
 rtl/ilm_pkg.sv
 rtl/ilm_ram_1r1w.sv
-rtl/ilm_qr_cmul.sv
+rtl/ilm_order_mult.sv
 rtl/ilm_order_fill.sv
