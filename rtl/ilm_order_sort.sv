@@ -46,6 +46,9 @@ module ilm_order_sort
   localparam int unsigned Lanes = Cfg.order_sort_lanes;
   localparam int unsigned Beats = (Layers + Lanes - 1) / Lanes;
   localparam int unsigned BeatW = $clog2(Beats + 1);
+  localparam bit Split = Lanes == 1;
+  localparam int unsigned LaneBeats = Split ? 2 * Beats : Beats;
+  localparam int unsigned LaneBeatW = $clog2(LaneBeats + 1);
   localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1;
   localparam int unsigned CountW = $clog2(Layers + 1);
   localparam int unsigned RowSlotW = $clog2(OrderRowSlots);
@@ -61,13 +64,16 @@ module ilm_order_sort
   // the arbiter and is answered ten cycles after its grant, so iota is ready at IotaAt. A dot
   // product is complete DotLat cycles after the read of its last beat, a coefficient CoefLat
   // cycles after its issue, and the lanes are free LaneSpare cycles before a step's xi updates end.
-  // With one lane the coefficients come from one multiplier in CoefPasses passes a row.
+  // With one lane the coefficients come from one multiplier in CoefPasses passes a row, and the
+  // lane takes two beats an entry, as it forms a product from one part of the row entry at a time.
   localparam int unsigned IotaAt = 13;
   localparam int unsigned DotLat = 4;
   localparam bit CoefSerial = Lanes == 1;
   localparam int unsigned CoefLat = CoefSerial ? 7 : 3;
   localparam int unsigned CoefPasses = 4;
-  localparam int unsigned CoefBeatW = $clog2(((Beats > CoefPasses) ? Beats : CoefPasses) + 1);
+  localparam int unsigned CoefBeatW = $clog2(
+      ((LaneBeats > CoefPasses) ? LaneBeats : CoefPasses) + 1
+  );
   localparam int unsigned DotFirst = 2;
   localparam int unsigned LaneSpare = 5;
   localparam int unsigned AlphaAt = 2;
@@ -102,6 +108,10 @@ module ilm_order_sort
     return count;
   endfunction
 
+  function automatic logic [LaneBeatW-1:0] lane_beats_for(logic [CountW-1:0] entries);
+    return LaneBeatW'(beats_for(entries)) * LaneBeatW'(LaneBeats / Beats);
+  endfunction
+
   function automatic tick_t tick_max(tick_t a, tick_t b);
     return (a > b) ? a : b;
   endfunction
@@ -120,7 +130,7 @@ module ilm_order_sort
   sort_state_e                       state;
   ilm_order_token_t                  tok;
   logic             [    CountW-1:0] layers;
-  logic             [     BeatW-1:0] beats;
+  logic             [ LaneBeatW-1:0] beats;
   logic             [  RowSlotW-1:0] row_slot;
   logic             [StageSlotW-1:0] stage_slot;
   logic                              accept;
@@ -158,7 +168,7 @@ module ilm_order_sort
   logic                            pivot_final;
   logic                            skip;
   logic  [   CountW-1:0]           step_rows;
-  logic  [    BeatW-1:0]           xi_beats;
+  logic  [LaneBeatW-1:0]           xi_beats;
   tick_t                           dot_at;
   tick_t                           coef_at;
   logic  [CoefBeatW-1:0]           coef_beats;
@@ -187,39 +197,36 @@ module ilm_order_sort
   // row walks: the job's rows into the norms, and per step the dot products, coefficients,
   // omega updates and xi updates of the rows left
 
-  logic             load_start;
-  logic             load_active;
-  logic [ RowW-1:0] load_row;
-  logic [BeatW-1:0] load_beat;
-  logic             load_first_row;
-  logic             load_first_beat;
-  logic             load_last_beat;
-  logic             load_last_row;
-  logic             dot_start;
-  logic             dot_active;
-  logic [ RowW-1:0] dot_row;
-  logic [BeatW-1:0] dot_beat;
-  logic             dot_first_beat;
-  logic             dot_last_beat;
-  logic             coef_start;
-  logic             coef_active;
-  logic [ RowW-1:0] coef_row;
-  logic             coef_first_beat;
-  logic             update_start;
-  logic             update_active;
-  logic [ RowW-1:0] update_row;
-  logic [BeatW-1:0] update_beat;
-  logic             update_first_row;
-  logic             update_first_beat;
-  logic             update_last_beat;
-  logic             update_last_row;
-  logic             xi_start;
-  logic             xi_active;
-  logic [ RowW-1:0] xi_row;
-  logic [BeatW-1:0] xi_beat;
-  logic             xi_first_beat;
-  logic             xi_last_beat;
-  logic [ RowW-1:0] xi_stage;
+  logic                 load_start;
+  logic                 load_active;
+  logic [     RowW-1:0] load_row;
+  logic [    BeatW-1:0] load_beat;
+  logic                 load_first_row;
+  logic                 load_first_beat;
+  logic                 load_last_beat;
+  logic                 load_last_row;
+  logic                 dot_start;
+  logic                 dot_active;
+  logic [     RowW-1:0] dot_row;
+  logic [LaneBeatW-1:0] dot_beat;
+  logic                 dot_last_beat;
+  logic                 coef_start;
+  logic                 coef_active;
+  logic [     RowW-1:0] coef_row;
+  logic                 coef_first_beat;
+  logic                 update_start;
+  logic                 update_active;
+  logic [     RowW-1:0] update_row;
+  logic [LaneBeatW-1:0] update_beat;
+  logic                 update_first_row;
+  logic                 update_last_beat;
+  logic                 update_last_row;
+  logic                 xi_start;
+  logic                 xi_active;
+  logic [     RowW-1:0] xi_row;
+  logic [LaneBeatW-1:0] xi_beat;
+  logic                 xi_last_beat;
+  logic [     RowW-1:0] xi_stage;
 
   assign load_start = accept && detect_in && !skip_in;
   assign dot_start = work && tick == dot_at - 1'b1;
@@ -251,7 +258,7 @@ module ilm_order_sort
 
   ilm_order_sort_walk #(
       .Layers(Layers),
-      .BeatW (BeatW)
+      .BeatW (LaneBeatW)
   ) u_dot_walk (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -262,7 +269,7 @@ module ilm_order_sort
       .row       (dot_row),
       .beat      (dot_beat),
       .first_row (),
-      .first_beat(dot_first_beat),
+      .first_beat(),
       .last_beat (dot_last_beat),
       .last_row  ()
   );
@@ -287,7 +294,7 @@ module ilm_order_sort
 
   ilm_order_sort_walk #(
       .Layers(Layers),
-      .BeatW (BeatW)
+      .BeatW (LaneBeatW)
   ) u_xi_walk (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -298,16 +305,14 @@ module ilm_order_sort
       .row       (xi_row),
       .beat      (xi_beat),
       .first_row (),
-      .first_beat(xi_first_beat),
+      .first_beat(),
       .last_beat (xi_last_beat),
       .last_row  ()
   );
 
-  // verilator lint_on PINCONNECTEMPTY
-
   ilm_order_sort_walk #(
       .Layers(Layers),
-      .BeatW (BeatW)
+      .BeatW (LaneBeatW)
   ) u_update_walk (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -318,10 +323,12 @@ module ilm_order_sort
       .row       (update_row),
       .beat      (update_beat),
       .first_row (update_first_row),
-      .first_beat(update_first_beat),
+      .first_beat(),
       .last_beat (update_last_beat),
       .last_row  (update_last_row)
   );
+
+  // verilator lint_on PINCONNECTEMPTY
 
   // a step's xi updates may run past the next pivot, so they keep their own step index
   always_ff @(posedge clk) begin
@@ -473,55 +480,52 @@ module ilm_order_sort
   ilm_order_sort_rows #(
       .Cfg(Cfg)
   ) u_rows (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .load_valid       (load_valid),
-      .load_row         (load_row_1),
-      .load_beat        (load_beat_1),
-      .load_first_beat  (load_first_beat_1),
-      .load_last_beat   (load_last_beat_1),
-      .load_first_row   (load_first_row_1),
-      .load_last_row    (load_last_row_1),
-      .load_rdata       (row_rdata),
-      .pivot_read       (stepping && tick == tick_t'(1)),
-      .pivot_take       (stepping && tick == tick_t'(2)),
-      .xi_read          (stepping && tick == xi_read_at),
-      .xi_take          (stepping && tick == xi_read_at + 1'b1),
-      .pivot_row        (pivot_row),
-      .omega_rdata      (omega_rdata),
-      .xi_rdata         (xi_rdata),
-      .dot_valid        (dot_active),
-      .dot_row          (dot_row),
-      .dot_beat         (dot_beat),
-      .dot_first_beat   (dot_first_beat),
-      .dot_last_beat    (dot_last_beat),
-      .coef_valid       (coef_active && coef_first_beat),
-      .coef_row         (coef_row),
-      .iota             (iota),
-      .iota_exp         (iota_exp),
-      .skip             (skip),
-      .update_valid     (update_active),
-      .update_row       (update_row),
-      .update_beat      (update_beat),
-      .update_first_beat(update_first_beat),
-      .update_last_beat (update_last_beat),
-      .update_first_row (update_first_row),
-      .update_last_row  (update_last_row),
-      .xi_valid         (xi_active),
-      .xi_row           (xi_row),
-      .xi_beat          (xi_beat),
-      .xi_first_beat    (xi_first_beat),
-      .xi_last_beat     (xi_last_beat),
-      .xi_stage         (xi_stage),
-      .pivots           (pivots),
-      .norm_valid       (norm_valid),
-      .norm_row         (norm_row),
-      .norm_first_row   (norm_first_row),
-      .norm_last_row    (norm_last_row),
-      .norm             (norm),
-      .update_clip      (update_clip),
-      .xi_clip          (xi_clip),
-      .coef_clip        (coef_clip)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .load_valid      (load_valid),
+      .load_row        (load_row_1),
+      .load_beat       (load_beat_1),
+      .load_first_beat (load_first_beat_1),
+      .load_last_beat  (load_last_beat_1),
+      .load_first_row  (load_first_row_1),
+      .load_last_row   (load_last_row_1),
+      .load_rdata      (row_rdata),
+      .pivot_read      (stepping && tick == tick_t'(1)),
+      .pivot_take      (stepping && tick == tick_t'(2)),
+      .xi_read         (stepping && tick == xi_read_at),
+      .xi_take         (stepping && tick == xi_read_at + 1'b1),
+      .pivot_row       (pivot_row),
+      .omega_rdata     (omega_rdata),
+      .xi_rdata        (xi_rdata),
+      .dot_valid       (dot_active),
+      .dot_row         (dot_row),
+      .dot_beat        (dot_beat),
+      .dot_last_beat   (dot_last_beat),
+      .coef_valid      (coef_active && coef_first_beat),
+      .coef_row        (coef_row),
+      .iota            (iota),
+      .iota_exp        (iota_exp),
+      .skip            (skip),
+      .update_valid    (update_active),
+      .update_row      (update_row),
+      .update_beat     (update_beat),
+      .update_last_beat(update_last_beat),
+      .update_first_row(update_first_row),
+      .update_last_row (update_last_row),
+      .xi_valid        (xi_active),
+      .xi_row          (xi_row),
+      .xi_beat         (xi_beat),
+      .xi_last_beat    (xi_last_beat),
+      .xi_stage        (xi_stage),
+      .pivots          (pivots),
+      .norm_valid      (norm_valid),
+      .norm_row        (norm_row),
+      .norm_first_row  (norm_first_row),
+      .norm_last_row   (norm_last_row),
+      .norm            (norm),
+      .update_clip     (update_clip),
+      .xi_clip         (xi_clip),
+      .coef_clip       (coef_clip)
   );
 
   // pivot: least norm of the rows left, lowest row on a tie, or the selected first row. Each
@@ -581,7 +585,7 @@ module ilm_order_sort
   // the step program depends on the step and the layer count only
 
   logic  [   CountW-1:0] rows_left;
-  logic  [    BeatW-1:0] xi_beats_next;
+  logic  [LaneBeatW-1:0] xi_beats_next;
   logic  [CoefBeatW-1:0] coef_beats_next;
   tick_t                 step_span;
   tick_t                 xi_span;
@@ -591,7 +595,7 @@ module ilm_order_sort
   tick_t                 update_next;
 
   assign rows_left = layers - taken_count - 1'b1;
-  assign xi_beats_next = beats_for(CountW'(taken_count + 1'b1));
+  assign xi_beats_next = lane_beats_for(CountW'(taken_count + 1'b1));
   assign coef_beats_next = (CoefSerial && CoefBeatW'(beats) < CoefBeatW'(CoefPasses))
       ? CoefBeatW'(CoefPasses) : CoefBeatW'(beats);
   assign step_span = tick_t'(rows_left) * tick_t'(beats);
@@ -775,7 +779,7 @@ module ilm_order_sort
       end
       if (accept) begin
         layers <= layers_in;
-        beats <= beats_for(layers_in);
+        beats <= lane_beats_for(layers_in);
         taken_count <= '0;
         remain <= rows_in;
         taken <= '0;

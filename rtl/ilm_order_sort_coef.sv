@@ -49,12 +49,15 @@ module ilm_order_sort_coef
     return bits;
   endfunction
 
-  // |x| >= 2^k for an x with |x| < 2^(k+1)
+  // |x| >= 2^k for an x with |x| < 2^(k+1), where k < XW. any_below[i] is the OR of x[i-1:0].
   function automatic logic reaches(logic [XW-1:0] x, logic [BitsW-1:0] k);
-    logic [XW-1:0] below;
-    below = (XW'(1) << k) - 1'b1;
+    logic [XW-1:0] any_below;
+    any_below[0] = 1'b0;
+    for (int position = 1; position < XW; position++) begin
+      any_below[position] = any_below[position-1] | x[position-1];
+    end
     if (!x[XW-1]) return x[k];
-    return !x[k] || (x & below) == '0;
+    return !x[k] || !any_below[k];
   endfunction
 
   function automatic logic signed [QrW-1:0] round_drop(logic [XW-1:0] x, logic [BitsW-1:0] drop);
@@ -198,10 +201,8 @@ module ilm_order_sort_coef
     logic                   skip;
     logic [SideW-1:0]       side;
     logic signed [ExpW-1:0] exponent;
-    logic                   live_re;
-    logic                   live_im;
-    logic [BitsW-1:0]       low_re;
-    logic [BitsW-1:0]       low_im;
+    logic                   top_re;
+    logic                   top_im;
     logic [BitsW-1:0]       low;
   } side_t;
 
@@ -209,17 +210,24 @@ module ilm_order_sort_coef
   side_t side_q[Stages];
   logic [Stages-1:0] valid_q;
 
+  // only a live part whose length is the longer one can move x up a length
   always_comb begin
     logic [BitsW-1:0] iota_bits;
+    logic live_re;
+    logic live_im;
+    logic [BitsW-1:0] low_re;
+    logic [BitsW-1:0] low_im;
     iota_bits = iota[QrW-1] ? BitsW'(QrW) : BitsW'(QrW - 1);
+    live_re = in_dot_re != '0;
+    live_im = in_dot_im != '0;
+    low_re = live_re ? folded_bits(in_dot_re) + iota_bits - 1'b1 : '0;
+    low_im = live_im ? folded_bits(in_dot_im) + iota_bits - 1'b1 : '0;
     side_in.skip = skip;
     side_in.side = in_side;
     side_in.exponent = exponent;
-    side_in.live_re = in_dot_re != '0;
-    side_in.live_im = in_dot_im != '0;
-    side_in.low_re = side_in.live_re ? folded_bits(in_dot_re) + iota_bits - 1'b1 : '0;
-    side_in.low_im = side_in.live_im ? folded_bits(in_dot_im) + iota_bits - 1'b1 : '0;
-    side_in.low = (side_in.low_re > side_in.low_im) ? side_in.low_re : side_in.low_im;
+    side_in.low = (low_re > low_im) ? low_re : low_im;
+    side_in.top_re = live_re && low_re == side_in.low;
+    side_in.top_im = live_im && low_im == side_in.low;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -248,10 +256,10 @@ module ilm_order_sort_coef
   logic signed [SignedShiftW-1:0] shift;
 
   assign side_c = side_q[Stages-1];
-  assign up = (side_c.live_re && side_c.low_re == side_c.low && reaches(
-      x_re, side_c.low_re
-  )) || (side_c.live_im && side_c.low_im == side_c.low && reaches(
-      x_im, side_c.low_im
+  assign up = (side_c.top_re && reaches(
+      x_re, side_c.low
+  )) || (side_c.top_im && reaches(
+      x_im, side_c.low
   ));
   assign drop_low = (side_c.low > BitsW'(MantBits)) ? side_c.low - BitsW'(MantBits) : '0;
   assign drop_high = (side_c.low >= BitsW'(MantBits)) ? side_c.low + 1'b1 - BitsW'(MantBits) : '0;
@@ -263,8 +271,8 @@ module ilm_order_sort_coef
   assign out_side = side_c.side;
 
   always_comb begin
-    out_re    = up ? round_drop(x_re, drop_high) : round_drop(x_re, drop_low);
-    out_im    = up ? round_drop(x_im, drop_high) : round_drop(x_im, drop_low);
+    out_re    = round_drop(x_re, drop);
+    out_im    = round_drop(x_im, drop);
     out_clamp = shift < 0;
     out_shift = ShiftW'(shift);
     if (shift < 0) begin

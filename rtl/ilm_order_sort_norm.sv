@@ -21,25 +21,31 @@ module ilm_order_sort_norm
 
   localparam int unsigned Parts = 2 * Lanes;
   localparam int unsigned LowW = QrW / 2;
-  localparam int unsigned PartW = QrW + LowW + 1;
+  localparam int unsigned HighW = QrW - LowW;
+  localparam int unsigned CrossW = HighW + LowW + 1;
 
-  // squares as two narrow partial products each, x * x_low and x * x_high
-  logic signed [  QrW-1:0] value   [Parts];
-  logic signed [PartW-1:0] low_1   [Parts];
-  logic signed [PartW-1:0] high_1  [Parts];
-  logic                    valid_1;
-  logic                    first_1;
-  logic                    last_1;
-  logic        [SideW-1:0] side_1;
+  // squares from the halves x = h 2^12 + l as h^2, h l and l^2. As h^2 >= 0 and l^2 < 2^24,
+  // h^2 2^24 + l^2 is their concatenation.
+  logic signed [  HighW-1:0] high    [Parts];
+  logic        [   LowW-1:0] low     [Parts];
+  logic signed [2*HighW-1:0] high_1  [Parts];
+  logic signed [ CrossW-1:0] cross_1 [Parts];
+  logic        [ 2*LowW-1:0] low_1   [Parts];
+  logic                      valid_1;
+  logic                      first_1;
+  logic                      last_1;
+  logic        [  SideW-1:0] side_1;
 
   for (genvar part = 0; part < Parts; part++) begin : g_part
-    assign value[part] = $signed(in_entry[part/2][(part%2)*QrW+:QrW]);
+    assign high[part] = $signed(in_entry[part/2][(part%2)*QrW+LowW+:HighW]);
+    assign low[part]  = in_entry[part/2][(part%2)*QrW+:LowW];
   end
 
   always_ff @(posedge clk) begin
     for (int part = 0; part < Parts; part++) begin
-      low_1[part]  <= PartW'(value[part]) * PartW'($signed({1'b0, value[part][LowW-1:0]}));
-      high_1[part] <= PartW'(value[part]) * PartW'($signed(value[part][QrW-1:LowW]));
+      high_1[part]  <= (2 * HighW)'(high[part]) * (2 * HighW)'(high[part]);
+      cross_1[part] <= CrossW'(high[part]) * CrossW'($signed({1'b0, low[part]}));
+      low_1[part]   <= (2 * LowW)'(low[part]) * (2 * LowW)'(low[part]);
     end
     first_1 <= in_first;
     last_1  <= in_last;
@@ -53,7 +59,7 @@ module ilm_order_sort_norm
   always_comb begin
     sum = first_1 ? '0 : out_norm;
     for (int part = 0; part < Parts; part++) begin
-      sum = sum + (NormW'(high_1[part]) << LowW) + NormW'(low_1[part]);
+      sum = sum + NormW'({high_1[part], low_1[part]}) + (NormW'(cross_1[part]) << (LowW + 1));
     end
   end
 

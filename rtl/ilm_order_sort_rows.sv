@@ -6,6 +6,9 @@ module ilm_order_sort_rows
     localparam int unsigned Lanes = Cfg.order_sort_lanes,
     localparam int unsigned Beats = (Layers + Lanes - 1) / Lanes,
     localparam int unsigned BeatW = $clog2(Beats + 1),
+    localparam bit Split = Lanes == 1,
+    localparam int unsigned LaneBeats = Split ? 2 * Beats : Beats,
+    localparam int unsigned LaneBeatW = $clog2(LaneBeats + 1),
     localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1,
     localparam int unsigned NormW = 2 * QrW - 1 + $clog2(2 * Layers),
     localparam int unsigned QWordW = order_q_word_w(Cfg),
@@ -34,11 +37,10 @@ module ilm_order_sort_rows
     output logic [ QWordW-1:0] omega_rdata,
     output logic [XiWordW-1:0] xi_rdata,
 
-    input logic             dot_valid,
-    input logic [ RowW-1:0] dot_row,
-    input logic [BeatW-1:0] dot_beat,
-    input logic             dot_first_beat,
-    input logic             dot_last_beat,
+    input logic                 dot_valid,
+    input logic [     RowW-1:0] dot_row,
+    input logic [LaneBeatW-1:0] dot_beat,
+    input logic                 dot_last_beat,
 
     input logic                   coef_valid,
     input logic        [RowW-1:0] coef_row,
@@ -46,21 +48,19 @@ module ilm_order_sort_rows
     input logic signed [ExpW-1:0] iota_exp,
     input logic                   skip,
 
-    input logic             update_valid,
-    input logic [ RowW-1:0] update_row,
-    input logic [BeatW-1:0] update_beat,
-    input logic             update_first_beat,
-    input logic             update_last_beat,
-    input logic             update_first_row,
-    input logic             update_last_row,
+    input logic                 update_valid,
+    input logic [     RowW-1:0] update_row,
+    input logic [LaneBeatW-1:0] update_beat,
+    input logic                 update_last_beat,
+    input logic                 update_first_row,
+    input logic                 update_last_row,
 
-    input logic                        xi_valid,
-    input logic [  RowW-1:0]           xi_row,
-    input logic [ BeatW-1:0]           xi_beat,
-    input logic                        xi_first_beat,
-    input logic                        xi_last_beat,
-    input logic [  RowW-1:0]           xi_stage,
-    input logic [Layers-1:0][RowW-1:0] pivots,
+    input logic                           xi_valid,
+    input logic [     RowW-1:0]           xi_row,
+    input logic [LaneBeatW-1:0]           xi_beat,
+    input logic                           xi_last_beat,
+    input logic [     RowW-1:0]           xi_stage,
+    input logic [   Layers-1:0][RowW-1:0] pivots,
 
     output logic             norm_valid,
     output logic [ RowW-1:0] norm_row,
@@ -123,46 +123,63 @@ module ilm_order_sort_rows
     return (shift == '0) ? '0 : LanePW'(1) << (shift - 1'b1);
   endfunction
 
-  // working rows: omega by sorted row, xi by sorted row with entry b for sorted row b
+  // a split lane takes two walk beats an entry, and its result is complete after the second
+  function automatic logic [BeatW-1:0] entry_of(logic [LaneBeatW-1:0] beat);
+    return Split ? BeatW'(beat >> 1) : BeatW'(beat);
+  endfunction
 
-  logic               omega_we;
-  logic    [RowW-1:0] omega_waddr;
-  row_t               omega_wdata;
-  logic               omega_re;
-  logic    [RowW-1:0] omega_raddr;
-  row_t               omega_row;
-  logic               xi_we;
-  logic    [RowW-1:0] xi_waddr;
-  xi_row_t            xi_wdata;
-  logic               xi_re;
-  logic    [RowW-1:0] xi_raddr;
-  xi_row_t            xi_row_data;
+  function automatic logic second_half(logic [LaneBeatW-1:0] beat);
+    return Split && beat[0];
+  endfunction
 
-  ilm_ram_1r1w #(
-      .Words(Layers),
-      .Width(QWordW)
-  ) u_omega_ram (
-      .clk  (clk),
-      .we   (omega_we),
-      .waddr(omega_waddr),
-      .wdata(omega_wdata),
-      .re   (omega_re),
-      .raddr(omega_raddr),
-      .rdata(omega_row)
-  );
+  function automatic logic beat_done(logic [LaneBeatW-1:0] beat);
+    return !Split || beat[0];
+  endfunction
 
-  ilm_ram_1r1w #(
-      .Words(Layers),
-      .Width(XiWordW)
-  ) u_xi_ram (
-      .clk  (clk),
-      .we   (xi_we),
-      .waddr(xi_waddr),
-      .wdata(xi_wdata),
-      .re   (xi_re),
-      .raddr(xi_raddr),
-      .rdata(xi_row_data)
-  );
+  // working rows: omega by sorted row, xi by sorted row with entry b for sorted row b. Each
+  // entry has a RAM of its own, read together as one row, so that an update writes its entries
+  // as they are formed and never holds a whole row.
+
+  logic    [Layers-1:0] omega_we;
+  logic    [  RowW-1:0] omega_waddr;
+  row_t                 omega_wdata;
+  logic                 omega_re;
+  logic    [  RowW-1:0] omega_raddr;
+  row_t                 omega_row;
+  logic    [Layers-1:0] xi_we;
+  logic    [  RowW-1:0] xi_waddr;
+  xi_row_t              xi_wdata;
+  logic                 xi_re;
+  logic    [  RowW-1:0] xi_raddr;
+  xi_row_t              xi_row_data;
+
+  for (genvar column = 0; column < Layers; column++) begin : g_ram
+    ilm_ram_1r1w #(
+        .Words(Layers),
+        .Width($bits(entry_t))
+    ) u_omega_ram (
+        .clk  (clk),
+        .we   (omega_we[column]),
+        .waddr(omega_waddr),
+        .wdata(omega_wdata[column]),
+        .re   (omega_re),
+        .raddr(omega_raddr),
+        .rdata(omega_row[column])
+    );
+
+    ilm_ram_1r1w #(
+        .Words(Layers),
+        .Width($bits(xi_entry_t))
+    ) u_xi_ram (
+        .clk  (clk),
+        .we   (xi_we[column]),
+        .waddr(xi_waddr),
+        .wdata(xi_wdata[column]),
+        .re   (xi_re),
+        .raddr(xi_raddr),
+        .rdata(xi_row_data[column])
+    );
+  end
 
   assign omega_rdata = omega_row;
   assign xi_rdata = xi_row_data;
@@ -183,19 +200,18 @@ module ilm_order_sort_rows
 
   // per-row dot products and projection coefficients
 
-  logic signed [  DotW-1:0] dot_re      [Layers];
-  logic signed [  DotW-1:0] dot_im      [Layers];
-  logic signed [   QrW-1:0] coef_re     [Layers];
-  logic signed [   QrW-1:0] coef_im     [Layers];
-  logic        [ShiftW-1:0] coef_shift  [Layers];
+  logic signed [     DotW-1:0] dot_re     [Layers];
+  logic signed [     DotW-1:0] dot_im     [Layers];
+  logic signed [      QrW-1:0] coef_re    [Layers];
+  logic signed [      QrW-1:0] coef_im    [Layers];
+  logic        [   ShiftW-1:0] coef_shift [Layers];
 
   // lanes: a dot product takes the row on the cycle after its read, updates come from the walks
 
-  logic                     dot_read_1;
-  logic        [  RowW-1:0] dot_row_1;
-  logic        [ BeatW-1:0] dot_beat_1;
-  logic                     dot_first_1;
-  logic                     dot_last_1;
+  logic                        dot_read_1;
+  logic        [     RowW-1:0] dot_row_1;
+  logic        [LaneBeatW-1:0] dot_beat_1;
+  logic                        dot_last_1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,10 +222,9 @@ module ilm_order_sort_rows
   end
 
   always_ff @(posedge clk) begin
-    dot_row_1   <= dot_row;
-    dot_beat_1  <= dot_beat;
-    dot_first_1 <= dot_first_beat;
-    dot_last_1  <= dot_last_beat;
+    dot_row_1  <= dot_row;
+    dot_beat_1 <= dot_beat;
+    dot_last_1 <= dot_last_beat;
   end
 
   logic signed [LaneAW-1:0] lane_a_re   [Lanes];
@@ -217,6 +232,7 @@ module ilm_order_sort_rows
   logic signed [   QrW-1:0] lane_b_re   [Lanes];
   logic signed [   QrW-1:0] lane_b_im   [Lanes];
   logic                     lane_conj;
+  logic                     lane_half;
   logic signed [LanePW-1:0] lane_addend;
   logic signed [LanePW-1:0] lane_re     [Lanes];
   logic signed [LanePW-1:0] lane_im     [Lanes];
@@ -228,6 +244,7 @@ module ilm_order_sort_rows
     int index;
     lane_tag = '0;
     lane_conj = 1'b0;
+    lane_half = 1'b0;
     lane_addend = '0;
     index = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -237,15 +254,16 @@ module ilm_order_sort_rows
       lane_b_im[lane] = '0;
     end
     if (dot_read_1) begin
-      lane_tag.valid = 1'b1;
+      lane_tag.valid = beat_done(dot_beat_1);
       lane_tag.op = OP_DOT;
       lane_tag.row = dot_row_1;
-      lane_tag.beat = dot_beat_1;
-      lane_tag.first_beat = dot_first_1;
+      lane_tag.beat = entry_of(dot_beat_1);
+      lane_tag.first_beat = entry_of(dot_beat_1) == '0;
       lane_tag.last_beat = dot_last_1;
       lane_conj = 1'b1;
+      lane_half = second_half(dot_beat_1);
       for (int lane = 0; lane < Lanes; lane++) begin
-        index = int'(dot_beat_1) * Lanes + lane;
+        index = int'(entry_of(dot_beat_1)) * Lanes + lane;
         if (index < Layers) begin
           lane_a_re[lane] = LaneAW'(omega_row[index].re);
           lane_a_im[lane] = LaneAW'(omega_row[index].im);
@@ -254,18 +272,19 @@ module ilm_order_sort_rows
         end
       end
     end else if (update_valid) begin
-      lane_tag.valid = 1'b1;
+      lane_tag.valid = beat_done(update_beat);
       lane_tag.op = OP_UPDATE;
       lane_tag.row = update_row;
-      lane_tag.beat = update_beat;
-      lane_tag.first_beat = update_first_beat;
+      lane_tag.beat = entry_of(update_beat);
+      lane_tag.first_beat = entry_of(update_beat) == '0;
       lane_tag.last_beat = update_last_beat;
       lane_tag.first_row = update_first_row;
       lane_tag.last_row = update_last_row;
       lane_tag.shift = coef_shift[update_row];
       lane_addend = half_of(coef_shift[update_row]);
+      lane_half = second_half(update_beat);
       for (int lane = 0; lane < Lanes; lane++) begin
-        index = int'(update_beat) * Lanes + lane;
+        index = int'(entry_of(update_beat)) * Lanes + lane;
         lane_b_re[lane] = coef_re[update_row];
         lane_b_im[lane] = coef_im[update_row];
         if (index < Layers) begin
@@ -275,17 +294,18 @@ module ilm_order_sort_rows
       end
     end else if (xi_valid) begin
       // term t of a step's xi update is column p_t, and the pivot's own column holds 2^16
-      lane_tag.valid = 1'b1;
+      lane_tag.valid = beat_done(xi_beat);
       lane_tag.op = OP_XI;
       lane_tag.row = xi_row;
-      lane_tag.beat = xi_beat;
-      lane_tag.first_beat = xi_first_beat;
+      lane_tag.beat = entry_of(xi_beat);
+      lane_tag.first_beat = entry_of(xi_beat) == '0;
       lane_tag.last_beat = xi_last_beat;
       lane_tag.shift = coef_shift[xi_row];
       lane_tag.stage = xi_stage;
       lane_addend = half_of(coef_shift[xi_row]);
+      lane_half = second_half(xi_beat);
       for (int lane = 0; lane < Lanes; lane++) begin
-        index = int'(xi_beat) * Lanes + lane;
+        index = int'(entry_of(xi_beat)) * Lanes + lane;
         lane_b_re[lane] = coef_re[xi_row];
         lane_b_im[lane] = coef_im[xi_row];
         if (index == int'(xi_stage)) begin
@@ -300,9 +320,10 @@ module ilm_order_sort_rows
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     ilm_order_sort_lane #(
-        .AW(LaneAW),
-        .BW(QrW),
-        .PW(LanePW)
+        .AW   (LaneAW),
+        .BW   (QrW),
+        .PW   (LanePW),
+        .Split(Split)
     ) u_lane (
         .clk   (clk),
         .a_re  (lane_a_re[lane]),
@@ -310,6 +331,7 @@ module ilm_order_sort_rows
         .b_re  (lane_b_re[lane]),
         .b_im  (lane_b_im[lane]),
         .conj_b(lane_conj),
+        .half  (lane_half),
         .addend(lane_addend),
         .p_re  (lane_re[lane]),
         .p_im  (lane_im[lane])
@@ -457,15 +479,14 @@ module ilm_order_sort_rows
     assign step_im[lane] = lane_im[lane] >>> lane_tag_2.shift;
   end
 
-  logic                  update_2;
-  logic                  xi_2;
-  row_t                  omega_next;
-  entry_t  [  Lanes-1:0] omega_beat;
-  row_t                  omega_build;
-  xi_row_t               xi_next;
-  xi_row_t               xi_build;
-  logic    [2*Lanes-1:0] update_flags;
-  logic    [2*Lanes-1:0] xi_flags;
+  logic                              update_2;
+  logic                              xi_2;
+  entry_t    [  Lanes-1:0]           omega_beat;
+  xi_entry_t [  Lanes-1:0]           xi_beat_value;
+  logic      [  Lanes-1:0]           xi_beat_write;
+  logic      [  Lanes-1:0][RowW-1:0] xi_beat_column;
+  logic      [2*Lanes-1:0]           update_flags;
+  logic      [2*Lanes-1:0]           xi_flags;
 
   assign update_2 = lane_tag_2.valid && lane_tag_2.op == OP_UPDATE;
   assign xi_2 = lane_tag_2.valid && lane_tag_2.op == OP_XI;
@@ -483,8 +504,6 @@ module ilm_order_sort_rows
     xi_updated = '0;
     clip_re = 1'b0;
     clip_im = 1'b0;
-    omega_next = lane_tag_2.first_beat ? omega_row : omega_build;
-    xi_next = lane_tag_2.first_beat ? xi_row_data : xi_build;
     update_flags = '0;
     xi_flags = '0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -495,7 +514,6 @@ module ilm_order_sort_rows
         updated.im = sat_omega(omega_row[index].im, step_im[lane], clip_im);
         omega_beat[lane] = updated;
         if (update_2) begin
-          omega_next[index] = updated;
           update_flags[2*lane+:2] = {clip_im, clip_re};
         end
       end
@@ -505,52 +523,56 @@ module ilm_order_sort_rows
       end
       xi_updated.re = sat_xi(xi_old.re, step_re[lane], clip_re);
       xi_updated.im = sat_xi(xi_old.im, step_im[lane], clip_im);
+      xi_beat_value[lane] = xi_updated;
+      xi_beat_write[lane] = 1'b0;
+      xi_beat_column[lane] = '0;
+      if (index < Layers) begin
+        xi_beat_column[lane] = pivots[index];
+      end
       if (xi_2 && index <= int'(lane_tag_2.stage)) begin
-        xi_next[pivots[index]] = xi_updated;
+        xi_beat_write[lane] = 1'b1;
         xi_flags[2*lane+:2] = {clip_im, clip_re};
       end
     end
   end
 
-  logic                  update_c_valid;
-  logic                  update_c_first;
-  logic                  update_c_last;
-  norm_tag_t             update_c_tag;
-  entry_t    [Lanes-1:0] update_c_beat;
-  logic                  xi_c_valid;
-  logic                  xi_c_last;
-  logic      [ RowW-1:0] xi_c_row;
+  logic                            update_c_valid;
+  logic                            update_c_first;
+  logic                            update_c_last;
+  logic      [BeatW-1:0]           update_c_index;
+  norm_tag_t                       update_c_tag;
+  entry_t    [Lanes-1:0]           update_c_beat;
+  logic      [Lanes-1:0]           xi_c_write;
+  logic      [Lanes-1:0][RowW-1:0] xi_c_column;
+  xi_entry_t [Lanes-1:0]           xi_c_value;
+  logic      [ RowW-1:0]           xi_c_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_c_valid <= 1'b0;
-      xi_c_valid     <= 1'b0;
+      xi_c_write     <= '0;
       update_clip    <= '0;
       xi_clip        <= '0;
     end else begin
       update_c_valid <= update_2;
-      xi_c_valid     <= xi_2;
+      xi_c_write     <= xi_beat_write;
       update_clip    <= update_flags;
       xi_clip        <= xi_flags;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (update_2) begin
-      omega_build <= omega_next;
-    end
-    if (xi_2) begin
-      xi_build <= xi_next;
-    end
     update_c_beat <= omega_beat;
     update_c_first <= lane_tag_2.first_beat;
     update_c_last <= lane_tag_2.last_beat;
+    update_c_index <= lane_tag_2.beat;
     update_c_tag <= '{
         first_row: lane_tag_2.first_row,
         last_row: lane_tag_2.last_row,
         row: lane_tag_2.row
     };
-    xi_c_last <= lane_tag_2.last_beat;
+    xi_c_column <= xi_beat_column;
+    xi_c_value <= xi_beat_value;
     xi_c_row <= lane_tag_2.row;
   end
 
@@ -566,20 +588,40 @@ module ilm_order_sort_rows
       omega_raddr = lane_tag_1.row;
     end
 
-    omega_we = (update_c_valid && update_c_last) || (load_valid && load_first_beat);
+    omega_we = '0;
     omega_waddr = update_c_tag.row;
-    omega_wdata = omega_build;
+    omega_wdata = load_rdata;
+    for (int column = 0; column < Layers; column++) begin
+      if (!load_valid) begin
+        omega_wdata[column] = update_c_beat[column%Lanes];
+      end
+    end
     if (load_valid) begin
       omega_waddr = load_row;
-      omega_wdata = load_rdata;
+      omega_we = (load_first_beat) ? '1 : '0;
+    end else if (update_c_valid) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (int'(update_c_index) * Lanes + lane < Layers) begin
+          omega_we[int'(update_c_index)*Lanes+lane] = 1'b1;
+        end
+      end
     end
 
     xi_re = xi_read || (lane_tag_1.valid && lane_tag_1.op == OP_XI);
     xi_raddr = (lane_tag_1.valid && lane_tag_1.op == OP_XI) ? lane_tag_1.row : pivot_row;
 
-    xi_we = xi_c_valid && xi_c_last;
+    // the pivots are distinct, so at most one lane writes a column
+    xi_we = '0;
     xi_waddr = xi_c_row;
-    xi_wdata = xi_build;
+    for (int column = 0; column < Layers; column++) begin
+      xi_wdata[column] = xi_c_value[0];
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (xi_c_write[lane] && int'(xi_c_column[lane]) == column) begin
+          xi_we[column] = 1'b1;
+          xi_wdata[column] = xi_c_value[lane];
+        end
+      end
+    end
   end
 
   // norms of the loaded rows and of every updated row
@@ -643,11 +685,24 @@ module ilm_order_sort_rows
       {pivot_read, dot_valid, lane_tag_1.valid && lane_tag_1.op == OP_UPDATE}
   ));
   ilm_order_sort_rows_omega_write_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(update_c_valid && update_c_last && load_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(update_c_valid && load_valid));
   ilm_order_sort_rows_xi_read_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(xi_read && lane_tag_1.valid && lane_tag_1.op == OP_XI));
+  if (Split) begin : g_split_check
+    logic issue;
+
+    assign issue = dot_read_1 || update_valid || xi_valid;
+
+    ilm_order_sort_rows_split_pair :
+    assert property (@(posedge clk) disable iff (!rst_n) issue && lane_half |-> $past(
+        issue && !lane_half
+    ) && $past(
+        lane_tag.op
+    ) == lane_tag.op && $past(
+        lane_tag.row
+    ) == lane_tag.row);
+  end
   ilm_order_sort_rows_norm_single :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && update_c_valid));
 `endif

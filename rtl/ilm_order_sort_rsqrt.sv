@@ -94,18 +94,36 @@ module ilm_order_sort_rsqrt
   logic        [      QrW-1:0] noise_mant_hold;
   logic signed [     ExpW-1:0] noise_exp_hold;
 
-  ilm_order_mult #(
-      .AW   (QrW),
-      .BW   (QrW),
-      .PW   (2 * QrW),
-      .DropW(QrW)
-  ) u_square (
-      .clk   (clk),
-      .a     (rsp.mant),
-      .b     (rsp.mant),
-      .addend((2 * QrW)'(1) << (QrW - 1)),
-      .p     (square)
-  );
+  // m^2 from the halves m = h 2^12 + l as h^2, h l and l^2, three narrow products where a
+  // general multiplier would take two of twice the width. h^2 2^24 + l^2 is a concatenation.
+  localparam int unsigned LowW = QrW / 2;
+  localparam int unsigned HighW = QrW - LowW;
+
+  logic [HighW-1:0] mant_high;
+  logic [LowW-1:0] mant_low;
+  logic [2*HighW-1:0] high_high;
+  logic [QrW-1:0] high_low;
+  logic [2*LowW-1:0] low_low;
+  // the low half of the sum only carries into the rounded square
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*QrW-1:0] square_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign mant_high = rsp.mant[QrW-1:LowW];
+  assign mant_low  = rsp.mant[LowW-1:0];
+
+  always_ff @(posedge clk) begin
+    high_high <= (2 * HighW)'(mant_high) * (2 * HighW)'(mant_high);
+    high_low  <= QrW'(mant_high) * QrW'(mant_low);
+    low_low   <= (2 * LowW)'(mant_low) * (2 * LowW)'(mant_low);
+  end
+
+  assign square_sum = {high_high, low_low} + ((2 * QrW)'(high_low) << (LowW + 1))
+      + ((2 * QrW)'(1) << (QrW - 1));
+
+  always_ff @(posedge clk) begin
+    square <= square_sum[2*QrW-1:QrW];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
