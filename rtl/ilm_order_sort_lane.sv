@@ -1,22 +1,23 @@
 module ilm_order_sort_lane #(
-    parameter int unsigned AW    = 32,
-    parameter int unsigned BW    = 24,
-    parameter int unsigned PW    = AW + BW + 1,
-    parameter bit          Split = 1'b0
+    parameter int unsigned AW     = 32,
+    parameter int unsigned BW     = 24,
+    parameter int unsigned PW     = AW + BW + 1,
+    parameter int unsigned ShiftW = 6,
+    parameter bit          Split  = 1'b0
 ) (
-    input  logic                 clk,
-    input  logic signed [AW-1:0] a_re,
-    input  logic signed [AW-1:0] a_im,
-    input  logic signed [BW-1:0] b_re,
-    input  logic signed [BW-1:0] b_im,
-    input  logic                 conj_b,
+    input  logic                     clk,
+    input  logic signed [    AW-1:0] a_re,
+    input  logic signed [    AW-1:0] a_im,
+    input  logic signed [    BW-1:0] b_re,
+    input  logic signed [    BW-1:0] b_im,
+    input  logic                     conj_b,
     // a whole lane takes both parts of a at once and never reads half
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                 half,
+    input  logic                     half,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic signed [PW-1:0] addend,
-    output logic signed [PW-1:0] p_re,
-    output logic signed [PW-1:0] p_im
+    input  logic        [ShiftW-1:0] shift,
+    output logic signed [    PW-1:0] p_re,
+    output logic signed [    PW-1:0] p_im
 );
 
   localparam int unsigned LowW = BW / 2;
@@ -40,13 +41,18 @@ module ilm_order_sort_lane #(
     return (PW'(parts.high) <<< LowW) + PW'(parts.low);
   endfunction
 
+  // the product is rounded at the caller by an arithmetic shift of shift bits, so half of its
+  // last unit is added here
   logic conj_1;
+  logic [ShiftW-1:0] shift_1;
   logic signed [PW-1:0] addend_1;
 
   always_ff @(posedge clk) begin
-    conj_1   <= conj_b;
-    addend_1 <= addend;
+    conj_1  <= conj_b;
+    shift_1 <= shift;
   end
+
+  assign addend_1 = (shift_1 == '0) ? '0 : PW'(1) << (shift_1 - 1'b1);
 
   if (Split) begin : g_split
     // a product over two cycles, a_re times b on the first (half low) and a_im times b on the

@@ -119,10 +119,6 @@ module ilm_order_sort_rows
     logic [RowW-1:0] row;
   } norm_tag_t;
 
-  function automatic logic signed [LanePW-1:0] half_of(logic [ShiftW-1:0] shift);
-    return (shift == '0) ? '0 : LanePW'(1) << (shift - 1'b1);
-  endfunction
-
   // a split lane takes two walk beats an entry, and its result is complete after the second
   function automatic logic [BeatW-1:0] entry_of(logic [LaneBeatW-1:0] beat);
     return Split ? BeatW'(beat >> 1) : BeatW'(beat);
@@ -200,11 +196,11 @@ module ilm_order_sort_rows
 
   // per-row dot products and projection coefficients
 
-  logic signed [     DotW-1:0] dot_re     [Layers];
-  logic signed [     DotW-1:0] dot_im     [Layers];
-  logic signed [      QrW-1:0] coef_re    [Layers];
-  logic signed [      QrW-1:0] coef_im    [Layers];
-  logic        [   ShiftW-1:0] coef_shift [Layers];
+  logic signed [     DotW-1:0] coef_dot_re;
+  logic signed [     DotW-1:0] coef_dot_im;
+  logic signed [      QrW-1:0] coef_re     [Layers];
+  logic signed [      QrW-1:0] coef_im     [Layers];
+  logic        [   ShiftW-1:0] coef_shift  [Layers];
 
   // lanes: a dot product takes the row on the cycle after its read, updates come from the walks
 
@@ -227,25 +223,29 @@ module ilm_order_sort_rows
     dot_last_1 <= dot_last_beat;
   end
 
-  logic signed [LaneAW-1:0] lane_a_re   [Lanes];
-  logic signed [LaneAW-1:0] lane_a_im   [Lanes];
-  logic signed [   QrW-1:0] lane_b_re   [Lanes];
-  logic signed [   QrW-1:0] lane_b_im   [Lanes];
+  logic signed [LaneAW-1:0] lane_a_re  [Lanes];
+  logic signed [LaneAW-1:0] lane_a_im  [Lanes];
+  logic signed [   QrW-1:0] lane_b_re  [Lanes];
+  logic signed [   QrW-1:0] lane_b_im  [Lanes];
   logic                     lane_conj;
   logic                     lane_half;
-  logic signed [LanePW-1:0] lane_addend;
-  logic signed [LanePW-1:0] lane_re     [Lanes];
-  logic signed [LanePW-1:0] lane_im     [Lanes];
+  logic        [ShiftW-1:0] lane_shift;
+  logic        [  RowW-1:0] coef_pick;
+  logic signed [LanePW-1:0] lane_re    [Lanes];
+  logic signed [LanePW-1:0] lane_im    [Lanes];
   lane_tag_t                lane_tag;
   lane_tag_t                lane_tag_1;
   lane_tag_t                lane_tag_2;
+
+  // updates and xi updates read the coefficients of their row through one port
+  assign coef_pick = update_valid ? update_row : xi_row;
 
   always_comb begin
     int index;
     lane_tag = '0;
     lane_conj = 1'b0;
     lane_half = 1'b0;
-    lane_addend = '0;
+    lane_shift = '0;
     index = 0;
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_a_re[lane] = '0;
@@ -280,13 +280,13 @@ module ilm_order_sort_rows
       lane_tag.last_beat = update_last_beat;
       lane_tag.first_row = update_first_row;
       lane_tag.last_row = update_last_row;
-      lane_tag.shift = coef_shift[update_row];
-      lane_addend = half_of(coef_shift[update_row]);
+      lane_tag.shift = coef_shift[coef_pick];
+      lane_shift = coef_shift[coef_pick];
       lane_half = second_half(update_beat);
       for (int lane = 0; lane < Lanes; lane++) begin
         index = int'(entry_of(update_beat)) * Lanes + lane;
-        lane_b_re[lane] = coef_re[update_row];
-        lane_b_im[lane] = coef_im[update_row];
+        lane_b_re[lane] = coef_re[coef_pick];
+        lane_b_im[lane] = coef_im[coef_pick];
         if (index < Layers) begin
           lane_a_re[lane] = LaneAW'(pivot_omega[index].re);
           lane_a_im[lane] = LaneAW'(pivot_omega[index].im);
@@ -300,14 +300,14 @@ module ilm_order_sort_rows
       lane_tag.beat = entry_of(xi_beat);
       lane_tag.first_beat = entry_of(xi_beat) == '0;
       lane_tag.last_beat = xi_last_beat;
-      lane_tag.shift = coef_shift[xi_row];
+      lane_tag.shift = coef_shift[coef_pick];
       lane_tag.stage = xi_stage;
-      lane_addend = half_of(coef_shift[xi_row]);
+      lane_shift = coef_shift[coef_pick];
       lane_half = second_half(xi_beat);
       for (int lane = 0; lane < Lanes; lane++) begin
         index = int'(entry_of(xi_beat)) * Lanes + lane;
-        lane_b_re[lane] = coef_re[xi_row];
-        lane_b_im[lane] = coef_im[xi_row];
+        lane_b_re[lane] = coef_re[coef_pick];
+        lane_b_im[lane] = coef_im[coef_pick];
         if (index == int'(xi_stage)) begin
           lane_a_re[lane] = XiOne;
         end else if (index < int'(xi_stage)) begin
@@ -320,10 +320,11 @@ module ilm_order_sort_rows
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     ilm_order_sort_lane #(
-        .AW   (LaneAW),
-        .BW   (QrW),
-        .PW   (LanePW),
-        .Split(Split)
+        .AW    (LaneAW),
+        .BW    (QrW),
+        .PW    (LanePW),
+        .ShiftW(ShiftW),
+        .Split (Split)
     ) u_lane (
         .clk   (clk),
         .a_re  (lane_a_re[lane]),
@@ -332,7 +333,7 @@ module ilm_order_sort_rows
         .b_im  (lane_b_im[lane]),
         .conj_b(lane_conj),
         .half  (lane_half),
-        .addend(lane_addend),
+        .shift (lane_shift),
         .p_re  (lane_re[lane]),
         .p_im  (lane_im[lane])
     );
@@ -396,11 +397,37 @@ module ilm_order_sort_rows
     if (dot_sum_valid) begin
       dot_acc_re <= dot_next_re;
       dot_acc_im <= dot_next_im;
-      if (dot_sum_last) begin
+    end
+  end
+
+  if (Split) begin : g_dot_one
+    // a split lane spends 2L cycles on a row's dot product, longer than its coefficient waits
+    // for it, so one register holds the last one
+    logic signed [DotW-1:0] dot_re;
+    logic signed [DotW-1:0] dot_im;
+
+    always_ff @(posedge clk) begin
+      if (dot_sum_valid && dot_sum_last) begin
+        dot_re <= dot_next_re;
+        dot_im <= dot_next_im;
+      end
+    end
+
+    assign coef_dot_re = dot_re;
+    assign coef_dot_im = dot_im;
+  end else begin : g_dot_rows
+    logic signed [DotW-1:0] dot_re[Layers];
+    logic signed [DotW-1:0] dot_im[Layers];
+
+    always_ff @(posedge clk) begin
+      if (dot_sum_valid && dot_sum_last) begin
         dot_re[dot_sum_row] <= dot_next_re;
         dot_im[dot_sum_row] <= dot_next_im;
       end
     end
+
+    assign coef_dot_re = dot_re[coef_row];
+    assign coef_dot_im = dot_im[coef_row];
   end
 
   // projection coefficients c_j, s_j from d_j and iota
@@ -422,8 +449,8 @@ module ilm_order_sort_rows
       .rst_n    (rst_n),
       .in_valid (coef_valid),
       .in_side  (coef_row),
-      .in_dot_re(dot_re[coef_row]),
-      .in_dot_im(dot_im[coef_row]),
+      .in_dot_re(coef_dot_re),
+      .in_dot_im(coef_dot_im),
       .iota     (iota),
       .exponent (iota_exp),
       .skip     (skip),
@@ -690,9 +717,34 @@ module ilm_order_sort_rows
   assert property (@(posedge clk) disable iff (!rst_n)
       !(xi_read && lane_tag_1.valid && lane_tag_1.op == OP_XI));
   if (Split) begin : g_split_check
-    logic issue;
+    logic            issue;
+    logic            dot_pending;
+    logic [RowW-1:0] dot_pending_row;
 
     assign issue = dot_read_1 || update_valid || xi_valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dot_pending <= 1'b0;
+      end else if (dot_sum_valid && dot_sum_last) begin
+        dot_pending <= 1'b1;
+      end else if (coef_valid) begin
+        dot_pending <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (dot_sum_valid && dot_sum_last) begin
+        dot_pending_row <= dot_sum_row;
+      end
+    end
+
+    ilm_order_sort_rows_dot_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dot_sum_valid && dot_sum_last |-> !dot_pending || coef_valid);
+    ilm_order_sort_rows_dot_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        coef_valid |-> dot_pending && dot_pending_row == coef_row);
 
     ilm_order_sort_rows_split_pair :
     assert property (@(posedge clk) disable iff (!rst_n) issue && lane_half |-> $past(
