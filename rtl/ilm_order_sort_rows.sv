@@ -124,12 +124,12 @@ module ilm_order_sort_rows
     return Split ? BeatW'(beat >> 1) : BeatW'(beat);
   endfunction
 
-  function automatic logic second_half(logic [LaneBeatW-1:0] beat);
-    return Split && beat[0];
+  function automatic logic second_half(logic beat_low);
+    return Split && beat_low;
   endfunction
 
-  function automatic logic beat_done(logic [LaneBeatW-1:0] beat);
-    return !Split || beat[0];
+  function automatic logic beat_done(logic beat_low);
+    return !Split || beat_low;
   endfunction
 
   // working rows: omega by sorted row, xi by sorted row with entry b for sorted row b. Each
@@ -254,14 +254,14 @@ module ilm_order_sort_rows
       lane_b_im[lane] = '0;
     end
     if (dot_read_1) begin
-      lane_tag.valid = beat_done(dot_beat_1);
+      lane_tag.valid = beat_done(dot_beat_1[0]);
       lane_tag.op = OP_DOT;
       lane_tag.row = dot_row_1;
       lane_tag.beat = entry_of(dot_beat_1);
       lane_tag.first_beat = entry_of(dot_beat_1) == '0;
       lane_tag.last_beat = dot_last_1;
       lane_conj = 1'b1;
-      lane_half = second_half(dot_beat_1);
+      lane_half = second_half(dot_beat_1[0]);
       for (int lane = 0; lane < Lanes; lane++) begin
         index = int'(entry_of(dot_beat_1)) * Lanes + lane;
         if (index < Layers) begin
@@ -272,7 +272,7 @@ module ilm_order_sort_rows
         end
       end
     end else if (update_valid) begin
-      lane_tag.valid = beat_done(update_beat);
+      lane_tag.valid = beat_done(update_beat[0]);
       lane_tag.op = OP_UPDATE;
       lane_tag.row = update_row;
       lane_tag.beat = entry_of(update_beat);
@@ -282,7 +282,7 @@ module ilm_order_sort_rows
       lane_tag.last_row = update_last_row;
       lane_tag.shift = coef_shift[coef_pick];
       lane_shift = coef_shift[coef_pick];
-      lane_half = second_half(update_beat);
+      lane_half = second_half(update_beat[0]);
       for (int lane = 0; lane < Lanes; lane++) begin
         index = int'(entry_of(update_beat)) * Lanes + lane;
         lane_b_re[lane] = coef_re[coef_pick];
@@ -294,7 +294,7 @@ module ilm_order_sort_rows
       end
     end else if (xi_valid) begin
       // term t of a step's xi update is column p_t, and the pivot's own column holds 2^16
-      lane_tag.valid = beat_done(xi_beat);
+      lane_tag.valid = beat_done(xi_beat[0]);
       lane_tag.op = OP_XI;
       lane_tag.row = xi_row;
       lane_tag.beat = entry_of(xi_beat);
@@ -303,7 +303,7 @@ module ilm_order_sort_rows
       lane_tag.shift = coef_shift[coef_pick];
       lane_tag.stage = xi_stage;
       lane_shift = coef_shift[coef_pick];
-      lane_half = second_half(xi_beat);
+      lane_half = second_half(xi_beat[0]);
       for (int lane = 0; lane < Lanes; lane++) begin
         index = int'(entry_of(xi_beat)) * Lanes + lane;
         lane_b_re[lane] = coef_re[coef_pick];
