@@ -480,21 +480,31 @@ module ilm_order_sort_rows
 
   // updates: omega_jb - rnd(omega_pb c_j, s_j) and xi_jb - rnd(xi_pb c_j, s_j), saturated
 
+  // A step of one more bit than the value has a difference of two more bits. A wider step
+  // always saturates, toward the sign opposite to its own, so the subtraction stays narrow.
   function automatic logic signed [QrW-1:0] sat_omega(
       logic signed [QrW-1:0] value, logic signed [LanePW-1:0] step, output logic clipped);
-    logic signed [LanePW:0] diff;
-    diff = (LanePW + 1)'(value) - (LanePW + 1)'(step);
-    clipped = !(&diff[LanePW:QrW-1] || ~|diff[LanePW:QrW-1]);
-    if (clipped) return {diff[LanePW], {(QrW - 1) {!diff[LanePW]}}};
+    logic signed [QrW+1:0] diff;
+    if (!(&step[LanePW-1:QrW] || ~|step[LanePW-1:QrW])) begin
+      clipped = 1'b1;
+      return {!step[LanePW-1], {(QrW - 1) {step[LanePW-1]}}};
+    end
+    diff = (QrW + 2)'(value) - (QrW + 2)'($signed(step[QrW:0]));
+    clipped = !(&diff[QrW+1:QrW-1] || ~|diff[QrW+1:QrW-1]);
+    if (clipped) return {diff[QrW+1], {(QrW - 1) {!diff[QrW+1]}}};
     return QrW'(diff);
   endfunction
 
   function automatic logic signed [OrderXiW-1:0] sat_xi(
       logic signed [OrderXiW-1:0] value, logic signed [LanePW-1:0] step, output logic clipped);
-    logic signed [LanePW:0] diff;
-    diff = (LanePW + 1)'(value) - (LanePW + 1)'(step);
-    clipped = !(&diff[LanePW:OrderXiW-1] || ~|diff[LanePW:OrderXiW-1]);
-    if (clipped) return {diff[LanePW], {(OrderXiW - 1) {!diff[LanePW]}}};
+    logic signed [OrderXiW+1:0] diff;
+    if (!(&step[LanePW-1:OrderXiW] || ~|step[LanePW-1:OrderXiW])) begin
+      clipped = 1'b1;
+      return {!step[LanePW-1], {(OrderXiW - 1) {step[LanePW-1]}}};
+    end
+    diff = (OrderXiW + 2)'(value) - (OrderXiW + 2)'($signed(step[OrderXiW:0]));
+    clipped = !(&diff[OrderXiW+1:OrderXiW-1] || ~|diff[OrderXiW+1:OrderXiW-1]);
+    if (clipped) return {diff[OrderXiW+1], {(OrderXiW - 1) {!diff[OrderXiW+1]}}};
     return OrderXiW'(diff);
   endfunction
 
