@@ -298,6 +298,7 @@ module ilm_order_select_engine
   // X or D beat takes W_pj, the stored entry conjugated for j < p.
   always_comb begin
     entry_t entry;
+    entry_t second;
     logic conjugate;
     int column;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -316,12 +317,9 @@ module ilm_order_select_engine
         lane_column[lane][h] = row_t'(column);
         lane_column_valid[lane][h] = column < Layers;
       end
-      entry = '0;
-      for (int row = 0; row < Layers; row++) begin
-        if (pass_row == row_t'(row)) begin
-          entry = issue_pivot_row[row];
-        end
-      end
+      // a U beat takes the pass row's entry, other beats the entries of their columns
+      entry = issue_pivot_row[(issue_op==OP_U)?pass_row : lane_column[lane][0]];
+      second = issue_pivot_row[lane_column[lane][1]];
       conjugate = pass_row > issue_pivot;
       if (issue_op == OP_U) begin
         lane_a[lane][0] = entry.re;
@@ -338,17 +336,17 @@ module ilm_order_select_engine
         lane_shift[lane][1] = issue_coef_shift[lane_column[lane][0]];
       end else if (issue_op == OP_X && XPerLane == 1) begin
         // x_j through the pair sums: W_pj.re * iota, then +-W_pj.im * iota
-        entry = issue_pivot_row[lane_column[lane][0]];
         lane_a[lane][0] = entry.re;
         lane_a[lane][3] = entry.im;
         lane_b[lane][0] = MulBW'(issue_iota);
         lane_b[lane][3] = MulBW'(issue_iota);
         lane_negate[lane][1] = lane_column[lane][0] < issue_pivot;
       end else begin
+        lane_a[lane][0] = entry.re;
+        lane_a[lane][1] = entry.im;
+        lane_a[lane][2] = second.re;
+        lane_a[lane][3] = second.im;
         for (int h = 0; h < 2; h++) begin
-          entry = issue_pivot_row[lane_column[lane][h]];
-          lane_a[lane][2*h] = entry.re;
-          lane_a[lane][2*h+1] = entry.im;
           lane_negate[lane][h] = lane_column[lane][h] < issue_pivot;
           if (issue_op == OP_X) begin
             lane_b[lane][2*h]   = MulBW'(issue_iota);
@@ -528,23 +526,30 @@ module ilm_order_select_engine
   // real and imaginary part of one row entry, a D beat two diagonal entries.
 
   logic [StoreW-1:0] row_old;
-  part_t slot_diag[Layers];
+  part_t diag_old[Lanes][2];
   part_t update[Lanes][2];
   logic [Lanes-1:0][1:0] update_clamped;
   logic [Lanes-1:0][1:0] update_counts;
   logic [StoreW-1:0] row_merged;
   logic [StoreW-1:0] row_acc;
 
+  // a D beat's old diagonal entries, by slot and beat as each half has its own columns
   always_comb begin
     row_old = ram_rdata[0];
-    for (int column = 0; column < Layers; column++) begin
-      slot_diag[column] = diag[0][column];
-    end
     for (int slot = 1; slot < Slots; slot++) begin
       if (s2_slot == SlotW'(slot)) begin
         row_old = ram_rdata[slot];
-        for (int column = 0; column < Layers; column++) begin
-          slot_diag[column] = diag[slot][column];
+      end
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int u = 0; u < 2; u++) begin
+        diag_old[lane][u] = '0;
+        for (int slot = 0; slot < Slots; slot++) begin
+          for (int column = 2 * lane + u; column < Layers; column += Halves) begin
+            if (s2_slot == SlotW'(slot) && 32'(s2_beat) == column / Halves) begin
+              diag_old[lane][u] = diag[slot][column];
+            end
+          end
         end
       end
     end
@@ -557,7 +562,7 @@ module ilm_order_select_engine
         part_t old;
         logic signed [SumW-1:0] step;
         entry = stored_entry(row_old, s2_column[lane][0]);
-        old   = slot_diag[s2_column[lane][u]];
+        old   = diag_old[lane][u];
         if (s2_op == OP_U) begin
           old = (u == 0) ? entry.re : entry.im;
         end
@@ -817,16 +822,19 @@ module ilm_order_select_engine
 
   // RAM writes: Psi rows at load, then each row of a pass
 
+  logic pass_write;
+  row_t write_row;
+  logic [StoreW-1:0] write_word;
+
+  assign pass_write = s3_valid && s3_op == OP_U && s3_last_row;
+  assign write_row  = pass_write ? s3_row : row_index;
+  assign write_word = pass_write ? row_acc : row_data[PsiWordW-1-:StoreW];
+
   always_comb begin
     for (int slot = 0; slot < Slots; slot++) begin
-      ram_we[slot] = row_valid && active[slot];
-      ram_waddr[slot] = row_index;
-      ram_wdata[slot] = row_data[PsiWordW-1-:StoreW];
-      if (s3_valid && s3_op == OP_U && s3_last_row && s3_slot == SlotW'(slot)) begin
-        ram_we[slot] = 1'b1;
-        ram_waddr[slot] = s3_row;
-        ram_wdata[slot] = row_acc;
-      end
+      ram_we[slot] = (row_valid && active[slot]) || (pass_write && s3_slot == SlotW'(slot));
+      ram_waddr[slot] = write_row;
+      ram_wdata[slot] = write_word;
     end
   end
 
@@ -850,19 +858,16 @@ module ilm_order_select_engine
 
   // diagonal: Psi at load, then the D beats of the open rows
 
+  // a D beat puts column j on lane (j mod Halves) / 2, half j mod 2, so each entry has one source
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < Slots; slot++) begin
       for (int column = 0; column < Layers; column++) begin
         if (row_valid && active[slot] && row_index == row_t'(column)) begin
           diag[slot][column] <= psi_real(row_data, column);
         end
-        for (int lane = 0; lane < Lanes; lane++) begin
-          for (int h = 0; h < 2; h++) begin
-            if (s2_valid && s2_op == OP_D && s2_slot == SlotW'(slot) && s2_column_valid[lane][h]
-                && s2_column[lane][h] == row_t'(column) && open_rows[slot][column]) begin
-              diag[slot][column] <= update[lane][h];
-            end
-          end
+        if (s2_valid && s2_op == OP_D && s2_slot == SlotW'(slot)
+            && 32'(s2_beat) == column / Halves && open_rows[slot][column]) begin
+          diag[slot][column] <= update[(column%Halves)/2][column%2];
         end
       end
     end
@@ -871,10 +876,10 @@ module ilm_order_select_engine
   // pivot row: column k and row k of Psi at load, then column p' and row p' of each row written
   // by the pass
 
-  row_t   capture_pivot;
   entry_t capture_entry;
 
   always_comb begin
+    row_t capture_pivot;
     capture_pivot = next_pivot[0];
     for (int slot = 1; slot < Slots; slot++) begin
       if (s3_slot == SlotW'(slot)) begin
@@ -886,24 +891,18 @@ module ilm_order_select_engine
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < Slots; slot++) begin
-      row_t own;
-      own = row_t'(slot * Engines + Engine);
+      row_t   target;
+      entry_t column_entry;
+      logic   writes;
+      writes = (row_valid && active[slot]) || (pass_write && s3_slot == SlotW'(slot));
+      target = pass_write ? next_pivot[slot] : row_t'(slot * Engines + Engine);
+      column_entry = pass_write ? capture_entry : psi_entry(row_data, slot * Engines + Engine);
       for (int column = 0; column < Layers; column++) begin
-        if (row_valid && active[slot]) begin
-          if (row_index == row_t'(column) && row_index < own) begin
-            pivot_row[slot][column] <= psi_entry(row_data, slot * Engines + Engine);
-          end
-          if (row_index == own && row_t'(column) > own) begin
-            pivot_row[slot][column] <= psi_entry(row_data, column);
-          end
+        if (writes && write_row == row_t'(column) && write_row < target) begin
+          pivot_row[slot][column] <= column_entry;
         end
-        if (s3_valid && s3_op == OP_U && s3_last_row && s3_slot == SlotW'(slot)) begin
-          if (s3_row == row_t'(column) && s3_row < capture_pivot) begin
-            pivot_row[slot][column] <= capture_entry;
-          end
-          if (s3_row == capture_pivot && row_t'(column) > s3_row) begin
-            pivot_row[slot][column] <= stored_entry(row_acc, row_t'(column));
-          end
+        if (writes && write_row == target && row_t'(column) > write_row) begin
+          pivot_row[slot][column] <= stored_entry(write_word, row_t'(column));
         end
       end
     end
