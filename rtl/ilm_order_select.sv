@@ -162,8 +162,8 @@ module ilm_order_select
   logic iota_valid_1;
   row_t iota_candidate_1;
   logic signed [ExpW-1:0] iota_exponent_1;
-  logic [2*QrW-HalfW-1:0] iota_low_1;
-  logic [2*QrW-HalfW-1:0] iota_high_1;
+  logic [2*HalfW-1:0] iota_low_1;
+  logic [HalfW+QrW:0] iota_high_1;
   logic [IotaW-1:0] iota_value;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -174,11 +174,16 @@ module ilm_order_select
     end
   end
 
+  // m * m = (h (h 2^12 + 2 l)) 2^12 + l * l for the halves h and l of m, which takes fewer
+  // partial products than m * l and m * h
   always_ff @(posedge clk) begin
+    logic [QrW:0] middle;
+    middle = {1'b0, rsqrt_rsp.mant[QrW-1:HalfW], HalfW'(0)}
+        + (QrW + 1)'({rsqrt_rsp.mant[HalfW-1:0], 1'b0});
     iota_candidate_1 <= row_t'(rsqrt_rsp.tag);
     iota_exponent_1 <= rsqrt_rsp.exponent;
-    iota_low_1 <= (2 * QrW - HalfW)'(rsqrt_rsp.mant) * (2 * QrW - HalfW)'(rsqrt_rsp.mant[HalfW-1:0]);
-    iota_high_1 <= (2 * QrW - HalfW)'(rsqrt_rsp.mant) * (2 * QrW - HalfW)'(rsqrt_rsp.mant[QrW-1:HalfW]);
+    iota_low_1 <= (2 * HalfW)'(rsqrt_rsp.mant[HalfW-1:0]) * (2 * HalfW)'(rsqrt_rsp.mant[HalfW-1:0]);
+    iota_high_1 <= (HalfW + QrW + 1)'(rsqrt_rsp.mant[QrW-1:HalfW]) * (HalfW + QrW + 1)'(middle);
   end
 
   always_comb begin

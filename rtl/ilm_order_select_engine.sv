@@ -717,15 +717,18 @@ module ilm_order_select_engine
       .chosen     (chosen)
   );
 
-  always_comb begin
-    chosen_diag = '0;
-    for (int slot = 0; slot < Slots; slot++) begin
-      for (int row = 0; row < Layers; row++) begin
-        if (s4_slot == SlotW'(slot) && chosen == row_t'(row)) begin
-          chosen_diag = diag[slot][row];
-        end
-      end
+  // A shared engine keeps the picked slot's diagonal for a cycle, so the chosen entry needs no
+  // slot multiplexer. The slot waits for its pick, so no D beat changes that diagonal meanwhile.
+  if (Slots > 1) begin : g_pick_held
+    logic [Layers-1:0][PartW-1:0] pick_diag_1;
+
+    always_ff @(posedge clk) begin
+      pick_diag_1 <= pick_diag;
     end
+
+    assign chosen_diag = pick_diag_1[chosen];
+  end else begin : g_pick_direct
+    assign chosen_diag = diag[0][chosen];
   end
 
   assign chosen_pi = (chosen_diag < 1) ? PiW'(1) : PiW'(chosen_diag);
