@@ -53,7 +53,7 @@ rtl/ilm_order_sort_rsqrt.sv
 rtl/ilm_order_sort_rows.sv
 rtl/ilm_order_sort_weight.sv
 rtl/ilm_order_sort.sv
-rtl/ilm_order_filter_mult.sv
+rtl/ilm_order_filter_msb.sv
 rtl/ilm_order_filter_phi.sv
 rtl/ilm_order_filter_eta.sv
 rtl/ilm_order_filter_out.sv

@@ -51,6 +51,9 @@ module ilm_order_filter_eta
   localparam int unsigned GainOpW = OrderGainW + 1;
   localparam int unsigned JW = 25;
   localparam int unsigned ProductW = EtaW + GainOpW;
+  localparam int unsigned EtaDropW = 24;
+  localparam int unsigned RoundedW = ProductW - EtaDropW;
+  localparam int unsigned SliceW = (OrderGainW + 1) / 2;
   localparam int unsigned MsbW = 6;
   // positions in the item delay line, counted from the cycle after the xi read
   localparam int unsigned AtScale = 1;
@@ -170,8 +173,8 @@ module ilm_order_filter_eta
 
   // chi = xi^s at column p_t
 
-  logic signed [OrderXiW-1:0] chi;
-  logic signed [ GainOpW-1:0] gain;
+  logic signed [  OrderXiW-1:0] chi;
+  logic        [OrderGainW-1:0] gain;
 
   always_ff @(posedge clk) begin
     chi <= '0;
@@ -180,41 +183,45 @@ module ilm_order_filter_eta
         chi <= xi_rdata[(2*column+(item[0].part?1 : 0))*OrderXiW+:OrderXiW];
       end
     end
-    gain <= GainOpW'(fb_gain[item[0].stage]);
+    gain <= fb_gain[item[0].stage];
   end
 
-  // a = rnd(chi g_s, 24), then eta = rnd(a J, 24), through one multiplier
+  // a = rnd(chi g_s, 24), then eta = rnd(a J, 24), through one multiplier whose addend is the
+  // rounding constant
 
-  logic signed [    EtaW-1:0] mult_a;
-  logic signed [ GainOpW-1:0] mult_b;
-  logic signed [ProductW-1:0] product;
-  logic signed [  ProductW:0] product_sum;
-  logic signed [    EtaW-1:0] a_term;
-  logic        [      JW-1:0] j_term;
-  logic signed [    EtaW-1:0] eta;
+  logic signed [      EtaW-1:0] mult_a;
+  logic        [OrderGainW-1:0] mult_b;
+  logic signed [  RoundedW-1:0] rounded;
+  logic signed [      EtaW-1:0] a_term;
+  logic        [        JW-1:0] j_term;
+  logic signed [      EtaW-1:0] eta;
 
   assign mult_a = item[AtScale].valid ? EtaW'(chi) : a_term;
-  assign mult_b = item[AtScale].valid ? gain : GainOpW'(j_term);
+  assign mult_b = item[AtScale].valid ? gain : OrderGainW'(j_term);
 
-  ilm_order_filter_mult #(
-      .AW(EtaW),
-      .BW(GainOpW)
+  ilm_order_mult #(
+      .AW     (EtaW),
+      .BW     (OrderGainW),
+      .ASigned(1'b1),
+      .BSigned(1'b0),
+      .PW     (ProductW),
+      .DropW  (EtaDropW),
+      .SliceW (SliceW)
   ) u_mult (
-      .clk(clk),
-      .a  (mult_a),
-      .b  (mult_b),
-      .p  (product)
+      .clk   (clk),
+      .a     (mult_a),
+      .b     (mult_b),
+      .addend(ProductW'(1 << (EtaDropW - 1))),
+      .p     (rounded)
   );
-
-  assign product_sum = (ProductW + 1)'(product) + (ProductW + 1)'(1 << 23);
 
   always_ff @(posedge clk) begin
     if (item[AtScaled].valid) begin
-      a_term <= EtaW'(product_sum >>> 24);
+      a_term <= EtaW'(rounded);
       j_term <= inverse_root(code[item[AtScaled].term]);
     end
     if (item[AtEta].valid) begin
-      eta <= EtaW'(product_sum >>> 24);
+      eta <= EtaW'(rounded);
     end
   end
 
@@ -263,27 +270,25 @@ module ilm_order_filter_eta
 
   // feedback shift: the largest floor(log2 m_st) + e_st over live pairs
 
-  function automatic logic [EtaW-1:0] magnitude(logic signed [EtaW-1:0] value);
-    return value[EtaW-1] ? EtaW'(-value) : EtaW'(value);
-  endfunction
-
-  function automatic logic [MsbW-1:0] msb_index(logic [EtaW-1:0] value);
-    logic [MsbW-1:0] index;
-    index = '0;
-    for (int bit_index = 0; bit_index < EtaW; bit_index++) begin
-      if (value[bit_index]) begin
-        index = MsbW'(bit_index);
-      end
-    end
-    return index;
-  endfunction
-
+  logic [EtaW-1:0] pair_magnitudes;
+  logic [MsbW-1:0] pair_msb;
   logic [EtaW-1:0] pair_or;
   logic signed [TopW-1:0] pair_exp;
   logic pair_live;
 
+  ilm_order_filter_msb #(
+      .W   (EtaW),
+      .MsbW(MsbW)
+  ) u_msb (
+      .first     (eta),
+      .second    (eta_re),
+      .magnitudes(pair_magnitudes),
+      .value     (pair_or),
+      .index     (pair_msb)
+  );
+
   always_ff @(posedge clk) begin
-    pair_or <= magnitude(eta) | magnitude(eta_re);
+    pair_or <= pair_magnitudes;
     // e_st = 2 b_s + 66 - k_M(s) - j_M(t), with k_M = 24 - code and j_M = 23 + code
     pair_exp <= TopW'($signed(
         fb_exp[item[AtStore].stage]
@@ -296,7 +301,7 @@ module ilm_order_filter_eta
   logic take;
 
   always_ff @(posedge clk) begin
-    candidate <= TopW'(msb_index(pair_or)) + pair_exp;
+    candidate <= TopW'(pair_msb) + pair_exp;
   end
 
   assign take = candidate_ok && (!top_any || candidate > top_exp);
@@ -335,7 +340,7 @@ module ilm_order_filter_eta
   ilm_order_filter_eta_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       item[AtScaled].valid || item[AtEta].valid |->
-      (product_sum >>> 24) == (ProductW + 1)'(EtaW'(product_sum >>> 24)));
+      rounded == RoundedW'(EtaW'(rounded)));
 `endif
 
 endmodule

@@ -67,6 +67,9 @@ module ilm_order_filter_phi
   localparam int unsigned VW = AccW - 23;
   localparam int unsigned GainOpW = OrderGainW + 1;
   localparam int unsigned ScaledW = VW + GainOpW;
+  localparam int unsigned PhiDropW = 20;
+  localparam int unsigned RoundedW = ScaledW - PhiDropW;
+  localparam int unsigned GainSliceW = (OrderGainW + 1) / 2;
   // positions in the item delay line, counted from the cycle after the q read
   localparam int unsigned AtMult = 1;
   localparam int unsigned AtTree = AtMult + 3;
@@ -273,34 +276,43 @@ module ilm_order_filter_phi
       assign a_im  = row_part[row][32'(item[AtMult].chunk)*Cols+col][1];
       assign a_sum = row_sum[row][32'(item[AtMult].chunk)*Cols+col];
 
-      ilm_order_filter_mult #(
-          .AW(QrW),
-          .BW(SumW)
+      ilm_order_mult #(
+          .AW     (SumW),
+          .BW     (QrW),
+          .ASigned(1'b1),
+          .BSigned(1'b1)
       ) u_sum (
-          .clk(clk),
-          .a  (k_part[col]),
-          .b  (a_sum),
-          .p  (prod_sum[row][col])
+          .clk   (clk),
+          .a     (a_sum),
+          .b     (k_part[col]),
+          .addend('0),
+          .p     (prod_sum[row][col])
       );
 
-      ilm_order_filter_mult #(
-          .AW(QrW),
-          .BW(SumW)
+      ilm_order_mult #(
+          .AW     (SumW),
+          .BW     (QrW),
+          .ASigned(1'b1),
+          .BSigned(1'b1)
       ) u_re (
-          .clk(clk),
-          .a  (a_re),
-          .b  (q_sum[col]),
-          .p  (prod_re[row][col])
+          .clk   (clk),
+          .a     (q_sum[col]),
+          .b     (a_re),
+          .addend('0),
+          .p     (prod_re[row][col])
       );
 
-      ilm_order_filter_mult #(
-          .AW(QrW),
-          .BW(SumW)
+      ilm_order_mult #(
+          .AW     (SumW),
+          .BW     (QrW),
+          .ASigned(1'b1),
+          .BSigned(1'b1)
       ) u_im (
-          .clk(clk),
-          .a  (a_im),
-          .b  (q_diff[col]),
-          .p  (prod_im[row][col])
+          .clk   (clk),
+          .a     (q_diff[col]),
+          .b     (a_im),
+          .addend('0),
+          .p     (prod_im[row][col])
       );
     end
   end
@@ -330,7 +342,7 @@ module ilm_order_filter_phi
 
   logic signed [AccW-1:0] acc[Rows][2];
   logic signed [VW-1:0] v[Rows][2];
-  logic signed [GainOpW-1:0] gain[Rows];
+  logic [OrderGainW-1:0] gain[Rows];
 
   always_ff @(posedge clk) begin
     if (item[AtSum].valid) begin
@@ -345,15 +357,14 @@ module ilm_order_filter_phi
         for (int part = 0; part < 2; part++) begin
           v[row][part] <= VW'((acc[row][part] + AccW'(1 << 22)) >>> 23);
         end
-        gain[row] <= GainOpW'(row_gain[32'(item[AtAcc].pass)*Rows+row]);
+        gain[row] <= row_gain[32'(item[AtAcc].pass)*Rows+row];
       end
     end
   end
 
-  // phi = rnd(v g, 20)
+  // phi = rnd(v g, 20), with the rounding constant as the multiplier's addend
 
-  logic signed [ScaledW-1:0] scaled[Rows][GainMults];
-  logic signed [ScaledW-1:0] rounded[Rows][GainMults];
+  logic signed [RoundedW-1:0] rounded[Rows][GainMults];
   logic signed [PhiW-1:0] phi[Rows][2];
 
   for (genvar row = 0; row < Rows; row++) begin : g_gain
@@ -366,17 +377,21 @@ module ilm_order_filter_phi
         assign operand = v[row][mult];
       end
 
-      ilm_order_filter_mult #(
-          .AW(VW),
-          .BW(GainOpW)
+      ilm_order_mult #(
+          .AW     (VW),
+          .BW     (OrderGainW),
+          .ASigned(1'b1),
+          .BSigned(1'b0),
+          .PW     (ScaledW),
+          .DropW  (PhiDropW),
+          .SliceW (GainSliceW)
       ) u_gain (
-          .clk(clk),
-          .a  (operand),
-          .b  (gain[row]),
-          .p  (scaled[row][mult])
+          .clk   (clk),
+          .a     (operand),
+          .b     (gain[row]),
+          .addend(ScaledW'(1 << (PhiDropW - 1))),
+          .p     (rounded[row][mult])
       );
-
-      assign rounded[row][mult] = (scaled[row][mult] + ScaledW'(1 << 19)) >>> 20;
     end
   end
 
@@ -446,34 +461,33 @@ module ilm_order_filter_phi
   // filter shift: the largest floor(log2 m_r) + c_r over live rows, where the highest bit of the
   // OR of a row's magnitudes is that of its largest part
 
-  function automatic logic [PhiW-1:0] magnitude(logic signed [PhiW-1:0] value);
-    return value[PhiW-1] ? PhiW'(-value) : PhiW'(value);
-  endfunction
-
-  function automatic logic [MsbW-1:0] msb_index(logic [PhiW-1:0] value);
-    logic [MsbW-1:0] index;
-    index = '0;
-    for (int bit_index = 0; bit_index < PhiW; bit_index++) begin
-      if (value[bit_index]) begin
-        index = MsbW'(bit_index);
-      end
-    end
-    return index;
-  endfunction
-
   logic [PhiW-1:0] row_or[Rows];
+  logic [PhiW-1:0] row_magnitudes[Rows];
+  logic [MsbW-1:0] row_msb[Rows];
   logic [Rows-1:0] candidate_ok;
   logic signed [TopW-1:0] candidate[Rows];
+
+  for (genvar row = 0; row < Rows; row++) begin : g_msb
+    ilm_order_filter_msb #(
+        .W   (PhiW),
+        .MsbW(MsbW)
+    ) u_msb (
+        .first     (phi[row][0]),
+        .second    (phi[row][1]),
+        .magnitudes(row_magnitudes[row]),
+        .value     (row_or[row]),
+        .index     (row_msb[row])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (item[AtPhi].valid && item[AtPhi].last) begin
       for (int row = 0; row < Rows; row++) begin
-        row_or[row] <= (phi_port == '0 ? '0 : row_or[row]) | magnitude(phi[row][0]) |
-            magnitude(phi[row][1]);
+        row_or[row] <= (phi_port == '0 ? '0 : row_or[row]) | row_magnitudes[row];
       end
     end
     for (int row = 0; row < Rows; row++) begin
-      candidate[row] <= TopW'(msb_index(row_or[row])) +
+      candidate[row] <= TopW'(row_msb[row]) +
           TopW'($signed(row_exp[IndexW'(32'(item[AtMsb].pass)*Rows+row)]));
     end
   end
@@ -529,7 +543,7 @@ module ilm_order_filter_phi
       assert property (@(posedge clk) disable iff (!rst_n)
           item[AtScaled].valid && item[AtScaled].last
           || GainShared && item[AtScaled+1].valid && item[AtScaled+1].last |->
-          rounded[row][mult] == ScaledW'(PhiW'(rounded[row][mult])));
+          rounded[row][mult] == RoundedW'(PhiW'(rounded[row][mult])));
     end
   end
 

@@ -1,7 +1,8 @@
 rtl/ilm_pkg.sv
 rtl/ilm_ram_1r1w.sv
 rtl/ilm_fifo.sv
-rtl/ilm_order_filter_mult.sv
+rtl/ilm_order_mult.sv
+rtl/ilm_order_filter_msb.sv
 rtl/ilm_order_filter_phi.sv
 rtl/ilm_order_filter_eta.sv
 rtl/ilm_order_filter_out.sv
