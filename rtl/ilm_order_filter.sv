@@ -47,7 +47,9 @@ module ilm_order_filter
   localparam int unsigned EtaSlotWords = Group * (Terms / Group) * (Terms / Group + 1) / 2
       + (Terms / Group + 1) * (Terms % Group);
   localparam int unsigned EtaAddrW = $clog2(2 * EtaSlotWords);
-  localparam int unsigned ValueWordW = Group * 2 * 33;
+  localparam int unsigned ValueW = 33;
+  localparam int unsigned ValueWordW = Group * 2 * ValueW;
+  localparam int unsigned BorrowPW = ValueW + OrderGainW + 1 - 24;
   localparam int unsigned TopW = 12;
   localparam int unsigned StageWords = OrderStageSlots * Layers;
   localparam int unsigned QWords = OrderQSlots * Ports;
@@ -121,14 +123,19 @@ module ilm_order_filter
 
   // filter rows against the Q1 rows
 
-  logic        [    Rows-1:0]                 phi_we;
-  logic        [PhiAddrW-1:0]                 phi_waddr;
-  logic        [    Rows-1:0][ValueWordW-1:0] phi_wdata;
-  logic        [    Rows-1:0]                 phi_re;
-  logic        [PhiAddrW-1:0]                 phi_raddr;
-  logic        [    Rows-1:0][ValueWordW-1:0] phi_rdata;
-  logic                                       f_any;
-  logic signed [    TopW-1:0]                 f_top;
+  logic        [      Rows-1:0]                 phi_we;
+  logic        [  PhiAddrW-1:0]                 phi_waddr;
+  logic        [      Rows-1:0][ValueWordW-1:0] phi_wdata;
+  logic        [      Rows-1:0]                 phi_re;
+  logic        [  PhiAddrW-1:0]                 phi_raddr;
+  logic        [      Rows-1:0][ValueWordW-1:0] phi_rdata;
+  logic                                         f_any;
+  logic signed [      TopW-1:0]                 f_top;
+  logic                                         lend_free;
+  logic                                         borrow;
+  logic signed [    ValueW-1:0]                 borrow_a;
+  logic        [OrderGainW-1:0]                 borrow_b;
+  logic signed [  BorrowPW-1:0]                 borrow_p;
 
   ilm_order_filter_phi #(
       .Cfg(Cfg)
@@ -154,7 +161,12 @@ module ilm_order_filter
       .phi_wdata  (phi_wdata),
       .top_any    (f_any),
       .top_exp    (f_top),
-      .done       (phi_done)
+      .done       (phi_done),
+      .lend_free  (lend_free),
+      .borrow     (borrow),
+      .borrow_a   (borrow_a),
+      .borrow_b   (borrow_b),
+      .borrow_p   (borrow_p)
   );
 
   for (genvar bank = 0; bank < Rows; bank++) begin : g_phi_bank
@@ -217,7 +229,12 @@ module ilm_order_filter
       .eta_wdata(eta_wdata),
       .top_any  (fb_any),
       .top_exp  (fb_top),
-      .done     (eta_done)
+      .done     (eta_done),
+      .lend_free(lend_free),
+      .borrow_p (borrow_p),
+      .borrow   (borrow),
+      .borrow_a (borrow_a),
+      .borrow_b (borrow_b)
   );
 
   ilm_ram_1r1w #(

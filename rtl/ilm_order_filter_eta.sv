@@ -14,7 +14,8 @@ module ilm_order_filter_eta
     localparam int unsigned EtaWordW = Group * 2 * EtaW,
     localparam int unsigned TopW = 12,
     localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
-    localparam int unsigned XiWordW = Layers * 2 * OrderXiW
+    localparam int unsigned XiWordW = Layers * 2 * OrderXiW,
+    localparam int unsigned RoundedW = EtaW + OrderGainW + 1 - 24
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -43,7 +44,16 @@ module ilm_order_filter_eta
 
     output logic                   top_any,
     output logic signed [TopW-1:0] top_exp,
-    output logic                   done
+    output logic                   done,
+
+    // phi's gain multiplier, which eta borrows where phi has only one
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                         lend_free,
+    input  logic signed [  RoundedW-1:0] borrow_p,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                         borrow,
+    output logic signed [      EtaW-1:0] borrow_a,
+    output logic        [OrderGainW-1:0] borrow_b
 );
 
   localparam int unsigned GroupBits = $clog2(Group);
@@ -52,7 +62,8 @@ module ilm_order_filter_eta
   localparam int unsigned JW = 25;
   localparam int unsigned ProductW = EtaW + GainOpW;
   localparam int unsigned EtaDropW = 24;
-  localparam int unsigned RoundedW = ProductW - EtaDropW;
+  localparam int unsigned Cols = (Lanes < Layers) ? Lanes : Layers;
+  localparam bit Borrow = Cols < Layers;
   localparam int unsigned SliceW = (OrderGainW + 1) / 2;
   localparam int unsigned MsbW = 6;
   // positions in the item delay line, counted from the cycle after the xi read
@@ -95,17 +106,18 @@ module ilm_order_filter_eta
   endfunction
 
   // program of the detection modes: stages s = 1 .. L-1, terms t < s, real then imaginary part.
-  // A part is issued every other cycle, so that the one multiplier takes chi g_s on the even
-  // cycles and a J_M on the odd ones.
+  // The multiplier takes chi g_s two cycles after a part is issued and a J_M three cycles later.
+  // With a multiplier of its own a part is issued every other cycle. On phi's multiplier a part
+  // waits for a cycle in which both uses find it free, and none of an earlier part's.
 
   logic              running;
-  logic              wait_cycle;
   logic [IndexW-1:0] stage;
   logic [IndexW-1:0] term;
   logic              part;
   logic [IndexW-1:0] last_stage;
   logic              stage_end;
   logic              job_end;
+  logic              issue;
 
   assign stage_end = part && term + 1'b1 == stage;
   assign job_end   = stage_end && stage == last_stage;
@@ -113,22 +125,17 @@ module ilm_order_filter_eta
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
-      wait_cycle <= 1'b0;
       stage <= '0;
       term <= '0;
       part <= 1'b0;
       last_stage <= '0;
     end else if (start) begin
       running <= detect && layers > LayerCntW'(1);
-      wait_cycle <= 1'b0;
       stage <= IndexW'(1);
       term <= '0;
       part <= 1'b0;
       last_stage <= IndexW'(layers - 1'b1);
-    end else if (running && wait_cycle) begin
-      wait_cycle <= 1'b0;
-    end else if (running) begin
-      wait_cycle <= 1'b1;
+    end else if (issue) begin
       part <= !part;
       if (part) begin
         term <= term + 1'b1;
@@ -143,15 +150,33 @@ module ilm_order_filter_eta
     end
   end
 
-  assign xi_re = running && !wait_cycle;
-  assign xi_raddr = xi_base + StageAddrW'(stage);
-
   item_t item[Depth];
   item_t issued;
 
+  if (Borrow) begin : g_borrow_issue
+    assign issue = running && lend_free && !item[AtTerm-AtScale-1].valid;
+  end else begin : g_own_issue
+    logic wait_cycle;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_cycle <= 1'b0;
+      end else if (start) begin
+        wait_cycle <= 1'b0;
+      end else if (running) begin
+        wait_cycle <= !wait_cycle;
+      end
+    end
+
+    assign issue = running && !wait_cycle;
+  end
+
+  assign xi_re = issue;
+  assign xi_raddr = xi_base + StageAddrW'(stage);
+
   always_comb begin
     issued = '0;
-    issued.valid = running && !wait_cycle;
+    issued.valid = issue;
     issued.stage = stage;
     issued.term = term;
     issued.part = part;
@@ -199,21 +224,32 @@ module ilm_order_filter_eta
   assign mult_a = item[AtScale].valid ? EtaW'(chi) : a_term;
   assign mult_b = item[AtScale].valid ? gain : OrderGainW'(j_term);
 
-  ilm_order_mult #(
-      .AW     (EtaW),
-      .BW     (OrderGainW),
-      .ASigned(1'b1),
-      .BSigned(1'b0),
-      .PW     (ProductW),
-      .DropW  (EtaDropW),
-      .SliceW (SliceW)
-  ) u_mult (
-      .clk   (clk),
-      .a     (mult_a),
-      .b     (mult_b),
-      .addend(ProductW'(1 << (EtaDropW - 1))),
-      .p     (rounded)
-  );
+  if (Borrow) begin : g_borrow
+    assign borrow   = item[AtScale].valid || item[AtTerm].valid;
+    assign borrow_a = mult_a;
+    assign borrow_b = mult_b;
+    assign rounded  = borrow_p;
+  end else begin : g_mult
+    assign borrow   = 1'b0;
+    assign borrow_a = '0;
+    assign borrow_b = '0;
+
+    ilm_order_mult #(
+        .AW     (EtaW),
+        .BW     (OrderGainW),
+        .ASigned(1'b1),
+        .BSigned(1'b0),
+        .PW     (ProductW),
+        .DropW  (EtaDropW),
+        .SliceW (SliceW)
+    ) u_mult (
+        .clk   (clk),
+        .a     (mult_a),
+        .b     (mult_b),
+        .addend(ProductW'(1 << (EtaDropW - 1))),
+        .p     (rounded)
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (item[AtScaled].valid) begin

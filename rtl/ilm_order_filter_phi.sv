@@ -18,7 +18,9 @@ module ilm_order_filter_phi
     localparam int unsigned TopW = 12,
     localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
     localparam int unsigned QAddrW = $clog2(OrderQSlots * Ports),
-    localparam int unsigned QWordW = Layers * 2 * QrW
+    localparam int unsigned QWordW = Layers * 2 * QrW,
+    localparam int unsigned LendAW = 33,
+    localparam int unsigned LendRoundedW = LendAW + OrderGainW + 1 - 24
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -48,7 +50,16 @@ module ilm_order_filter_phi
 
     output logic                   top_any,
     output logic signed [TopW-1:0] top_exp,
-    output logic                   done
+    output logic                   done,
+
+    // eta's products through the gain multiplier, which only a configuration with one uses
+    output logic                           lend_free,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                           borrow,
+    input  logic signed [      LendAW-1:0] borrow_a,
+    input  logic        [  OrderGainW-1:0] borrow_b,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic signed [LendRoundedW-1:0] borrow_p
 );
 
   localparam int unsigned RowBits = $clog2(Rows);
@@ -85,6 +96,13 @@ module ilm_order_filter_phi
   localparam int unsigned AtMsb = AtPhi + 1;
   localparam int unsigned AtTop = AtMsb + 1;
   localparam int unsigned Depth = AtTop + 1;
+  // With one gain multiplier eta borrows it in the cycles phi leaves free. An eta item issued in
+  // cycle t presents its operands in cycles t + 2 and t + 5.
+  localparam bit Lend = GainShared;
+  localparam int unsigned BorrowFirst = 2;
+  localparam int unsigned BorrowSecond = 5;
+  localparam int unsigned LendPW = LendAW + OrderGainW + 1;
+  localparam int unsigned LendDropW = LendPW - LendRoundedW;
 
   typedef logic signed [QrW-1:0] part_t;
 
@@ -377,22 +395,71 @@ module ilm_order_filter_phi
         assign operand = v[row][mult];
       end
 
-      ilm_order_mult #(
-          .AW     (VW),
-          .BW     (OrderGainW),
-          .ASigned(1'b1),
-          .BSigned(1'b0),
-          .PW     (ScaledW),
-          .DropW  (PhiDropW),
-          .SliceW (GainSliceW)
-      ) u_gain (
-          .clk   (clk),
-          .a     (operand),
-          .b     (gain[row]),
-          .addend(ScaledW'(1 << (PhiDropW - 1))),
-          .p     (rounded[row][mult])
-      );
+      if (Lend && row == 0 && mult == 0) begin : g_lend
+        logic signed [         LendAW-1:0] lend_a;
+        logic        [     OrderGainW-1:0] lend_b;
+        logic        [         LendPW-1:0] lend_addend;
+        logic signed [LendPW-PhiDropW-1:0] lend_p;
+        logic                              gain_use    [BorrowSecond+1];
+
+        // phi's own use of the multiplier, now and in the cycles ahead
+        for (genvar ahead = 0; ahead <= BorrowSecond; ahead++) begin : g_plan
+          assign gain_use[ahead] = item[AtV-ahead].valid && item[AtV-ahead].last
+              || item[AtV+1-ahead].valid && item[AtV+1-ahead].last;
+        end
+
+        // eta rounds by 24 bits, phi by 20, and the last four come off the shared result
+        assign lend_a = borrow ? borrow_a : LendAW'(operand);
+        assign lend_b = borrow ? borrow_b : gain[row];
+        assign lend_addend = LendPW'(1) << (borrow ? LendDropW - 1 : PhiDropW - 1);
+
+        ilm_order_mult #(
+            .AW     (LendAW),
+            .BW     (OrderGainW),
+            .ASigned(1'b1),
+            .BSigned(1'b0),
+            .PW     (LendPW),
+            .DropW  (PhiDropW),
+            .SliceW (GainSliceW)
+        ) u_gain (
+            .clk   (clk),
+            .a     (lend_a),
+            .b     (lend_b),
+            .addend(lend_addend),
+            .p     (lend_p)
+        );
+
+        assign rounded[row][mult] = RoundedW'(lend_p);
+        assign borrow_p = LendRoundedW'(lend_p >>> (LendDropW - PhiDropW));
+        assign lend_free = !gain_use[BorrowFirst] && !gain_use[BorrowSecond];
+
+`ifndef SYNTHESIS
+        ilm_order_filter_phi_lend_free :
+        assert property (@(posedge clk) disable iff (!rst_n) !(borrow && gain_use[0]));
+`endif
+      end else begin : g_own_mult
+        ilm_order_mult #(
+            .AW     (VW),
+            .BW     (OrderGainW),
+            .ASigned(1'b1),
+            .BSigned(1'b0),
+            .PW     (ScaledW),
+            .DropW  (PhiDropW),
+            .SliceW (GainSliceW)
+        ) u_gain (
+            .clk   (clk),
+            .a     (operand),
+            .b     (gain[row]),
+            .addend(ScaledW'(1 << (PhiDropW - 1))),
+            .p     (rounded[row][mult])
+        );
+      end
     end
+  end
+
+  if (!Lend) begin : g_no_lend
+    assign lend_free = 1'b1;
+    assign borrow_p  = '0;
   end
 
   always_ff @(posedge clk) begin
