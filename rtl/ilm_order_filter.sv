@@ -53,6 +53,8 @@ module ilm_order_filter
   localparam int unsigned TopW = 12;
   localparam int unsigned StageWords = OrderStageSlots * Layers;
   localparam int unsigned QWords = OrderQSlots * Ports;
+  localparam bit Shared = Cols < Layers;
+  localparam int unsigned SharedAddrW = $clog2(2 * PhiSlotWords + 2 * EtaSlotWords);
 
   // The compute of a job overlaps the word output of the job before it, so phi and eta keep two
   // job slots. A job leaves the compute when the output has taken the job before.
@@ -169,7 +171,7 @@ module ilm_order_filter
       .borrow_p   (borrow_p)
   );
 
-  for (genvar bank = 0; bank < Rows; bank++) begin : g_phi_bank
+  for (genvar bank = 1; bank < Rows; bank++) begin : g_phi_bank
     ilm_ram_1r1w #(
         .Words(2 * PhiSlotWords),
         .Width(ValueWordW)
@@ -237,18 +239,65 @@ module ilm_order_filter
       .borrow_b (borrow_b)
   );
 
-  ilm_ram_1r1w #(
-      .Words(2 * EtaSlotWords),
-      .Width(ValueWordW)
-  ) u_eta_ram (
-      .clk  (clk),
-      .we   (eta_we),
-      .waddr(eta_waddr),
-      .wdata(eta_wdata),
-      .re   (eta_re),
-      .raddr(eta_raddr),
-      .rdata(eta_rdata)
-  );
+  // With one gain multiplier the eta words sit above the phi words of bank 0, because eta then
+  // never writes in a cycle in which phi does, and the output reads one kind of word a cycle.
+  if (Shared) begin : g_shared_ram
+    logic                   value_we;
+    logic [SharedAddrW-1:0] value_waddr;
+    logic [ ValueWordW-1:0] value_wdata;
+    logic                   value_re;
+    logic [SharedAddrW-1:0] value_raddr;
+    logic [ ValueWordW-1:0] value_rdata;
+
+    assign value_we = phi_we[0] || eta_we;
+    assign value_waddr = eta_we ? SharedAddrW'(2 * PhiSlotWords) + SharedAddrW'(eta_waddr)
+        : SharedAddrW'(phi_waddr);
+    assign value_wdata = eta_we ? eta_wdata : phi_wdata[0];
+    assign value_re = phi_re[0] || eta_re;
+    assign value_raddr = eta_re ? SharedAddrW'(2 * PhiSlotWords) + SharedAddrW'(eta_raddr)
+        : SharedAddrW'(phi_raddr);
+    assign phi_rdata[0] = value_rdata;
+    assign eta_rdata = value_rdata;
+
+    ilm_ram_1r1w #(
+        .Words(2 * PhiSlotWords + 2 * EtaSlotWords),
+        .Width(ValueWordW)
+    ) u_value_ram (
+        .clk  (clk),
+        .we   (value_we),
+        .waddr(value_waddr),
+        .wdata(value_wdata),
+        .re   (value_re),
+        .raddr(value_raddr),
+        .rdata(value_rdata)
+    );
+  end else begin : g_own_rams
+    ilm_ram_1r1w #(
+        .Words(2 * PhiSlotWords),
+        .Width(ValueWordW)
+    ) u_phi_ram (
+        .clk  (clk),
+        .we   (phi_we[0]),
+        .waddr(phi_waddr),
+        .wdata(phi_wdata[0]),
+        .re   (phi_re[0]),
+        .raddr(phi_raddr),
+        .rdata(phi_rdata[0])
+    );
+
+    ilm_ram_1r1w #(
+        .Words(2 * EtaSlotWords),
+        .Width(ValueWordW)
+    ) u_eta_ram (
+        .clk  (clk),
+        .we   (eta_we),
+        .waddr(eta_waddr),
+        .wdata(eta_wdata),
+        .re   (eta_re),
+        .raddr(eta_raddr),
+        .rdata(eta_rdata)
+    );
+  end
 
   // shifts, coefficients, records and the weight-store words
 
@@ -286,6 +335,14 @@ module ilm_order_filter
   ilm_order_filter_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(phi_done && phi_finished) && !(eta_done && eta_finished));
+
+  if (Shared) begin : g_check_shared
+    ilm_order_filter_value_write_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) !(phi_we[0] && eta_we));
+
+    ilm_order_filter_value_read_apart :
+    assert property (@(posedge clk) disable iff (!rst_n) !(phi_re[0] && eta_re));
+  end
 
   ilm_order_filter_hand_over_done :
   assert property (@(posedge clk) disable iff (!rst_n) hand_over |-> !phi_done && !eta_done);

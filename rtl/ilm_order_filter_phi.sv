@@ -97,10 +97,12 @@ module ilm_order_filter_phi
   localparam int unsigned AtTop = AtMsb + 1;
   localparam int unsigned Depth = AtTop + 1;
   // With one gain multiplier eta borrows it in the cycles phi leaves free. An eta item issued in
-  // cycle t presents its operands in cycles t + 2 and t + 5.
+  // cycle t presents its operands in cycles t + 2 and t + 5 and writes its word in cycle t + 8,
+  // to the RAM that holds the phi words.
   localparam bit Lend = GainShared;
   localparam int unsigned BorrowFirst = 2;
   localparam int unsigned BorrowSecond = 5;
+  localparam int unsigned BorrowStore = 8;
   localparam int unsigned LendPW = LendAW + OrderGainW + 1;
   localparam int unsigned LendDropW = LendPW - LendRoundedW;
 
@@ -431,7 +433,8 @@ module ilm_order_filter_phi
 
         assign rounded[row][mult] = RoundedW'(lend_p);
         assign borrow_p = LendRoundedW'(lend_p >>> (LendDropW - PhiDropW));
-        assign lend_free = !gain_use[BorrowFirst] && !gain_use[BorrowSecond];
+        assign lend_free = !gain_use[BorrowFirst] && !gain_use[BorrowSecond]
+            && !(item[AtPhi-BorrowStore].valid && item[AtPhi-BorrowStore].last);
 
 `ifndef SYNTHESIS
         ilm_order_filter_phi_lend_free :
