@@ -36,6 +36,9 @@ module ilm_order
   localparam int unsigned RowAddrW = $clog2(RowWords);
   localparam int unsigned PsiAddrW = $clog2(PsiWords);
   localparam int unsigned StageAddrW = $clog2(StageWords);
+  localparam int unsigned RGramWords = 2 * RWords;
+  localparam int unsigned RGramAddrW = $clog2(RGramWords);
+  localparam int unsigned RGramW = (GramWordW > QWordW) ? GramWordW : QWordW;
   localparam int unsigned RsqrtUsers = 2;
   localparam int unsigned RsqrtSelect = 0;
   localparam int unsigned RsqrtSort = 1;
@@ -120,30 +123,38 @@ module ilm_order
       .rdata(q_rdata)
   );
 
-  ilm_ram_1r1w #(
-      .Words(RWords),
-      .Width(QWordW)
-  ) u_r_ram (
-      .clk  (clk),
-      .we   (r_we),
-      .waddr(r_waddr),
-      .wdata(r_wdata),
-      .re   (r_re),
-      .raddr(r_raddr),
-      .rdata(r_rdata)
-  );
+  // The r and gram rings share one wrapper, with the gram rows above the R rows. The fill writes
+  // them in different states and the front reads them in different phases of its program, and
+  // each reader takes the word in the cycle after its read.
+
+  logic                  r_gram_we;
+  logic [RGramAddrW-1:0] r_gram_waddr;
+  logic [    RGramW-1:0] r_gram_wdata;
+  logic                  r_gram_re;
+  logic [RGramAddrW-1:0] r_gram_raddr;
+  logic [    RGramW-1:0] r_gram_rdata;
+
+  assign r_gram_we = r_we || gram_we;
+  assign r_gram_waddr = gram_we ? RGramAddrW'(RWords) + RGramAddrW'(gram_waddr)
+      : RGramAddrW'(r_waddr);
+  assign r_gram_wdata = gram_we ? RGramW'(gram_wdata) : RGramW'(r_wdata);
+  assign r_gram_re = r_re || gram_re;
+  assign r_gram_raddr = gram_re ? RGramAddrW'(RWords) + RGramAddrW'(gram_raddr)
+      : RGramAddrW'(r_raddr);
+  assign r_rdata = QWordW'(r_gram_rdata);
+  assign gram_rdata = GramWordW'(r_gram_rdata);
 
   ilm_ram_1r1w #(
-      .Words(RWords),
-      .Width(GramWordW)
-  ) u_gram_ram (
+      .Words(RGramWords),
+      .Width(RGramW)
+  ) u_r_gram_ram (
       .clk  (clk),
-      .we   (gram_we),
-      .waddr(gram_waddr),
-      .wdata(gram_wdata),
-      .re   (gram_re),
-      .raddr(gram_raddr),
-      .rdata(gram_rdata)
+      .we   (r_gram_we),
+      .waddr(r_gram_waddr),
+      .wdata(r_gram_wdata),
+      .re   (r_gram_re),
+      .raddr(r_gram_raddr),
+      .rdata(r_gram_rdata)
   );
 
   ilm_ram_1r1w #(
@@ -386,6 +397,12 @@ module ilm_order
   ilm_order_sort_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       sort_valid && !sort_ready |=> sort_valid && $stable(sort_token));
+
+  ilm_order_r_gram_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_we && gram_we));
+
+  ilm_order_r_gram_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(r_re && gram_re));
 
   ilm_order_ws_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
