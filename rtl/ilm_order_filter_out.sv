@@ -66,6 +66,7 @@ module ilm_order_filter_out
   localparam int signed MaxLeft = 18;
   localparam int unsigned SumW = ValueW + 2;
   localparam int unsigned WideW = ValueW + MaxLeft + 1;
+  localparam int unsigned RaiseW = $clog2(MaxRight + MaxLeft + 1);
   localparam int unsigned Latency = 4;
   // words of several sub-steps leave one at a time, so one entry is enough for them
   localparam int unsigned FifoDepth = (SubSteps >= Latency) ? 1
@@ -392,15 +393,14 @@ module ilm_order_filter_out
     next_field = '0;
     for (int field = 0; field < Group; field++) begin
       for (int part = 0; part < 2; part++) begin
-        logic signed [WideW-1:0] wide;
-        logic signed [AmountW-1:0] amount;
-        logic over;
-        amount = $signed(s_add.amount[field]);
-        if (amount > 0) begin
-          wide = WideW'(sum[field][part] >>> amount);
-        end else begin
-          wide = WideW'(sum[field][part]) <<< (-amount);
-        end
+        logic signed [ WideW-1:0] wide;
+        logic signed [   WideW:0] raised;
+        logic        [RaiseW-1:0] shift;
+        logic                     over;
+        // one right shift of the part raised by the largest left shift serves both directions
+        raised = (WideW + 1)'(sum[field][part]) <<< MaxLeft;
+        shift = RaiseW'(s_add.amount[field] + AmountW'(MaxLeft));
+        wide = WideW'(raised >>> shift);
         over = !(&wide[WideW-1:CoefW-1] || ~|wide[WideW-1:CoefW-1]);
         next_sat[2*field+part] = s_add.valid && s_add.keep[field] && over;
         if (!s_add.keep[field]) begin
@@ -467,28 +467,34 @@ module ilm_order_filter_out
 
   // assembly of the word and the queue toward the weight store
 
-  logic [PortsPerBeat-1:0][FieldW-1:0] assembly;
-  logic [PortsPerBeat-1:0][FieldW-1:0] merged;
-  ilm_ws_write_t push_data;
-  logic push;
-  logic push_ready;
+  logic          [       Group-1:0][FieldW-1:0] fresh;
+  logic          [PortsPerBeat-1:0][FieldW-1:0] merged;
+  ilm_ws_write_t                                push_data;
+  logic                                         push;
+  logic                                         push_ready;
 
   always_comb begin
-    merged = assembly;
     for (int field = 0; field < Group; field++) begin
-      int place;
-      place = 32'(s2.sub) * Group + field;
-      merged[place] = s2_field[field];
-      if (s2.energy[field]) begin
-        merged[place] = FieldW'({job.v_shift[s2.stage], job.v_mant[s2.stage]});
-      end
+      fresh[field] = s2.energy[field] ? FieldW'({job.v_shift[s2.stage], job.v_mant[s2.stage]})
+          : s2_field[field];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (s2.valid) begin
-      assembly <= merged;
+  // The fields of a sub-step enter at the top and move down a group every sub-step, so the first
+  // sub-step's fields end at the bottom. A record passes through without a full word behind it,
+  // and the next word refills every field.
+  if (Group < PortsPerBeat) begin : g_assembly
+    logic [PortsPerBeat-Group-1:0][FieldW-1:0] assembly;
+
+    assign merged = {fresh, assembly};
+
+    always_ff @(posedge clk) begin
+      if (s2.valid) begin
+        assembly <= merged[PortsPerBeat-1:Group];
+      end
     end
+  end else begin : g_whole
+    assign merged = fresh;
   end
 
   assign push = s2.valid && s2.last_sub;
@@ -566,6 +572,22 @@ module ilm_order_filter_out
   ilm_order_filter_out_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(in_flight) + 32'(fifo_count) <= FifoDepth);
+
+  logic amount_legal;
+
+  always_comb begin
+    amount_legal = 1'b1;
+    for (int field = 0; field < Group; field++) begin
+      logic signed [AmountW-1:0] amount;
+      amount = $signed(s_add.amount[field]);
+      if (amount < -AmountW'(MaxLeft) || amount > AmountW'(MaxRight)) begin
+        amount_legal = 1'b0;
+      end
+    end
+  end
+
+  ilm_order_filter_out_amount_range :
+  assert property (@(posedge clk) disable iff (!rst_n) s_add.valid |-> amount_legal);
 
   ilm_order_filter_out_sat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(sat_inc) <= order_step_sat_flags(Lanes));
