@@ -14,7 +14,8 @@ module ilm_order_filter_eta
     localparam int unsigned EtaWordW = Group * 2 * EtaW,
     localparam int unsigned TopW = 12,
     localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
-    localparam int unsigned XiWordW = Layers * 2 * OrderXiW
+    localparam int unsigned XiWordW = Layers * 2 * OrderXiW,
+    localparam int unsigned RoundedW = EtaW + OrderGainW + 1 - 24
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -43,7 +44,16 @@ module ilm_order_filter_eta
 
     output logic                   top_any,
     output logic signed [TopW-1:0] top_exp,
-    output logic                   done
+    output logic                   done,
+
+    // phi's gain multiplier, which eta borrows where phi has only one
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                         lend_free,
+    input  logic signed [  RoundedW-1:0] borrow_p,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                         borrow,
+    output logic signed [      EtaW-1:0] borrow_a,
+    output logic        [OrderGainW-1:0] borrow_b
 );
 
   localparam int unsigned GroupBits = $clog2(Group);
@@ -51,6 +61,10 @@ module ilm_order_filter_eta
   localparam int unsigned GainOpW = OrderGainW + 1;
   localparam int unsigned JW = 25;
   localparam int unsigned ProductW = EtaW + GainOpW;
+  localparam int unsigned EtaDropW = 24;
+  localparam int unsigned Cols = (Lanes < Layers) ? Lanes : Layers;
+  localparam bit Borrow = Cols < Layers;
+  localparam int unsigned SliceW = (OrderGainW + 1) / 2;
   localparam int unsigned MsbW = 6;
   // positions in the item delay line, counted from the cycle after the xi read
   localparam int unsigned AtScale = 1;
@@ -92,17 +106,18 @@ module ilm_order_filter_eta
   endfunction
 
   // program of the detection modes: stages s = 1 .. L-1, terms t < s, real then imaginary part.
-  // A part is issued every other cycle, so that the one multiplier takes chi g_s on the even
-  // cycles and a J_M on the odd ones.
+  // The multiplier takes chi g_s two cycles after a part is issued and a J_M three cycles later.
+  // With a multiplier of its own a part is issued every other cycle. On phi's multiplier a part
+  // waits for a cycle in which both uses find it free, and none of an earlier part's.
 
   logic              running;
-  logic              wait_cycle;
   logic [IndexW-1:0] stage;
   logic [IndexW-1:0] term;
   logic              part;
   logic [IndexW-1:0] last_stage;
   logic              stage_end;
   logic              job_end;
+  logic              issue;
 
   assign stage_end = part && term + 1'b1 == stage;
   assign job_end   = stage_end && stage == last_stage;
@@ -110,22 +125,17 @@ module ilm_order_filter_eta
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 1'b0;
-      wait_cycle <= 1'b0;
       stage <= '0;
       term <= '0;
       part <= 1'b0;
       last_stage <= '0;
     end else if (start) begin
       running <= detect && layers > LayerCntW'(1);
-      wait_cycle <= 1'b0;
       stage <= IndexW'(1);
       term <= '0;
       part <= 1'b0;
       last_stage <= IndexW'(layers - 1'b1);
-    end else if (running && wait_cycle) begin
-      wait_cycle <= 1'b0;
-    end else if (running) begin
-      wait_cycle <= 1'b1;
+    end else if (issue) begin
       part <= !part;
       if (part) begin
         term <= term + 1'b1;
@@ -140,15 +150,33 @@ module ilm_order_filter_eta
     end
   end
 
-  assign xi_re = running && !wait_cycle;
-  assign xi_raddr = xi_base + StageAddrW'(stage);
-
   item_t item[Depth];
   item_t issued;
 
+  if (Borrow) begin : g_borrow_issue
+    assign issue = running && lend_free && !item[AtTerm-AtScale-1].valid;
+  end else begin : g_own_issue
+    logic wait_cycle;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_cycle <= 1'b0;
+      end else if (start) begin
+        wait_cycle <= 1'b0;
+      end else if (running) begin
+        wait_cycle <= !wait_cycle;
+      end
+    end
+
+    assign issue = running && !wait_cycle;
+  end
+
+  assign xi_re = issue;
+  assign xi_raddr = xi_base + StageAddrW'(stage);
+
   always_comb begin
     issued = '0;
-    issued.valid = running && !wait_cycle;
+    issued.valid = issue;
     issued.stage = stage;
     issued.term = term;
     issued.part = part;
@@ -170,8 +198,8 @@ module ilm_order_filter_eta
 
   // chi = xi^s at column p_t
 
-  logic signed [OrderXiW-1:0] chi;
-  logic signed [ GainOpW-1:0] gain;
+  logic signed [  OrderXiW-1:0] chi;
+  logic        [OrderGainW-1:0] gain;
 
   always_ff @(posedge clk) begin
     chi <= '0;
@@ -180,41 +208,56 @@ module ilm_order_filter_eta
         chi <= xi_rdata[(2*column+(item[0].part?1 : 0))*OrderXiW+:OrderXiW];
       end
     end
-    gain <= GainOpW'(fb_gain[item[0].stage]);
+    gain <= fb_gain[item[0].stage];
   end
 
-  // a = rnd(chi g_s, 24), then eta = rnd(a J, 24), through one multiplier
+  // a = rnd(chi g_s, 24), then eta = rnd(a J, 24), through one multiplier whose addend is the
+  // rounding constant
 
-  logic signed [    EtaW-1:0] mult_a;
-  logic signed [ GainOpW-1:0] mult_b;
-  logic signed [ProductW-1:0] product;
-  logic signed [  ProductW:0] product_sum;
-  logic signed [    EtaW-1:0] a_term;
-  logic        [      JW-1:0] j_term;
-  logic signed [    EtaW-1:0] eta;
+  logic signed [      EtaW-1:0] mult_a;
+  logic        [OrderGainW-1:0] mult_b;
+  logic signed [  RoundedW-1:0] rounded;
+  logic signed [      EtaW-1:0] a_term;
+  logic        [        JW-1:0] j_term;
+  logic signed [      EtaW-1:0] eta;
 
   assign mult_a = item[AtScale].valid ? EtaW'(chi) : a_term;
-  assign mult_b = item[AtScale].valid ? gain : GainOpW'(j_term);
+  assign mult_b = item[AtScale].valid ? gain : OrderGainW'(j_term);
 
-  ilm_order_filter_mult #(
-      .AW(EtaW),
-      .BW(GainOpW)
-  ) u_mult (
-      .clk(clk),
-      .a  (mult_a),
-      .b  (mult_b),
-      .p  (product)
-  );
+  if (Borrow) begin : g_borrow
+    assign borrow   = item[AtScale].valid || item[AtTerm].valid;
+    assign borrow_a = mult_a;
+    assign borrow_b = mult_b;
+    assign rounded  = borrow_p;
+  end else begin : g_mult
+    assign borrow   = 1'b0;
+    assign borrow_a = '0;
+    assign borrow_b = '0;
 
-  assign product_sum = (ProductW + 1)'(product) + (ProductW + 1)'(1 << 23);
+    ilm_order_mult #(
+        .AW     (EtaW),
+        .BW     (OrderGainW),
+        .ASigned(1'b1),
+        .BSigned(1'b0),
+        .PW     (ProductW),
+        .DropW  (EtaDropW),
+        .SliceW (SliceW)
+    ) u_mult (
+        .clk   (clk),
+        .a     (mult_a),
+        .b     (mult_b),
+        .addend(ProductW'(1 << (EtaDropW - 1))),
+        .p     (rounded)
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (item[AtScaled].valid) begin
-      a_term <= EtaW'(product_sum >>> 24);
+      a_term <= EtaW'(rounded);
       j_term <= inverse_root(code[item[AtScaled].term]);
     end
     if (item[AtEta].valid) begin
-      eta <= EtaW'(product_sum >>> 24);
+      eta <= EtaW'(rounded);
     end
   end
 
@@ -263,27 +306,25 @@ module ilm_order_filter_eta
 
   // feedback shift: the largest floor(log2 m_st) + e_st over live pairs
 
-  function automatic logic [EtaW-1:0] magnitude(logic signed [EtaW-1:0] value);
-    return value[EtaW-1] ? EtaW'(-value) : EtaW'(value);
-  endfunction
-
-  function automatic logic [MsbW-1:0] msb_index(logic [EtaW-1:0] value);
-    logic [MsbW-1:0] index;
-    index = '0;
-    for (int bit_index = 0; bit_index < EtaW; bit_index++) begin
-      if (value[bit_index]) begin
-        index = MsbW'(bit_index);
-      end
-    end
-    return index;
-  endfunction
-
+  logic [EtaW-1:0] pair_magnitudes;
+  logic [MsbW-1:0] pair_msb;
   logic [EtaW-1:0] pair_or;
   logic signed [TopW-1:0] pair_exp;
   logic pair_live;
 
+  ilm_order_filter_msb #(
+      .W   (EtaW),
+      .MsbW(MsbW)
+  ) u_msb (
+      .first     (eta),
+      .second    (eta_re),
+      .magnitudes(pair_magnitudes),
+      .value     (pair_or),
+      .index     (pair_msb)
+  );
+
   always_ff @(posedge clk) begin
-    pair_or <= magnitude(eta) | magnitude(eta_re);
+    pair_or <= pair_magnitudes;
     // e_st = 2 b_s + 66 - k_M(s) - j_M(t), with k_M = 24 - code and j_M = 23 + code
     pair_exp <= TopW'($signed(
         fb_exp[item[AtStore].stage]
@@ -296,7 +337,7 @@ module ilm_order_filter_eta
   logic take;
 
   always_ff @(posedge clk) begin
-    candidate <= TopW'(msb_index(pair_or)) + pair_exp;
+    candidate <= TopW'(pair_msb) + pair_exp;
   end
 
   assign take = candidate_ok && (!top_any || candidate > top_exp);
@@ -335,7 +376,7 @@ module ilm_order_filter_eta
   ilm_order_filter_eta_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
       item[AtScaled].valid || item[AtEta].valid |->
-      (product_sum >>> 24) == (ProductW + 1)'(EtaW'(product_sum >>> 24)));
+      rounded == RoundedW'(EtaW'(rounded)));
 `endif
 
 endmodule

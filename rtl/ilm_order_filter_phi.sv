@@ -18,7 +18,9 @@ module ilm_order_filter_phi
     localparam int unsigned TopW = 12,
     localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
     localparam int unsigned QAddrW = $clog2(OrderQSlots * Ports),
-    localparam int unsigned QWordW = Layers * 2 * QrW
+    localparam int unsigned QWordW = Layers * 2 * QrW,
+    localparam int unsigned LendAW = 33,
+    localparam int unsigned LendRoundedW = LendAW + OrderGainW + 1 - 24
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -48,7 +50,16 @@ module ilm_order_filter_phi
 
     output logic                   top_any,
     output logic signed [TopW-1:0] top_exp,
-    output logic                   done
+    output logic                   done,
+
+    // eta's products through the gain multiplier, which only a configuration with one uses
+    output logic                           lend_free,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                           borrow,
+    input  logic signed [      LendAW-1:0] borrow_a,
+    input  logic        [  OrderGainW-1:0] borrow_b,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic signed [LendRoundedW-1:0] borrow_p
 );
 
   localparam int unsigned RowBits = $clog2(Rows);
@@ -67,6 +78,9 @@ module ilm_order_filter_phi
   localparam int unsigned VW = AccW - 23;
   localparam int unsigned GainOpW = OrderGainW + 1;
   localparam int unsigned ScaledW = VW + GainOpW;
+  localparam int unsigned PhiDropW = 20;
+  localparam int unsigned RoundedW = ScaledW - PhiDropW;
+  localparam int unsigned GainSliceW = (OrderGainW + 1) / 2;
   // positions in the item delay line, counted from the cycle after the q read
   localparam int unsigned AtMult = 1;
   localparam int unsigned AtTree = AtMult + 3;
@@ -82,6 +96,15 @@ module ilm_order_filter_phi
   localparam int unsigned AtMsb = AtPhi + 1;
   localparam int unsigned AtTop = AtMsb + 1;
   localparam int unsigned Depth = AtTop + 1;
+  // With one gain multiplier eta borrows it in the cycles phi leaves free. An eta item issued in
+  // cycle t presents its operands in cycles t + 2 and t + 5 and writes its word in cycle t + 8,
+  // to the RAM that holds the phi words.
+  localparam bit Lend = GainShared;
+  localparam int unsigned BorrowFirst = 2;
+  localparam int unsigned BorrowSecond = 5;
+  localparam int unsigned BorrowStore = 8;
+  localparam int unsigned LendPW = LendAW + OrderGainW + 1;
+  localparam int unsigned LendDropW = LendPW - LendRoundedW;
 
   typedef logic signed [QrW-1:0] part_t;
 
@@ -273,34 +296,43 @@ module ilm_order_filter_phi
       assign a_im  = row_part[row][32'(item[AtMult].chunk)*Cols+col][1];
       assign a_sum = row_sum[row][32'(item[AtMult].chunk)*Cols+col];
 
-      ilm_order_filter_mult #(
-          .AW(QrW),
-          .BW(SumW)
+      ilm_order_mult #(
+          .AW     (SumW),
+          .BW     (QrW),
+          .ASigned(1'b1),
+          .BSigned(1'b1)
       ) u_sum (
-          .clk(clk),
-          .a  (k_part[col]),
-          .b  (a_sum),
-          .p  (prod_sum[row][col])
+          .clk   (clk),
+          .a     (a_sum),
+          .b     (k_part[col]),
+          .addend('0),
+          .p     (prod_sum[row][col])
       );
 
-      ilm_order_filter_mult #(
-          .AW(QrW),
-          .BW(SumW)
+      ilm_order_mult #(
+          .AW     (SumW),
+          .BW     (QrW),
+          .ASigned(1'b1),
+          .BSigned(1'b1)
       ) u_re (
-          .clk(clk),
-          .a  (a_re),
-          .b  (q_sum[col]),
-          .p  (prod_re[row][col])
+          .clk   (clk),
+          .a     (q_sum[col]),
+          .b     (a_re),
+          .addend('0),
+          .p     (prod_re[row][col])
       );
 
-      ilm_order_filter_mult #(
-          .AW(QrW),
-          .BW(SumW)
+      ilm_order_mult #(
+          .AW     (SumW),
+          .BW     (QrW),
+          .ASigned(1'b1),
+          .BSigned(1'b1)
       ) u_im (
-          .clk(clk),
-          .a  (a_im),
-          .b  (q_diff[col]),
-          .p  (prod_im[row][col])
+          .clk   (clk),
+          .a     (q_diff[col]),
+          .b     (a_im),
+          .addend('0),
+          .p     (prod_im[row][col])
       );
     end
   end
@@ -330,7 +362,7 @@ module ilm_order_filter_phi
 
   logic signed [AccW-1:0] acc[Rows][2];
   logic signed [VW-1:0] v[Rows][2];
-  logic signed [GainOpW-1:0] gain[Rows];
+  logic [OrderGainW-1:0] gain[Rows];
 
   always_ff @(posedge clk) begin
     if (item[AtSum].valid) begin
@@ -345,15 +377,14 @@ module ilm_order_filter_phi
         for (int part = 0; part < 2; part++) begin
           v[row][part] <= VW'((acc[row][part] + AccW'(1 << 22)) >>> 23);
         end
-        gain[row] <= GainOpW'(row_gain[32'(item[AtAcc].pass)*Rows+row]);
+        gain[row] <= row_gain[32'(item[AtAcc].pass)*Rows+row];
       end
     end
   end
 
-  // phi = rnd(v g, 20)
+  // phi = rnd(v g, 20), with the rounding constant as the multiplier's addend
 
-  logic signed [ScaledW-1:0] scaled[Rows][GainMults];
-  logic signed [ScaledW-1:0] rounded[Rows][GainMults];
+  logic signed [RoundedW-1:0] rounded[Rows][GainMults];
   logic signed [PhiW-1:0] phi[Rows][2];
 
   for (genvar row = 0; row < Rows; row++) begin : g_gain
@@ -366,18 +397,72 @@ module ilm_order_filter_phi
         assign operand = v[row][mult];
       end
 
-      ilm_order_filter_mult #(
-          .AW(VW),
-          .BW(GainOpW)
-      ) u_gain (
-          .clk(clk),
-          .a  (operand),
-          .b  (gain[row]),
-          .p  (scaled[row][mult])
-      );
+      if (Lend && row == 0 && mult == 0) begin : g_lend
+        logic signed [         LendAW-1:0] lend_a;
+        logic        [     OrderGainW-1:0] lend_b;
+        logic        [         LendPW-1:0] lend_addend;
+        logic signed [LendPW-PhiDropW-1:0] lend_p;
+        logic                              gain_use    [BorrowSecond+1];
 
-      assign rounded[row][mult] = (scaled[row][mult] + ScaledW'(1 << 19)) >>> 20;
+        // phi's own use of the multiplier, now and in the cycles ahead
+        for (genvar ahead = 0; ahead <= BorrowSecond; ahead++) begin : g_plan
+          assign gain_use[ahead] = item[AtV-ahead].valid && item[AtV-ahead].last
+              || item[AtV+1-ahead].valid && item[AtV+1-ahead].last;
+        end
+
+        // eta rounds by 24 bits, phi by 20, and the last four come off the shared result
+        assign lend_a = borrow ? borrow_a : LendAW'(operand);
+        assign lend_b = borrow ? borrow_b : gain[row];
+        assign lend_addend = LendPW'(1) << (borrow ? LendDropW - 1 : PhiDropW - 1);
+
+        ilm_order_mult #(
+            .AW     (LendAW),
+            .BW     (OrderGainW),
+            .ASigned(1'b1),
+            .BSigned(1'b0),
+            .PW     (LendPW),
+            .DropW  (PhiDropW),
+            .SliceW (GainSliceW)
+        ) u_gain (
+            .clk   (clk),
+            .a     (lend_a),
+            .b     (lend_b),
+            .addend(lend_addend),
+            .p     (lend_p)
+        );
+
+        assign rounded[row][mult] = RoundedW'(lend_p);
+        assign borrow_p = LendRoundedW'(lend_p >>> (LendDropW - PhiDropW));
+        assign lend_free = !gain_use[BorrowFirst] && !gain_use[BorrowSecond]
+            && !(item[AtPhi-BorrowStore].valid && item[AtPhi-BorrowStore].last);
+
+`ifndef SYNTHESIS
+        ilm_order_filter_phi_lend_free :
+        assert property (@(posedge clk) disable iff (!rst_n) !(borrow && gain_use[0]));
+`endif
+      end else begin : g_own_mult
+        ilm_order_mult #(
+            .AW     (VW),
+            .BW     (OrderGainW),
+            .ASigned(1'b1),
+            .BSigned(1'b0),
+            .PW     (ScaledW),
+            .DropW  (PhiDropW),
+            .SliceW (GainSliceW)
+        ) u_gain (
+            .clk   (clk),
+            .a     (operand),
+            .b     (gain[row]),
+            .addend(ScaledW'(1 << (PhiDropW - 1))),
+            .p     (rounded[row][mult])
+        );
+      end
     end
+  end
+
+  if (!Lend) begin : g_no_lend
+    assign lend_free = 1'b1;
+    assign borrow_p  = '0;
   end
 
   always_ff @(posedge clk) begin
@@ -446,34 +531,33 @@ module ilm_order_filter_phi
   // filter shift: the largest floor(log2 m_r) + c_r over live rows, where the highest bit of the
   // OR of a row's magnitudes is that of its largest part
 
-  function automatic logic [PhiW-1:0] magnitude(logic signed [PhiW-1:0] value);
-    return value[PhiW-1] ? PhiW'(-value) : PhiW'(value);
-  endfunction
-
-  function automatic logic [MsbW-1:0] msb_index(logic [PhiW-1:0] value);
-    logic [MsbW-1:0] index;
-    index = '0;
-    for (int bit_index = 0; bit_index < PhiW; bit_index++) begin
-      if (value[bit_index]) begin
-        index = MsbW'(bit_index);
-      end
-    end
-    return index;
-  endfunction
-
   logic [PhiW-1:0] row_or[Rows];
+  logic [PhiW-1:0] row_magnitudes[Rows];
+  logic [MsbW-1:0] row_msb[Rows];
   logic [Rows-1:0] candidate_ok;
   logic signed [TopW-1:0] candidate[Rows];
+
+  for (genvar row = 0; row < Rows; row++) begin : g_msb
+    ilm_order_filter_msb #(
+        .W   (PhiW),
+        .MsbW(MsbW)
+    ) u_msb (
+        .first     (phi[row][0]),
+        .second    (phi[row][1]),
+        .magnitudes(row_magnitudes[row]),
+        .value     (row_or[row]),
+        .index     (row_msb[row])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (item[AtPhi].valid && item[AtPhi].last) begin
       for (int row = 0; row < Rows; row++) begin
-        row_or[row] <= (phi_port == '0 ? '0 : row_or[row]) | magnitude(phi[row][0]) |
-            magnitude(phi[row][1]);
+        row_or[row] <= (phi_port == '0 ? '0 : row_or[row]) | row_magnitudes[row];
       end
     end
     for (int row = 0; row < Rows; row++) begin
-      candidate[row] <= TopW'(msb_index(row_or[row])) +
+      candidate[row] <= TopW'(row_msb[row]) +
           TopW'($signed(row_exp[IndexW'(32'(item[AtMsb].pass)*Rows+row)]));
     end
   end
@@ -529,7 +613,7 @@ module ilm_order_filter_phi
       assert property (@(posedge clk) disable iff (!rst_n)
           item[AtScaled].valid && item[AtScaled].last
           || GainShared && item[AtScaled+1].valid && item[AtScaled+1].last |->
-          rounded[row][mult] == ScaledW'(PhiW'(rounded[row][mult])));
+          rounded[row][mult] == RoundedW'(PhiW'(rounded[row][mult])));
     end
   end
 
