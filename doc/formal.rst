@@ -155,7 +155,7 @@ A second contract (``ilm_formal_slot``) covers the shared RAMs. A step reads or 
      - Cut
      - Lemma (``<step>_state``)
    * - ``step_fill.sby``
-     - Gram multipliers (``ilm_qr_cmul``)
+     - Gram multipliers (``ilm_order_mult``)
      - The fill holds a job exactly outside its header state, its token holds the header's job record, its RAM bases follow its slot counters, and its row and port counters match the source. ``fill_progress`` (an assertion, with its own lemma) bounds the time from the last Q word to the token.
    * - ``step_front.sby``
      - Every submodule (``ilm_order_front_*``) and the finish (``done``)
@@ -167,12 +167,12 @@ A second contract (``ilm_formal_slot``) covers the shared RAMs. A step reads or 
      - Every submodule (``ilm_order_sort_*``) and the last-row finish (``last_row_done``)
      - As the front.
    * - ``step_filter.sby``
-     - The multipliers (``ilm_order_filter_mult``). Phi, eta and the word output stay.
+     - The multipliers (``ilm_order_mult``) and the bit search (``ilm_order_filter_msb``). Phi, eta and the word output stay.
      - The jobs with words in the output queue, the job being issued and the job being computed are the contract's jobs in order. The words in flight match the queue credit, no word follows a job's last word, and phi and eta read only for the job being computed and finish it once.
 
 ``fill_progress`` states that the fill offers a job's token at most P + L + 3 cycles after it takes the job's last Q word, where P is the number of Gram phases per Q word, ceil(L (L + 1) / 2 / lanes), for the configuration's L (17 cycles here). It is the only progress bound proved. The other steps finish a job when their cut datapaths say so, so their proofs cannot bound it.
 
-The proofs of the front, the selection, the post-sort and the filter assume that their input token carries 1 to 4 layers (``<step>_layers`` of the step before), and each proof except the filter's asserts the same of its output. The chain starts at the fill, whose source sends 1 to 4 layers, and has no cycle. The slot contracts are proved for the fill (writes of q, r and gram), the selection (reads of psi) and the filter (reads of q, stage and xi). The front and the post-sort take their RAM addresses from the datapaths that their proofs cut, so their slot contracts are checked in simulation only. The step proofs are unbounded by k-induction with k = 4, and k = 6 for the filter (``smtbmc yices``).
+The proofs of the front, the selection, the post-sort and the filter assume that their input token carries 1 to 4 layers (``<step>_layers`` of the step before), and each proof except the filter's asserts the same of its output. The chain starts at the fill, whose source sends 1 to 4 layers, and has no cycle. The slot contracts are proved for the fill (writes of q and of the shared r and gram RAM), the selection (reads of psi) and the filter (reads of q, stage and xi). The front and the post-sort take their RAM addresses from the datapaths that their proofs cut, so their slot contracts are checked in simulation only. The step proofs are unbounded by k-induction with k = 4, and k = 6 for the filter (``smtbmc yices``).
 
 In simulation the wrapper runs the real ``ilm_order``, with every step, the multipliers and the RAMs, from the same source with headers folded to legal values (1 to 4 layers, the three modes, list sizes 1 to 8, a permuted layer order). Three headers in four also get small exponents and a nonzero noise level, so that about four jobs in five run the steps' arithmetic rather than the singular path. Every contract and lemma is asserted there on the real steps, with the write-order assertions and the unit's own assertions.
 

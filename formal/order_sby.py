@@ -14,9 +14,6 @@ STEPS = ["fill", "front", "select", "sort", "filter"]
 # helpers of a step that its proof keeps, because they steer the control the proof needs
 KEEP = ["ilm_order_filter_phi", "ilm_order_filter_eta", "ilm_order_filter_out"]
 
-# helpers outside the step's own files that its proof cuts
-EXTRA = {"fill": ["ilm_qr_cmul"]}
-
 # step signals that steer only the step's own token fields or its finish, cut in its proof
 CUTS = {
     "front": ["w:u_order.u_front.done"],
@@ -85,7 +82,7 @@ def sby_text(rtl, defines, blackboxes, comments, depth, cuts):
 
 def proofs(root):
     order = order_files(root)
-    rtl = (["ilm_pkg.sv", "ilm_fifo.sv", "ilm_ram_1r1w.sv", "fakeregfile_128x64.sv", "ilm_qr_cmul.sv"]
+    rtl = (["ilm_pkg.sv", "ilm_fifo.sv", "ilm_ram_1r1w.sv", "fakeregfile_128x64.sv"]
            + order + ["ilm_rsqrt_table.sv", "ilm_rsqrt.sv", "ilm_order.sv"])
     header = "# written by formal/order_sby.py"
     texts = {}
@@ -106,7 +103,7 @@ def proofs(root):
         texts["step_" + step] = sby_text(
             rtl, defines,
             ["ilm_order_" + other for other in STEPS if other != step]
-            + helpers + EXTRA.get(step, []) + COMMON_BLACKBOXES,
+            + helpers + COMMON_BLACKBOXES,
             comments, DEPTH.get(step, 4), CUTS.get(step, []))
     return texts
 

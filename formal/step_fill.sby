@@ -8,7 +8,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -DFORMAL -DILM_FORMAL_STEPS -DILM_FORMAL_STEP_FILL --top ilm_formal_write --blackboxed-module ilm_order_front --blackboxed-module ilm_order_select --blackboxed-module ilm_order_sort --blackboxed-module ilm_order_filter --blackboxed-module ilm_qr_cmul --blackboxed-module ilm_ram_1r1w --blackboxed-module ilm_rsqrt_table --blackboxed-module ilm_order_mult ilm_pkg.sv ilm_fifo.sv ilm_ram_1r1w.sv fakeregfile_128x64.sv ilm_qr_cmul.sv ilm_order_fill.sv ilm_order_front_accum.sv ilm_order_front_dstore.sv ilm_order_front_issue.sv ilm_order_front_lane.sv ilm_order_front_operand.sv ilm_order_front_result.sv ilm_order_front_row.sv ilm_order_front_scale.sv ilm_order_front_sched.sv ilm_order_front_tbank.sv ilm_order_front.sv ilm_order_select_coef.sv ilm_order_select_engine.sv ilm_order_select_lane.sv ilm_order_select_pick.sv ilm_order_select_slot.sv ilm_order_select_walk.sv ilm_order_select.sv ilm_order_sort_coef.sv ilm_order_sort_lane.sv ilm_order_sort_norm.sv ilm_order_sort_rows.sv ilm_order_sort_rsqrt.sv ilm_order_sort_walk.sv ilm_order_sort_weight.sv ilm_order_sort.sv ilm_order_filter_eta.sv ilm_order_filter_msb.sv ilm_order_filter_out.sv ilm_order_filter_phi.sv ilm_order_filter.sv ilm_order_mult.sv ilm_rsqrt_table.sv ilm_rsqrt.sv ilm_order.sv ilm_formal_pkg.sv ilm_formal_step.sv ilm_formal_slot.sv ilm_formal_write.sv
+read_slang -DFORMAL -DILM_FORMAL_STEPS -DILM_FORMAL_STEP_FILL --top ilm_formal_write --blackboxed-module ilm_order_front --blackboxed-module ilm_order_select --blackboxed-module ilm_order_sort --blackboxed-module ilm_order_filter --blackboxed-module ilm_ram_1r1w --blackboxed-module ilm_rsqrt_table --blackboxed-module ilm_order_mult ilm_pkg.sv ilm_fifo.sv ilm_ram_1r1w.sv fakeregfile_128x64.sv ilm_order_fill.sv ilm_order_front_accum.sv ilm_order_front_dstore.sv ilm_order_front_issue.sv ilm_order_front_lane.sv ilm_order_front_operand.sv ilm_order_front_result.sv ilm_order_front_row.sv ilm_order_front_scale.sv ilm_order_front_sched.sv ilm_order_front_tbank.sv ilm_order_front.sv ilm_order_select_coef.sv ilm_order_select_engine.sv ilm_order_select_lane.sv ilm_order_select_pick.sv ilm_order_select_slot.sv ilm_order_select_walk.sv ilm_order_select.sv ilm_order_sort_coef.sv ilm_order_sort_lane.sv ilm_order_sort_norm.sv ilm_order_sort_rows.sv ilm_order_sort_rsqrt.sv ilm_order_sort_walk.sv ilm_order_sort_weight.sv ilm_order_sort.sv ilm_order_filter_eta.sv ilm_order_filter_msb.sv ilm_order_filter_out.sv ilm_order_filter_phi.sv ilm_order_filter.sv ilm_order_mult.sv ilm_rsqrt_table.sv ilm_rsqrt.sv ilm_order.sv ilm_formal_pkg.sv ilm_formal_step.sv ilm_formal_slot.sv ilm_formal_write.sv
 # written by formal/order_sby.py
 # the other steps, the RAMs and the fill datapath become free outputs
 cutpoint -blackbox
@@ -20,7 +20,6 @@ hierarchy -top ilm_formal_write
 ../rtl/ilm_fifo.sv
 ../rtl/ilm_ram_1r1w.sv
 ../syn/models/fakeregfile_128x64.sv
-../rtl/ilm_qr_cmul.sv
 ../rtl/ilm_order_fill.sv
 ../rtl/ilm_order_front_accum.sv
 ../rtl/ilm_order_front_dstore.sv

@@ -36,16 +36,11 @@ Rows that one step writes and a later step reads sit in ``ilm_ram_1r1w`` wrapper
      - filter
      - 5
      - Row ``p`` of ``Q̂1``, 24-bit parts.
-   * - r
+   * - r and gram
      - fill
      - front
      - 2
-     - Row ``k`` of ``R̂``, 24-bit parts.
-   * - gram
-     - fill
-     - front
-     - 2
-     - Row ``a`` of ``G``, entries ``b >= a``.
+     - Row ``k`` of ``R̂``, 24-bit parts, and above the R rows of a slot, row ``a`` of ``G``, entries ``b >= a``. Both sit in one wrapper, so that it is large enough for a register-file macro, and the fill and front never write or read the two halves in the same cycle (asserted).
    * - row
      - front
      - sort
@@ -69,7 +64,7 @@ Rows that one step writes and a later step reads sit in ``ilm_ram_1r1w`` wrapper
 
 Every step runs a fixed program of loop counters for its mode and layer count. The data chooses only the pivots of the post-sort and of each candidate, and the selected row, and each acts through a permutation register that remaps row addresses. A step's cycle count per job therefore depends on no data value. The select and sort steps share one reciprocal square root (``ilm_rsqrt``, round robin, one grant a cycle, ten cycles to the answer), so a step can wait a few cycles on the other, which depends on the mode of the neighbouring job but not on data. The filter overlaps the compute of one job with the weight-store words of the job before, and can hold up to three jobs (one in compute, one being written and the tail of one more in its output queue).
 
-Each step has ``order_<step>_lanes`` complex multipliers (lanes) of its own, sized to its widest operands, and a few narrow real multipliers for scale factors. No lane is shared between steps.
+Each step has ``order_<step>_lanes`` complex multipliers (lanes) of its own, sized to its widest operands, and a few narrow real multipliers for scale factors. No lane is shared between steps. The fill, front, sort and filter build their products from one sliced multiplier (``ilm_order_mult``), and the select lane sums its pairs of products in one adder tree. Partial products are summed exactly, so the way a lane is built changes no result bit. With one lane, the fill forms each complex product from three real products, the sort takes two cycles for each complex product on two real products, and the filter's ``η`` borrows the gain multiplier of ``φ`` in the cycles that ``φ`` leaves it free.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +89,7 @@ Each step has ``order_<step>_lanes`` complex multipliers (lanes) of its own, siz
    * - sort
      - 8
      - 1
-     - Detection modes: ``22 + L B + sum over s < L - 1 of (20 + (L - 1 - s) B + c_s)``, with ``c_s = 0`` for 8 lanes and ``4 + (L - 2 - s) max(0, 4 - B)`` for one lane: 198 at ``L = 8``, 134 at ``L = 4``. LMMSE ``15 + 6L``.
+     - Detection modes: ``22 + L B + sum over s < L - 1 of (20 + (L - 1 - s) B + c_s)``, with ``c_s = 0`` for 8 lanes, 198 at ``L = 8``. With one lane, whose complex products take two cycles each, 23, 54, 97 and 168 cycles for ``L = 1`` to 4. LMMSE ``15 + 6L``.
    * - filter
      - 16
      - 1
@@ -110,10 +105,10 @@ The interval between job starts is the longest of these for the jobs in the pipe
      - Value
      - Measured by
    * - Job interval at ``L = 8``, reference configuration, back to back, worst over all modes and mixed sequences
-     - 198 cycles, averages 182.3 (LMMSE) to 187.2 (Chase, list of 2)
+     - 198 cycles, averages 182.2 (LMMSE) to 187.8 (Chase, list of 2) over the three seeds
      - ``make test-order``
    * - Job interval at ``L = 4``, implementation configuration, back to back, worst over all modes and mixed sequences
-     - 154 cycles, averages 123.0 (LMMSE) to 141.8 (Chase, list of 2)
+     - 168 cycles, set by the sort step, averages 125.9 (LMMSE) to 151.5 (Chase, list of 2) over the three seeds
      - ``make test-order``
    * - Worst per-layer SINR deviation of the stored filter up to 30 dB
      - -0.042 dB

@@ -64,8 +64,8 @@ Each figure is the one printed by the make target named beside it, at the config
 | Figure | Limit | Measured | Target |
 |---|---|---|---|
 | QR lane, cycles per 40 x 8 job, back to back (reference) | 400 | 366 per lane, 183 on average with two lanes | `make test-qr` |
-| Order unit, cycles between job starts at 8 layers (reference), back to back and in mixed sequences | 200 | 198 in every mode; averages 182.3 (LMMSE), 184.7 (decision feedback), 186.8 (Chase, list of 8) | `make test-order` |
-| Order unit, cycles between job starts at 4 layers (implementation), back to back and in mixed sequences | 200 | 154 in every mode; averages 123.0 (LMMSE), 124.7 (decision feedback), 130.5 (Chase, list of 8) | `make test-order` |
+| Order unit, cycles between job starts at 8 layers (reference), back to back and in mixed sequences | 200 | 198 in every mode; averages over the three seeds 182.2 to 182.5 (LMMSE), 184.0 to 185.5 (decision feedback), 186.5 to 187.2 (Chase, list of 8) | `make test-order` |
+| Order unit, cycles between job starts at 4 layers (implementation), back to back and in mixed sequences | 200 | 168 in every mode, set by the sort step; averages over the three seeds 125.9 to 130.6 (LMMSE), 132.6 to 135.8 (decision feedback), 140.2 to 144.4 (Chase, list of 8) | `make test-order` |
 | Precoder, cycles per job at 32 ports and 8 layers (reference) | 200 | 151.2 on average, longest single interval 176 | `make test-prec` |
 | List detector, cycles per vector with a group change every 48 cycles | 4 | 4.000 | `make test-chase` |
 | Uplink weights of a full 273-PRB Chase slot, cycles from the last estimate beat (reference) | 64,000 | 1,607 | `make test-top-ref` (`ref_weight_latency`) |
