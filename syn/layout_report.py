@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
 
 PEAK = re.compile(r"Peak memory: (\d+)KB")
 CORNER = re.compile(r"^(\w+) (setup|hold) (-?[\d.]+)$")
 CORNERS = ("WC", "BC")
+NETS = re.compile(r"^signal nets (\d+) unrouted (\d+)$", re.M)
+ROUTED_NETS = Path(__file__).with_name("routed_nets.py")
 
 
 class Missing(Exception):
@@ -55,6 +58,18 @@ def peak_memory(logs):
     return max(peaks) / 1024 / 1024
 
 
+def unrouted_nets(odb):
+    # a signal net with two or more pins and no wire in the final database is left open
+    if not odb.exists():
+        raise Missing(f"no {odb}")
+    run = subprocess.run(["openroad", "-python", "-exit", str(ROUTED_NETS), str(odb)],
+                         capture_output=True, text=True, timeout=1800)
+    match = NETS.search(run.stdout)
+    if run.returncode != 0 or not match:
+        raise Missing(f"no net count from {odb}: {run.stderr.strip()[-200:]}")
+    return int(match.group(1)), int(match.group(2))
+
+
 def unit_row(work, variant, unit):
     reports = work / "reports" / "asap7" / unit / variant
     logs = work / "logs" / "asap7" / unit / variant
@@ -69,13 +84,14 @@ def unit_row(work, variant, unit):
     area = metric(final, "finish__design__instance__area__stdcell", final_path)
     macros = metric(final, "finish__design__instance__count__macros", final_path)
 
+    nets, unrouted = unrouted_nets(work / "results" / "asap7" / unit / variant / "6_final.odb")
     slack = corner_slack(reports / "6_corner_slack.rpt")
     memory = peak_memory(logs)
 
     figures = [f"{cells:,}", f"{macros}", f"{area:,.0f}"]
     figures += [f"{slack[corner, check]:+.1f}" for corner in CORNERS for check in ("setup", "hold")]
-    figures += [f"{drc}", f"{memory:.1f}"]
-    failed = drc != 0 or any(value < 0 for value in slack.values())
+    figures += [f"{unrouted} of {nets:,}", f"{drc}", f"{memory:.1f}"]
+    failed = drc != 0 or unrouted != 0 or any(value < 0 for value in slack.values())
     return figures, failed
 
 
@@ -87,17 +103,18 @@ def main():
     units = sys.argv[3:]
 
     print("| Unit | Cells without fill | Macros | Area without fill (um^2) | WC setup slack (ps) "
-          "| WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Routing DRC | Peak memory (GB) |")
-    print("|---|---|---|---|---|---|---|---|---|---|")
+          "| WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Unrouted nets | Routing DRC "
+          "| Peak memory (GB) |")
+    print("|---|---|---|---|---|---|---|---|---|---|---|")
     errors = []
     for unit in units:
         try:
             figures, failed = unit_row(work, variant, unit)
             if failed:
-                errors.append(f"{unit}: negative slack or routing DRC")
+                errors.append(f"{unit}: negative slack, unrouted nets or routing DRC")
         except Missing as error:
             errors.append(f"{unit}: {error}")
-            figures = ["missing"] * 9
+            figures = ["missing"] * 10
         print(f"| `{unit}` | " + " | ".join(figures) + " |")
 
     for error in errors:
