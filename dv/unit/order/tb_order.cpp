@@ -17,30 +17,12 @@
 #include "Vilm_order_tb.h"
 #include "ilm_chan.h"
 #include "ilm_model.h"
+#include "order_bench.h"
 
-using ilm::cdouble;
-using ilm::cint;
+using namespace order_bench;
 
 namespace {
 
-#ifdef ILM_CFG_IMPL
-constexpr int kPorts = 8;
-constexpr int kLayers = 4;
-const char* const kConfigName = "impl";
-#else
-constexpr int kPorts = 32;
-constexpr int kLayers = 8;
-const char* const kConfigName = "ref";
-#endif
-
-// weight store layout of one group, as ilm_pkg defines it
-constexpr int kBeats = kPorts / 8;
-constexpr int kFilterWords = kLayers * kBeats;
-constexpr int kFeedbackBase = kFilterWords;
-constexpr int kRecordBase = kFilterWords + kLayers;
-constexpr int kDataWords = 9;
-
-enum Mode { kLmmse = 0, kDf = 1, kChase = 2 };
 const char* const kModeNames[] = {"lmmse", "df", "chase", "mode-3"};
 
 // job programs, as the interval bounds and figures group them
@@ -79,29 +61,6 @@ Program program_of(int mode, int list_size) {
 }
 
 constexpr int kDrainCycles = 300;
-constexpr int kMessagesPerCase = 12;
-
-using Word288 = std::array<uint32_t, kDataWords>;
-
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1u)
-      words[position / 32] |= mask;
-    else
-      words[position / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
-  }
-  return value;
-}
 
 bool any_bits(const uint32_t* words, int lsb, int end) {
   for (int position = lsb; position < end; ++position)
@@ -109,29 +68,7 @@ bool any_bits(const uint32_t* words, int lsb, int end) {
   return false;
 }
 
-int64_t sign_extend(uint64_t value, int width) {
-  if (value & (uint64_t(1) << (width - 1))) return int64_t(value) - (int64_t(1) << width);
-  return int64_t(value);
-}
-
-std::string hex(const Word288& word) {
-  std::string text;
-  char part[12];
-  for (int n = kDataWords - 1; n >= 0; --n) {
-    std::snprintf(part, sizeof part, "%08x", word[size_t(n)]);
-    text += part;
-  }
-  return text;
-}
-
 // jobs
-
-struct QrWord {
-  int kind = 0;
-  int row = 0;
-  cint data[8];
-  bool last = false;
-};
 
 struct Job {
   ilm::QrJobIn in;
@@ -171,14 +108,9 @@ struct Expected {
   }
 };
 
-ilm::Config config() { return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref(); }
-
 // words as ilm_qr delivers them, from the job's QR result
 void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
   const int layers = job.in.layers;
-  auto noise = [&]() {
-    return cint(int32_t(sign_extend(rng.bits(24), 24)), int32_t(sign_extend(rng.bits(24), 24)));
-  };
   for (int m = 0; m < 8; ++m) {
     bool used = m < layers;
     job.perm_sent[m] = used ? job.qr.perm[m] : (fill_unused ? int(rng.bits(3)) : 0);
@@ -199,8 +131,8 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
       if (m < layers && m >= k)
         word.data[m] = job.qr.r[k][m];
       else if (fill_unused)
-        word.data[m] = noise();
-      if (m == k && fill_unused) word.data[m] = noise();
+        word.data[m] = random_entry(rng);
+      if (m == k && fill_unused) word.data[m] = random_entry(rng);
     }
     job.words.push_back(word);
   }
@@ -212,7 +144,7 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
       if (m < layers)
         word.data[m] = job.qr.q1[size_t(p)][size_t(m)];
       else if (fill_unused)
-        word.data[m] = noise();
+        word.data[m] = random_entry(rng);
     }
     job.words.push_back(word);
   }
@@ -316,35 +248,8 @@ Expected expected_of(const Job& job) {
 
 // stimulus
 
-double uniform(ilm::Rng& rng) { return rng.bits(24) / double(1 << 24); }
-
-double group_hmax(const ilm::QrJobIn& in) {
-  double best = 0;
-  for (const cdouble& value : ilm::group_average(in))
-    best = std::max({best, std::abs(value.real()), std::abs(value.imag())});
-  return best;
-}
-
-// SIGMA as sigma / h_max = ratio, 16-bit mantissa and 6-bit signed exponent
-void set_sigma(ilm::QrJobIn& in, double ratio) {
-  double hmax = group_hmax(in);
-  if (hmax == 0) hmax = 1000.0;
-  double sigma = ratio * hmax;
-  int exponent = std::clamp(int(std::floor(std::log2(sigma))) - 15, -32, 31);
-  long mant = std::clamp(std::lround(sigma / std::ldexp(1.0, exponent)), 1L, 65535L);
-  in.sigma_mant = uint16_t(mant);
-  in.sigma_exp = exponent;
-}
-
 std::vector<cdouble> uncorrelated(int layers, ilm::Rng& rng) {
   return ilm::uncorrelated_channel(kPorts, layers, rng);
-}
-
-std::vector<cdouble> kronecker(int layers, double spread, ilm::Rng& rng) {
-  ilm::Correlation corr;
-  corr.sigma_phi_deg = spread;
-  corr.mean_angle_deg = rng.uniform(-60, 60);
-  return ilm::uplink_channel(kPorts, layers, corr, rng);
 }
 
 // PRBs of a group: the channel with small per-PRB changes and its own block exponent
@@ -379,8 +284,6 @@ Job channel_job(int layers, const std::vector<cdouble>& h, double ratio, ilm::Rn
   return job;
 }
 
-double in_range_ratio(ilm::Rng& rng) { return std::ldexp(1.0, -8) * std::pow(2.0, 12.0 * uniform(rng)); }
-
 void finish(Job& job, ilm::Rng& rng, bool fill_unused = false) {
   job.qr = ilm::qr_job(job.in);
   build_words(job, fill_unused, rng);
@@ -389,8 +292,7 @@ void finish(Job& job, ilm::Rng& rng, bool fill_unused = false) {
 // bench
 
 struct CaseResult {
-  int errors = 0;
-  std::string first;
+  ErrorLog log;
   std::vector<long> last_cycles;
   std::vector<long> start_cycles;  // header accepted
   std::vector<const Job*> started;
@@ -480,11 +382,7 @@ class Bench {
     stream_pos_ = 0;
   }
 
-  void error(const std::string& text) {
-    if (result_.errors < kMessagesPerCase) std::printf("  error: %s\n", text.c_str());
-    if (result_.errors == 0) result_.first = text;
-    ++result_.errors;
-  }
+  void error(const std::string& text) { result_.log.error(text); }
 
  private:
   struct Item {
@@ -796,14 +694,6 @@ std::vector<Job> sigma_zero_jobs(ilm::Rng& rng) {
   return jobs;
 }
 
-std::vector<cdouble> with_copied_column(int layers, ilm::Rng& rng) {
-  std::vector<cdouble> h = uncorrelated(layers, rng);
-  int a = rng.uniform(0, layers - 1);
-  int b = (a + 1 + rng.uniform(0, layers - 2)) % layers;
-  for (int i = 0; i < kPorts; ++i) h[size_t(b) * kPorts + i] = h[size_t(a) * kPorts + i];
-  return h;
-}
-
 // two UEs on one channel: a column of the first UE is copied exactly into the second UE
 // in every PRB of the group
 Job identical_job(int layers, double ratio, ilm::Rng& rng) {
@@ -922,14 +812,7 @@ std::vector<Job> exponent_jobs(ilm::Rng& rng) {
   return jobs;
 }
 
-std::vector<cdouble> varied_channel(int layers, ilm::Rng& rng) {
-  switch (rng.uniform(0, 3)) {
-    case 0: return uncorrelated(layers, rng);
-    case 1: return kronecker(layers, 4.0, rng);
-    case 2: return kronecker(layers, 4.0 + rng.uniform(0, 40), rng);
-    default: return layers > 1 ? with_copied_column(layers, rng) : uncorrelated(layers, rng);
-  }
-}
+std::vector<cdouble> varied_channel(int layers, ilm::Rng& rng) { return channel(layers, rng.uniform(0, 3), rng); }
 
 Job random_job(ilm::Rng& rng) {
   int layers = rng.uniform(1, kLayers);
@@ -1373,15 +1256,10 @@ void expect_saturation(const std::vector<Job>& jobs, const CaseResult& result, B
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  std::string only;
-  bool first_fail = false;
-  for (int n = 1; n < argc; ++n) {
-    std::string arg = argv[n];
-    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
-    if (arg.rfind("--case=", 0) == 0) only = arg.substr(7);
-    if (arg == "--first-fail") first_fail = true;
-  }
+  const Arguments arguments = parse_arguments(argc, argv);
+  const uint64_t seed = arguments.seed;
+  const std::string& only = arguments.only;
+  const bool first_fail = arguments.first_fail;
   std::printf("order unit test, %s configuration (%d ports, %d layers), seed %llu\n", kConfigName,
               kPorts, kLayers, (unsigned long long)seed);
 
@@ -1499,12 +1377,12 @@ int main(int argc, char** argv) {
   int failed = 0;
 
   auto report = [&](const std::string& name, const CaseResult& result) {
-    if (result.errors == 0) {
+    if (result.log.errors() == 0) {
       std::printf("PASS %s (%ld jobs, %ld saturations)\n", name.c_str(), result.jobs_checked,
                   result.saturations);
       ++passed;
     } else {
-      std::printf("FAIL %s: %s (%d errors)\n", name.c_str(), result.first.c_str(), result.errors);
+      result.log.print_fail(name);
       ++failed;
       bench.reset(3);
     }
@@ -1523,9 +1401,9 @@ int main(int argc, char** argv) {
       if (!job.stimulus_error.empty()) bench.error("seq " + std::to_string(job.seq) + ": " + job.stimulus_error);
     bench.run(jobs, test.gap, test.stall);
     const CaseResult& result = bench.result();
-    if (result.jobs_checked != long(jobs.size()) && result.errors == 0)
+    if (result.jobs_checked != long(jobs.size()) && result.log.errors() == 0)
       bench.error("only " + std::to_string(result.jobs_checked) + " jobs checked");
-    if (test.extra && result.errors == 0) test.extra(jobs, result, bench);
+    if (test.extra && result.log.errors() == 0) test.extra(jobs, result, bench);
     if (test.gap == 0.0 && test.stall == 0.0) expect_intervals(jobs, result, bench);
     for (const Job& job : jobs)
       if (!job.note.empty()) std::printf("figure %s seq %d: %s\n", test.name.c_str(), job.seq, job.note.c_str());
@@ -1543,7 +1421,7 @@ int main(int argc, char** argv) {
     number(after, seq, rng);
     long before = bench.result().jobs_checked;
     bench.run(after, 0.1, 0.3);
-    if (bench.result().jobs_checked - before != long(after.size()) && bench.result().errors == 0)
+    if (bench.result().jobs_checked - before != long(after.size()) && bench.result().log.errors() == 0)
       bench.error("jobs after the reset were not all written");
     report("reset-recovery", bench.result());
   }

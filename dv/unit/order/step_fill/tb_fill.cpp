@@ -10,70 +10,18 @@
 #include <string>
 #include <vector>
 
+#include "../order_bench.h"
 #include "Vilm_order_fill_tb.h"
 #include "ilm_chan.h"
 #include "ilm_model.h"
 
-using ilm::cdouble;
-using ilm::cint;
+using namespace order_bench;
 
 namespace {
 
-#ifdef ILM_CFG_IMPL
-constexpr int kPorts = 8;
-constexpr int kLayers = 4;
-const char* const kConfigName = "impl";
-#else
-constexpr int kPorts = 32;
-constexpr int kLayers = 8;
-const char* const kConfigName = "ref";
-#endif
-
-constexpr int kQSlots = 5;
-constexpr int kRSlots = 2;
-constexpr int kQrW = 24;
-constexpr int kGramW = 2 * kQrW + 1 + (kPorts == 32 ? 5 : 3);
-constexpr int kJobCycleLimit = 190;
 constexpr int kWatchdog = 5000;
-constexpr int kMessages = 12;
-
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1u)
-      words[position / 32] |= mask;
-    else
-      words[position / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
-  }
-  return value;
-}
-
-int64_t sign_extend(uint64_t value, int width) {
-  if (width < 64 && (value & (uint64_t(1) << (width - 1)))) return int64_t(value - (uint64_t(1) << width));
-  return int64_t(value);
-}
-
-cint random_entry(ilm::Rng& rng) {
-  return cint(int32_t(sign_extend(rng.bits(24), 24)), int32_t(sign_extend(rng.bits(24), 24)));
-}
 
 // jobs
-
-struct QrWord {
-  int kind = 0;
-  int row = 0;
-  cint data[8];
-  bool last = false;
-};
 
 struct Job {
   ilm::QrResult qr{};
@@ -147,30 +95,22 @@ void finish_job(Job& job, ilm::Rng& rng) {
   ilm::order_job(job.qr, kPorts, job.layers, job.codes, job.mode, job.list_size, &job.trace);
 }
 
-void random_codes(Job& job, ilm::Rng& rng) {
-  for (int m = 0; m < 8; ++m) job.codes[m] = rng.uniform(0, 9) == 0 ? rng.uniform(0, 15) : rng.uniform(1, 4);
-}
-
 // a QR result of a random channel, as ilm_qr delivers it
 Job channel_job(ilm::Rng& rng, int layers, int mode, int list_size, bool zero_sigma) {
-  ilm::Config cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
-  ilm::QrJobIn in{cfg, layers, {}, 0, 0};
+  ilm::QrJobIn in{config(), layers, {}, 0, 0};
   std::vector<cdouble> h = rng.uniform(0, 1)
                                ? ilm::uplink_channel(kPorts, layers, ilm::Correlation{4.0 + rng.uniform(0, 16), 0.5, 30.0}, rng)
                                : ilm::uncorrelated_channel(kPorts, layers, rng);
   for (cdouble& v : h) v *= 1000.0;
   ilm::QuantizedPrb q = ilm::quantize_channel(h, rng.uniform(0, 3));
   in.prbs.push_back(ilm::QrPrb{false, q.exponent, q.h});
-  double sigma = 1000.0 * std::pow(10.0, -rng.uniform(-10, 40) / 20.0);
-  int e = int(std::ceil(std::log2(sigma))) - 15;
-  in.sigma_exp = e & 0x3f;
-  in.sigma_mant = zero_sigma ? 0 : uint16_t(std::min(65535.0, std::round(std::ldexp(sigma, -e))));
+  set_sigma_db(in, rng.uniform(-10, 40), zero_sigma);
   Job job;
   job.qr = ilm::qr_job(in);
   job.layers = layers;
   job.mode = mode;
   job.list_size = list_size;
-  random_codes(job, rng);
+  random_codes(job.codes, rng);
   finish_job(job, rng);
   return job;
 }
@@ -184,10 +124,8 @@ Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size, int patter
   ilm::QrResult& qr = job.qr;
   qr.exponent = int(sign_extend(rng.bits(8), 8));
   qr.sigma = rng.uniform(0, 7) == 0 ? 0 : rng.bits(24);
-  int order[8] = {0, 1, 2, 3, 4, 5, 6, 7};
-  for (int k = layers - 1; k > 0; --k) std::swap(order[k], order[rng.uniform(0, k)]);
+  shuffled_rows(qr.perm, layers, rng);
   for (int k = 0; k < 8; ++k) {
-    qr.perm[k] = order[k];
     qr.inv_r_mant[k] = (1u << 23) | rng.bits(23);
     qr.inv_r_exp[k] = rng.uniform(-8, 23);
   }
@@ -207,21 +145,12 @@ Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size, int patter
   qr.q1.assign(size_t(kPorts), {});
   for (int p = 0; p < kPorts; ++p)
     for (int m = 0; m < layers; ++m) qr.q1[size_t(p)][size_t(m)] = entry();
-  random_codes(job, rng);
+  random_codes(job.codes, rng);
   finish_job(job, rng);
   return job;
 }
 
 // bench
-
-struct Checker {
-  int errors = 0;
-  std::vector<std::string> messages;
-
-  void fail(const std::string& text) {
-    if (errors++ < kMessages) messages.push_back(text);
-  }
-};
 
 class Bench {
  public:
@@ -350,10 +279,6 @@ class Bench {
     gram_seen_.assign(size_t(kLayers), false);
     q_seen_.assign(size_t(kPorts), false);
     valid_seen_ = false;
-  }
-
-  std::string where(size_t index, const char* ram, int row) const {
-    return "job " + std::to_string(index) + " " + ram + " row " + std::to_string(row);
   }
 
   // one RAM word against the expected entries, 2 * width bits each
@@ -492,11 +417,7 @@ std::vector<Job> mixed_jobs(ilm::Rng& rng, int count) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int n = 1; n < argc; ++n) {
-    std::string arg = argv[n];
-    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
-  }
+  const uint64_t seed = parse_arguments(argc, argv).seed;
   std::printf("order fill step test, %s configuration (%d ports, %d layers), seed %llu\n", kConfigName, kPorts,
               kLayers, (unsigned long long)seed);
 
@@ -574,8 +495,7 @@ int main(int argc, char** argv) {
       std::printf("PASS %s (%zu jobs)\n", c.name.c_str(), jobs.size());
       ++passed;
     } else {
-      std::printf("FAIL %s: %d errors\n", c.name.c_str(), check.errors);
-      for (const std::string& text : check.messages) std::printf("  error: %s\n", text.c_str());
+      check.print_fail(c.name);
       ++failed;
     }
   }

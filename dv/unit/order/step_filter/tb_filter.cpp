@@ -13,41 +13,23 @@
 #include <type_traits>
 #include <vector>
 
+#include "../order_bench.h"
 #include "Vilm_order_filter_tb.h"
 #include "ilm_chan.h"
 #include "ilm_fixed.h"
 #include "ilm_model.h"
 
-using ilm::cdouble;
-using ilm::cint;
-using ilm::wide;
+using namespace order_bench;
 
 namespace {
 
 #ifdef ILM_CFG_IMPL
-constexpr int kPorts = 8;
-constexpr int kLayers = 4;
 constexpr int kLanes = 1;
-const char* const kConfigName = "impl";
 #else
-constexpr int kPorts = 32;
-constexpr int kLayers = 8;
 constexpr int kLanes = 16;
-const char* const kConfigName = "ref";
 #endif
 
-constexpr int kBeats = kPorts / 8;
-constexpr int kFilterWords = kLayers * kBeats;
-constexpr int kFeedbackBase = kFilterWords;
-constexpr int kRecordBase = kFilterWords + kLayers;
-constexpr int kDataWords = 9;
-constexpr int kQSlots = 5;
-constexpr int kStageSlots = 2;
-constexpr int kQrW = 24;
-constexpr int kXiW = 32;
-constexpr int kJobCycleLimit = 190;
 constexpr int kSatLimit = 2 * kLanes + 4;
-constexpr int kMessages = 12;
 constexpr int kThroughputJobs = 24;
 constexpr int kThroughputSkip = 3;
 
@@ -67,56 +49,7 @@ constexpr int kEtaSlotWords = eta_base(kLayers);
 constexpr int kValueW = 33;
 constexpr int kValueWordW = kGroup * 2 * kValueW;
 
-enum Mode { kLmmse = 0, kDf = 1, kChase = 2, kSpare = 3 };
 const char* const kModeNames[] = {"lmmse", "df", "chase", "mode3"};
-
-using Word288 = std::array<uint32_t, kDataWords>;
-
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1u)
-      words[position / 32] |= mask;
-    else
-      words[position / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
-  }
-  return value;
-}
-
-std::string hex(const Word288& word) {
-  std::string text;
-  char part[12];
-  for (int n = kDataWords - 1; n >= 0; --n) {
-    std::snprintf(part, sizeof part, "%08x", word[size_t(n)]);
-    text += part;
-  }
-  return text;
-}
-
-// a packed bit vector, copied into a Verilator port of any width
-struct Bits {
-  std::vector<uint32_t> words;
-  explicit Bits(int width) : words(size_t((width + 31) / 32 + 2), 0u) {}
-  void put(int lsb, int width, uint64_t value) { put_bits(words.data(), lsb, width, value); }
-};
-
-template <class Port>
-void drive(Port& port, const Bits& bits) {
-  if constexpr (std::is_integral_v<Port>) {
-    port = Port(uint64_t(bits.words[0]) | (uint64_t(bits.words[1]) << 32));
-  } else {
-    for (size_t n = 0; n < sizeof(port) / sizeof(uint32_t); ++n) port[n] = bits.words[n];
-  }
-}
 
 // one job as the sort step hands it over: the token's row view and the rows of its RAM slots
 
@@ -184,17 +117,7 @@ struct StepResult {
   std::vector<int> offsets;
 };
 
-int floor_log2(wide value) {
-  int result = -1;
-  while (value > 0) {
-    value >>= 1;
-    ++result;
-  }
-  return result;
-}
-
-wide magnitude(wide value) { return value < 0 ? -value : value; }
-wide shift_right(wide x, int n) { return n >= 0 ? ilm::rnd(x, n) : ilm::shl(x, -n); }
+int floor_log2(wide value) { return bit_length(value) - 1; }
 int small_k(int code) { return code == 1 ? 23 : code == 2 ? 22 : code == 3 ? 21 : 20; }
 int small_j(int code) { return code == 1 ? 24 : code == 2 ? 25 : code == 3 ? 26 : 27; }
 int64_t big_j(int code) {
@@ -446,36 +369,6 @@ struct Source {
   int exponent_override = 1000;
 };
 
-ilm::Config config() { return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref(); }
-
-double group_hmax(const ilm::QrJobIn& in) {
-  double best = 0;
-  for (const cdouble& value : ilm::group_average(in))
-    best = std::max({best, std::abs(value.real()), std::abs(value.imag())});
-  return best;
-}
-
-void set_sigma(ilm::QrJobIn& in, double ratio) {
-  double hmax = group_hmax(in);
-  if (hmax == 0) hmax = 1000.0;
-  double sigma = ratio * hmax;
-  int exponent = std::clamp(int(std::floor(std::log2(sigma))) - 15, -32, 31);
-  long mant = std::clamp(std::lround(sigma / std::ldexp(1.0, exponent)), 1L, 65535L);
-  in.sigma_mant = uint16_t(mant);
-  in.sigma_exp = exponent;
-}
-
-double uniform(ilm::Rng& rng) { return rng.bits(24) / double(1 << 24); }
-double in_range_ratio(ilm::Rng& rng) { return std::ldexp(1.0, -8) * std::pow(2.0, 12.0 * uniform(rng)); }
-
-std::vector<cdouble> channel(int layers, int kind, ilm::Rng& rng) {
-  if (kind == 0) return ilm::uncorrelated_channel(kPorts, layers, rng);
-  ilm::Correlation corr;
-  corr.sigma_phi_deg = kind == 1 ? 4.0 : 4.0 + rng.uniform(0, 40);
-  corr.mean_angle_deg = rng.uniform(-60, 60);
-  return ilm::uplink_channel(kPorts, layers, corr, rng);
-}
-
 Source new_source(int layers, int mode, ilm::Rng& rng, int kind = -1, double ratio = -1) {
   Source src;
   src.in.cfg = config();
@@ -499,26 +392,7 @@ Source new_source(int layers, int mode, ilm::Rng& rng, int kind = -1, double rat
   return src;
 }
 
-class Checks {
- public:
-  void error(const std::string& text) {
-    if (errors_ < kMessages) std::printf("  error: %s\n", text.c_str());
-    if (errors_ == 0) first_ = text;
-    ++errors_;
-  }
-  int errors() const { return errors_; }
-  const std::string& first() const { return first_; }
-  void clear() {
-    errors_ = 0;
-    first_.clear();
-  }
-
- private:
-  int errors_ = 0;
-  std::string first_;
-};
-
-Checks checks;
+ErrorLog checks;
 
 // a job from the model's trace, with the step reference checked against the model
 StepJob model_job(const Source& src, ilm::Rng& rng) {
@@ -1221,13 +1095,9 @@ std::string need(bool ok, const std::string& what) { return ok ? "" : "no job re
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  std::string only;
-  for (int n = 1; n < argc; ++n) {
-    std::string arg = argv[n];
-    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
-    if (arg.rfind("--case=", 0) == 0) only = arg.substr(7);
-  }
+  const Arguments arguments = parse_arguments(argc, argv);
+  const uint64_t seed = arguments.seed;
+  const std::string& only = arguments.only;
   std::printf("filter step test, %s configuration (%d ports, %d layers, %d lanes), seed %llu\n",
               kConfigName, kPorts, kLayers, kLanes, (unsigned long long)seed);
 
@@ -1281,7 +1151,7 @@ int main(int argc, char** argv) {
       std::printf("PASS %s (%ld jobs, %ld saturations)\n", name.c_str(), result.jobs, result.saturations);
       ++passed;
     } else {
-      std::printf("FAIL %s: %s (%d errors)\n", name.c_str(), checks.first().c_str(), checks.errors());
+      checks.print_fail(name);
       ++failed;
       bench.reset(3);
     }

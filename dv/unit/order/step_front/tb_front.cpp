@@ -10,67 +10,18 @@
 #include <string>
 #include <vector>
 
+#include "../order_bench.h"
 #include "Vilm_order_front_tb.h"
 #include "ilm_chan.h"
 #include "ilm_model.h"
 
-using ilm::cdouble;
-using ilm::cint;
+using namespace order_bench;
 
 namespace {
 
-#ifdef ILM_CFG_IMPL
-constexpr int kPorts = 8;
-constexpr int kLayers = 4;
-const char* const kConfigName = "impl";
-#else
-constexpr int kPorts = 32;
-constexpr int kLayers = 8;
-const char* const kConfigName = "ref";
-#endif
-
-constexpr int kRSlots = 2;
-constexpr int kRowSlots = 3;
-constexpr int kPsiSlots = 2;
-constexpr int kQrW = 24;
-constexpr int kPsiW = 32;
-constexpr int kHW = 10;
-constexpr int kMuW = 33;
-constexpr int kGramW = 2 * kQrW + 1 + (kPorts == 32 ? 5 : 3);
-constexpr int kJobCycleLimit = 190;
 constexpr int kWatchdog = 4000;
-constexpr int kMessages = 12;
-
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1u)
-      words[position / 32] |= mask;
-    else
-      words[position / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
-  }
-  return value;
-}
-
-int64_t sign_extend(uint64_t value, int width) {
-  if (width < 64 && (value & (uint64_t(1) << (width - 1)))) return int64_t(value - (uint64_t(1) << width));
-  return int64_t(value);
-}
 
 uint64_t mask(int64_t value, int width) { return uint64_t(value) & ((uint64_t(1) << width) - 1); }
-
-cint random_entry(ilm::Rng& rng) {
-  return cint(int32_t(sign_extend(rng.bits(24), 24)), int32_t(sign_extend(rng.bits(24), 24)));
-}
 
 // jobs
 
@@ -83,10 +34,6 @@ struct Job {
   cint r_rows[8][8];  // as the fill step writes them: entries at and below the diagonal are noise
   ilm::OrderTrace trace;
 };
-
-void random_codes(Job& job, ilm::Rng& rng) {
-  for (int m = 0; m < 8; ++m) job.codes[m] = rng.uniform(0, 9) == 0 ? rng.uniform(0, 15) : rng.uniform(1, 4);
-}
 
 void finish_job(Job& job, ilm::Rng& rng) {
   for (int m = job.layers; m < 8; ++m) {
@@ -101,20 +48,12 @@ void finish_job(Job& job, ilm::Rng& rng) {
   ilm::order_job(job.qr, kPorts, job.layers, job.codes, job.mode, job.list_size, &job.trace);
 }
 
-double group_hmax(const ilm::QrJobIn& in) {
-  double best = 0;
-  for (const cdouble& value : ilm::group_average(in))
-    best = std::max({best, std::abs(value.real()), std::abs(value.imag())});
-  return best;
-}
-
 enum class Sigma { kInRange, kLow, kHigh, kZero, kTiny, kFull };
 
 // a QR result of a random channel, as ilm_qr delivers it. kLow and kHigh put SIGMA at the ends of
 // its range against the channel; kTiny and kFull replace sigma-hat by 1 and 2^24 - 1.
 Job channel_job(ilm::Rng& rng, int layers, int mode, int list_size, Sigma sigma, bool zero = false) {
-  ilm::Config cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
-  ilm::QrJobIn in{cfg, layers, {}, 0, 0};
+  ilm::QrJobIn in{config(), layers, {}, 0, 0};
   std::vector<cdouble> h =
       rng.uniform(0, 1) ? ilm::uplink_channel(kPorts, layers, ilm::Correlation{4.0 + rng.uniform(0, 26), 0.5, 30.0}, rng)
                         : ilm::uncorrelated_channel(kPorts, layers, rng);
@@ -124,12 +63,7 @@ Job channel_job(ilm::Rng& rng, int layers, int mode, int list_size, Sigma sigma,
   double ratio = std::ldexp(1.0, -8) * std::pow(2.0, 12.0 * rng.bits(16) / 65536.0);
   if (sigma == Sigma::kLow) ratio = std::ldexp(1.0, -8);
   if (sigma == Sigma::kHigh) ratio = std::ldexp(1.0, 4);
-  double hmax = group_hmax(in);
-  if (hmax == 0) hmax = 1000.0;
-  double value = ratio * hmax;
-  int exponent = std::clamp(int(std::floor(std::log2(value))) - 15, -32, 31);
-  in.sigma_exp = exponent;
-  in.sigma_mant = uint16_t(std::clamp(std::lround(value / std::ldexp(1.0, exponent)), 1L, 65535L));
+  set_sigma(in, ratio);
   if (sigma == Sigma::kZero) in.sigma_mant = 0;
   Job job;
   job.qr = ilm::qr_job(in);
@@ -138,7 +72,7 @@ Job channel_job(ilm::Rng& rng, int layers, int mode, int list_size, Sigma sigma,
   job.layers = layers;
   job.mode = mode;
   job.list_size = list_size;
-  random_codes(job, rng);
+  random_codes(job.codes, rng);
   finish_job(job, rng);
   return job;
 }
@@ -154,11 +88,9 @@ Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size, bool singu
   qr.exponent = int(sign_extend(rng.bits(8), 8));
   qr.sigma = rng.uniform(0, 3) == 0 ? rng.bits(rng.uniform(1, 24)) : rng.bits(24);
   if (qr.sigma == 0) qr.sigma = 1;
-  int order[8] = {0, 1, 2, 3, 4, 5, 6, 7};
-  for (int k = layers - 1; k > 0; --k) std::swap(order[k], order[rng.uniform(0, k)]);
+  shuffled_rows(qr.perm, layers, rng);
   int shift = rng.uniform(0, 12);
   for (int k = 0; k < 8; ++k) {
-    qr.perm[k] = order[k];
     qr.inv_r_mant[k] = (1u << 23) | rng.bits(23);
     qr.inv_r_exp[k] = rng.uniform(-8, 23);
     for (int j = 0; j < 8; ++j) {
@@ -171,21 +103,12 @@ Job synthetic_job(ilm::Rng& rng, int layers, int mode, int list_size, bool singu
   qr.q1.assign(size_t(kPorts), {});
   for (int p = 0; p < kPorts; ++p)
     for (int m = 0; m < layers; ++m) qr.q1[size_t(p)][size_t(m)] = random_entry(rng);
-  random_codes(job, rng);
+  random_codes(job.codes, rng);
   finish_job(job, rng);
   return job;
 }
 
 // bench
-
-struct Checker {
-  int errors = 0;
-  std::vector<std::string> messages;
-
-  void fail(const std::string& text) {
-    if (errors++ < kMessages) messages.push_back(text);
-  }
-};
 
 struct Timing {
   int mode = 0;
@@ -343,10 +266,6 @@ class Bench {
     top_->tok_inv_exp = inv_exp;
   }
 
-  std::string where(size_t index, const char* ram, int row) const {
-    return "job " + std::to_string(index) + " " + ram + " row " + std::to_string(row);
-  }
-
   void watch_writes(const Job& job, size_t index, Checker& check) {
     if (offered_seen()) check.fail("job " + std::to_string(index) + ": RAM write after the token was offered");
     if (top_->row_we) {
@@ -446,11 +365,7 @@ int random_mode(ilm::Rng& rng) { return rng.uniform(0, 9) == 0 ? 3 : rng.uniform
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int n = 1; n < argc; ++n) {
-    std::string arg = argv[n];
-    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
-  }
+  const uint64_t seed = parse_arguments(argc, argv).seed;
   std::printf("order front step test, %s configuration (%d ports, %d layers), seed %llu\n", kConfigName, kPorts,
               kLayers, (unsigned long long)seed);
 
@@ -589,8 +504,7 @@ int main(int argc, char** argv) {
                   jobs.size(), singular, bench.row_writes, bench.psi_writes, saturations);
       ++passed;
     } else {
-      std::printf("FAIL %s: %d errors\n", c.name.c_str(), check.errors);
-      for (const std::string& text : check.messages) std::printf("  error: %s\n", text.c_str());
+      check.print_fail(c.name);
       ++failed;
     }
   }

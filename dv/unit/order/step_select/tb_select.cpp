@@ -12,61 +12,18 @@
 #include <string>
 #include <vector>
 
+#include "../order_bench.h"
 #include "Vilm_order_select_tb.h"
 #include "ilm_chan.h"
 #include "ilm_fixed.h"
 #include "ilm_model.h"
 
-using ilm::cdouble;
-using ilm::cint;
+using namespace order_bench;
 
 namespace {
 
-#ifdef ILM_CFG_IMPL
-constexpr int kPorts = 8;
-constexpr int kLayers = 4;
-const char* const kConfigName = "impl";
-#else
-constexpr int kPorts = 32;
-constexpr int kLayers = 8;
-const char* const kConfigName = "ref";
-#endif
-
-constexpr int kPsiSlots = 2;
-constexpr int kPsiW = 32;
 constexpr int kPiW = 31;
-constexpr int kJobCycleLimit = 190;
 constexpr int kWatchdog = 5000;
-constexpr int kMessages = 12;
-
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1u)
-      words[position / 32] |= mask;
-    else
-      words[position / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
-  }
-  return value;
-}
-
-int64_t sign_extend(uint64_t value, int width) {
-  if (width < 64 && (value & (uint64_t(1) << (width - 1)))) return int64_t(value - (uint64_t(1) << width));
-  return int64_t(value);
-}
-
-cint random_entry(ilm::Rng& rng) {
-  return cint(int32_t(sign_extend(rng.bits(24), 24)), int32_t(sign_extend(rng.bits(24), 24)));
-}
 
 // Schur recursion of every candidate on the traced Psi, written apart from the model. It sorts
 // cases by the orders the candidates take and cross-checks the traced metrics.
@@ -74,14 +31,6 @@ struct Candidates {
   int order[8][8] = {};
   int64_t metric[8] = {};
 };
-
-using ilm::wide;
-
-int bit_length(wide value) {
-  int bits = 0;
-  for (; value > 0; value >>= 1) ++bits;
-  return bits;
-}
 
 wide clamp32(wide value) {
   const wide top = (wide(1) << 31) - 1;
@@ -219,17 +168,12 @@ void finish_job(Job& job, ilm::Rng& rng, int fill_words) {
   job.selects = job.mode == 2 && job.list_size >= 2 && job.layers >= 2 && !job.trace.singular;
 }
 
-void random_codes(Job& job, ilm::Rng& rng) {
-  for (int m = 0; m < 8; ++m) job.codes[m] = rng.uniform(0, 9) == 0 ? rng.uniform(0, 15) : rng.uniform(1, 4);
-}
-
 enum Channel { kUncorrelated, kKronecker, kCopied };
 
 // a QR result of a random channel, as ilm_qr delivers it
 Job channel_job(ilm::Rng& rng, int fill_words, int layers, int mode, int list_size, Channel channel,
                 bool zero_sigma = false, double snr_db = -1) {
-  ilm::Config cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
-  ilm::QrJobIn in{cfg, layers, {}, 0, 0};
+  ilm::QrJobIn in{config(), layers, {}, 0, 0};
   std::vector<cdouble> h;
   if (channel == kKronecker)
     h = ilm::uplink_channel(kPorts, layers, ilm::Correlation{2.0 + rng.uniform(0, 30), 0.5, double(rng.uniform(-60, 60))}, rng);
@@ -243,17 +187,13 @@ Job channel_job(ilm::Rng& rng, int fill_words, int layers, int mode, int list_si
   for (cdouble& v : h) v *= 1000.0;
   ilm::QuantizedPrb q = ilm::quantize_channel(h, rng.uniform(0, 3));
   in.prbs.push_back(ilm::QrPrb{false, q.exponent, q.h});
-  double snr = snr_db >= 0 ? snr_db : rng.uniform(-10, 40);
-  double sigma = 1000.0 * std::pow(10.0, -snr / 20.0);
-  int e = int(std::ceil(std::log2(sigma))) - 15;
-  in.sigma_exp = e & 0x3f;
-  in.sigma_mant = zero_sigma ? 0 : uint16_t(std::min(65535.0, std::round(std::ldexp(sigma, -e))));
+  set_sigma_db(in, snr_db >= 0 ? snr_db : rng.uniform(-10, 40), zero_sigma);
   Job job;
   job.qr = ilm::qr_job(in);
   job.layers = layers;
   job.mode = mode;
   job.list_size = list_size;
-  random_codes(job, rng);
+  random_codes(job.codes, rng);
   finish_job(job, rng, fill_words);
   return job;
 }
@@ -267,10 +207,8 @@ Job synthetic_job(ilm::Rng& rng, int fill_words, int layers, int list_size, int 
   ilm::QrResult& qr = job.qr;
   qr.exponent = int(sign_extend(rng.bits(8), 8));
   qr.sigma = (1u << 23) | rng.bits(23);
-  int order[8] = {0, 1, 2, 3, 4, 5, 6, 7};
-  for (int k = layers - 1; k > 0; --k) std::swap(order[k], order[rng.uniform(0, k)]);
+  shuffled_rows(qr.perm, layers, rng);
   for (int k = 0; k < 8; ++k) {
-    qr.perm[k] = order[k];
     qr.inv_r_mant[k] = (1u << 23) | rng.bits(23);
     qr.inv_r_exp[k] = pattern == 0 ? rng.uniform(14, 23) : pattern == 1 ? rng.uniform(-8, 23) : rng.uniform(0, 10);
   }
@@ -283,21 +221,12 @@ Job synthetic_job(ilm::Rng& rng, int fill_words, int layers, int list_size, int 
   qr.q1.assign(size_t(kPorts), {});
   for (int p = 0; p < kPorts; ++p)
     for (int m = 0; m < layers; ++m) qr.q1[size_t(p)][size_t(m)] = random_entry(rng);
-  random_codes(job, rng);
+  random_codes(job.codes, rng);
   finish_job(job, rng, fill_words);
   return job;
 }
 
 // bench
-
-struct Checker {
-  int errors = 0;
-  std::vector<std::string> messages;
-
-  void fail(const std::string& text) {
-    if (errors++ < kMessages) messages.push_back(text);
-  }
-};
 
 struct Timing {
   int layers;
@@ -509,11 +438,7 @@ int ties(const Job& job) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  for (int n = 1; n < argc; ++n) {
-    std::string arg = argv[n];
-    if (arg.rfind("--seed=", 0) == 0) seed = std::stoull(arg.substr(7));
-  }
+  const uint64_t seed = parse_arguments(argc, argv).seed;
   int fill = 0;
   int lanes = 0;
   {
@@ -723,8 +648,7 @@ int main(int argc, char** argv) {
       std::printf(")\n");
       ++passed;
     } else {
-      std::printf("FAIL %s: %d errors\n", c.name.c_str(), check.errors);
-      for (const std::string& text : check.messages) std::printf("  error: %s\n", text.c_str());
+      check.print_fail(c.name);
       ++failed;
     }
   }

@@ -15,92 +15,35 @@
 #include <type_traits>
 #include <vector>
 
+#include "../order_bench.h"
 #include "Vilm_order_sort_tb.h"
 #include "ilm_chan.h"
 #include "ilm_fixed.h"
 #include "ilm_model.h"
 
-using ilm::cdouble;
-using ilm::cint;
-using ilm::wide;
+using namespace order_bench;
 
 namespace {
 
 #ifdef ILM_CFG_IMPL
-constexpr int kPorts = 8;
-constexpr int kLayers = 4;
 constexpr int kLanes = 1;
-const char* const kConfigName = "impl";
 #else
-constexpr int kPorts = 32;
-constexpr int kLayers = 8;
 constexpr int kLanes = 8;
-const char* const kConfigName = "ref";
 #endif
 
-constexpr int kRowSlots = 3;
-constexpr int kStageSlots = 2;
-constexpr int kQrW = 24;
-constexpr int kXiW = 32;
 constexpr int kLayerW = 3;
-constexpr int kHW = 10;
-constexpr int kMuW = 33;
 constexpr int kGainW = 25;
 constexpr int kRowExpW = 11;
 constexpr int kMantW = 16;
 constexpr int kShiftW = 6;
 constexpr int kExpW = 8;
 constexpr int kJunkW = 2048;
-constexpr int kJobCycleLimit = 190;
 constexpr int kSatLimit = 2 * (2 * kLanes) + 4;
-constexpr int kMessages = 12;
 constexpr long kWatchdogPerJob = 600;
-
-enum Mode { kLmmse = 0, kDf = 1, kChase = 2, kSpare = 3 };
 
 const wide kOne32 = wide(1) << 32;
 
 // bits
-
-void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    uint32_t mask = 1u << (position % 32);
-    if ((value >> bit) & 1u)
-      words[position / 32] |= mask;
-    else
-      words[position / 32] &= ~mask;
-  }
-}
-
-uint64_t get_bits(const uint32_t* words, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    int position = lsb + bit;
-    if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
-  }
-  return value;
-}
-
-int64_t sign_extend(uint64_t value, int width) {
-  if (width < 64 && (value & (uint64_t(1) << (width - 1)))) return int64_t(value) - (int64_t(1) << width);
-  return int64_t(value);
-}
-
-struct Bits {
-  std::vector<uint32_t> words;
-  explicit Bits(int width) : words(size_t((width + 31) / 32 + 2), 0u) {}
-  void put(int lsb, int width, uint64_t value) { put_bits(words.data(), lsb, width, value); }
-};
-
-template <class Port>
-void drive(Port& port, const Bits& bits) {
-  if constexpr (std::is_integral_v<Port>) {
-    port = Port(uint64_t(bits.words[0]) | (uint64_t(bits.words[1]) << 32));
-  } else {
-    for (size_t n = 0; n < sizeof(port) / sizeof(uint32_t); ++n) port[n] = bits.words[n];
-  }
-}
 
 template <class Port>
 uint64_t field(const Port& port, int lsb, int width) {
@@ -192,18 +135,6 @@ ModConst mod_const(int code) {
 
 bool code_ok(int code) { return code >= 1 && code <= 4; }
 
-int bitlen(wide value) {
-  int bits = 0;
-  while (value > 0) {
-    value >>= 1;
-    ++bits;
-  }
-  return bits;
-}
-
-wide abs_wide(wide value) { return value < 0 ? -value : value; }
-wide shr(wide x, int n) { return n >= 0 ? ilm::rnd(x, n) : ilm::shl(x, -n); }
-
 struct RowWeights {
   bool live = false;
   int w_mant = 0;
@@ -230,7 +161,7 @@ RowWeights row_weights(wide mu, int code) {
   wide p2 = ilm::rnd(p1 * mc.big_v, 24);
   wide p3 = d * p2;
   int x = 2 * a.exponent + 2 - mc.small_v;
-  auto weight_at = [&](int s) { return shr(p3, -(x + s)); };
+  auto weight_at = [&](int s) { return shift_right(p3, -(x + s)); };
   const wide limit = wide(1) << 16;
   if (weight_at(0) >= limit) {
     out.w_mant = 0xffff;
@@ -250,10 +181,10 @@ RowWeights row_weights(wide mu, int code) {
   out.gain_exp = b.exponent;
   wide e = d * mc.big_v;
   int h = 63;
-  while (h > 0 && shr(e, 32 + mc.small_v - h) >= limit) --h;
-  out.v_mant = int(shr(e, 32 + mc.small_v - h));
+  while (h > 0 && shift_right(e, 32 + mc.small_v - h) >= limit) --h;
+  out.v_mant = int(shift_right(e, 32 + mc.small_v - h));
   out.v_shift = h;
-  if (h < 63 && shr(e, 32 + mc.small_v - h - 1) == limit) ++reach.v_carry;
+  if (h < 63 && shift_right(e, 32 + mc.small_v - h - 1) == limit) ++reach.v_carry;
   return out;
 }
 
@@ -341,7 +272,7 @@ SortResult reference(const SortJob& job) {
       for (wide part : {d.re, d.im})
         if (part < 0 && (-part & (-part - 1)) == 0) ++reach.dot_power;
       WideC x{d.re * iota, d.im * iota};
-      int beta = bitlen(std::max(abs_wide(x.re), abs_wide(x.im)));
+      int beta = bit_length(std::max(magnitude(x.re), magnitude(x.im)));
       int drop = std::max(0, beta - 22);
       WideC c{ilm::rnd(x.re, drop), ilm::rnd(x.im, drop)};
       int shift = 22 - 2 * root.exponent - drop;
@@ -497,54 +428,7 @@ SortJob model_job(const ilm::QrResult& qr, int layers, const int codes[8], int m
   return job;
 }
 
-// channels, as the unit bench draws them
-
-double uniform01(ilm::Rng& rng) { return rng.bits(24) / double(1 << 24); }
-
-ilm::Config config() { return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref(); }
-
-double group_hmax(const ilm::QrJobIn& in) {
-  double best = 0;
-  for (const cdouble& value : ilm::group_average(in))
-    best = std::max({best, std::abs(value.real()), std::abs(value.imag())});
-  return best;
-}
-
-void set_sigma(ilm::QrJobIn& in, double ratio) {
-  double hmax = group_hmax(in);
-  if (hmax == 0) hmax = 1000.0;
-  double sigma = ratio * hmax;
-  int exponent = std::clamp(int(std::floor(std::log2(sigma))) - 15, -32, 31);
-  long mant = std::clamp(std::lround(sigma / std::ldexp(1.0, exponent)), 1L, 65535L);
-  in.sigma_mant = uint16_t(mant);
-  in.sigma_exp = exponent;
-}
-
-double in_range_ratio(ilm::Rng& rng) { return std::ldexp(1.0, -8) * std::pow(2.0, 12.0 * uniform01(rng)); }
-
-std::vector<cdouble> kronecker(int layers, double spread, ilm::Rng& rng) {
-  ilm::Correlation corr;
-  corr.sigma_phi_deg = spread;
-  corr.mean_angle_deg = rng.uniform(-60, 60);
-  return ilm::uplink_channel(kPorts, layers, corr, rng);
-}
-
-std::vector<cdouble> channel(int layers, int kind, ilm::Rng& rng) {
-  std::vector<cdouble> h;
-  switch (kind) {
-    case 0: return ilm::uncorrelated_channel(kPorts, layers, rng);
-    case 1: return kronecker(layers, 4.0, rng);
-    case 2: return kronecker(layers, 4.0 + rng.uniform(0, 40), rng);
-    default:
-      h = ilm::uncorrelated_channel(kPorts, layers, rng);
-      if (layers > 1) {
-        int a = rng.uniform(0, layers - 1);
-        int b = (a + 1 + rng.uniform(0, layers - 2)) % layers;
-        for (int i = 0; i < kPorts; ++i) h[size_t(b) * kPorts + i] = h[size_t(a) * kPorts + i];
-      }
-      return h;
-  }
-}
+// model jobs from drawn channels
 
 struct Draw {
   int layers = 1;
@@ -764,19 +648,14 @@ class Bench {
     job_count_ = 0;
   }
 
-  int errors() const { return errors_; }
-  const std::string& first() const { return first_; }
+  int errors() const { return log_.errors(); }
   long saturations() const { return saturations_; }
 
-  void error(const std::string& text) {
-    if (errors_ < kMessages) std::printf("  error: %s\n", text.c_str());
-    if (errors_ == 0) first_ = text;
-    ++errors_;
-  }
+  void error(const std::string& text) { log_.error(text); }
+  void print_fail(const std::string& name) const { log_.print_fail(name); }
 
   void start_case() {
-    errors_ = 0;
-    first_.clear();
+    log_.clear();
     saturations_ = 0;
   }
 
@@ -818,7 +697,7 @@ class Bench {
         }
       }
       if (presenting) present(jobs[fed]);
-      top_->out_ready = uniform01(rng_) >= test.stall;
+      top_->out_ready = uniform(rng_) >= test.stall;
       top_->other_mirror = test.other == kOtherMirror;
       switch (test.other) {
         case kOtherIdle: top_->other_valid = 0; break;
@@ -878,7 +757,7 @@ class Bench {
         ++fed;
         rows_written = 0;
         presenting = false;
-        gap_until = cycle_ + 1 + (uniform01(rng_) < test.gap ? rng_.uniform(1, 12) : 0);
+        gap_until = cycle_ + 1 + (uniform(rng_) < test.gap ? rng_.uniform(1, 12) : 0);
       }
       top_->clk = 1;
       top_->eval();
@@ -1013,8 +892,7 @@ class Bench {
   long cycle_ = 0;
   int job_count_ = 0;
   long out_first_ = -1;
-  int errors_ = 0;
-  std::string first_;
+  ErrorLog log_;
   long saturations_ = 0;
   Bits junk_{kJunkW};
 };
@@ -1023,12 +901,9 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  uint64_t seed = 1;
-  std::string only;
-  for (int n = 1; n < argc; ++n) {
-    if (std::strncmp(argv[n], "--seed=", 7) == 0) seed = std::strtoull(argv[n] + 7, nullptr, 10);
-    if (std::strncmp(argv[n], "--case=", 7) == 0) only = argv[n] + 7;
-  }
+  const Arguments arguments = parse_arguments(argc, argv);
+  const uint64_t seed = arguments.seed;
+  const std::string& only = arguments.only;
   std::printf("step sort bench, %s configuration, seed %llu\n", kConfigName, (unsigned long long)seed);
 
   ilm::Rng rng(seed * 7919 + 211);
@@ -1202,7 +1077,7 @@ int main(int argc, char** argv) {
       std::printf("PASS %s (%zu jobs, %ld saturations)\n", test.name.c_str(), test.jobs.size(), bench.saturations());
       ++passed;
     } else {
-      std::printf("FAIL %s: %s (%d errors)\n", test.name.c_str(), bench.first().c_str(), bench.errors());
+      bench.print_fail(test.name);
       ++failed;
       bench.reset();
     }
