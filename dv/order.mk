@@ -2,7 +2,7 @@ ORDER_BUILD := $(BUILD)/order_tb
 ORDER_CASES := dv/tests/cases/order.txt
 ORDER_TB := dv/unit/order/ilm_order_tb.sv
 ORDER_CPP := $(abspath dv/unit/order/tb_order.cpp $(wildcard dv/model/ilm_*.cpp))
-ORDER_DEPS := $(ORDER_TB) $(ORDER_CPP) $(wildcard dv/model/*.h rtl/*.sv rtl/*.f)
+ORDER_DEPS := $(ORDER_TB) $(ORDER_CPP) $(wildcard dv/unit/order/*.h dv/model/*.h rtl/*.sv rtl/*.f)
 
 # -O1 for the generated and the bench C++, never -march=native. -CFLAGS carries no -O level,
 # which would override OPT_FAST.
@@ -45,7 +45,7 @@ ORDER_MODEL_CPP := $(abspath $(wildcard dv/model/ilm_*.cpp))
 .PHONY: $(addprefix test-order-,$(ORDER_STEPS))
 
 define ORDER_STEP_RULES
-$(BUILD)/order_$(1)/$(2)/Vilm_order_$(1)_tb: $$(wildcard dv/unit/order/step_$(1)/*) $$(wildcard dv/model/*.h rtl/*.sv) $$(ORDER_MODEL_CPP)
+$(BUILD)/order_$(1)/$(2)/Vilm_order_$(1)_tb: $$(wildcard dv/unit/order/step_$(1)/*) $$(wildcard dv/unit/order/*.h dv/model/*.h rtl/*.sv) $$(ORDER_MODEL_CPP)
 	@mkdir -p $(BUILD)/order_$(1)/$(2)
 	$$(VERILATOR) $$(call ORDER_VERILATOR_FLAGS,$(3),ilm_order_$(1)_tb) $(if $(3),+define+ILM_CFG_IMPL) \
 		-f dv/unit/order/step_$(1)/rtl.f dv/unit/order/step_$(1)/ilm_order_$(1)_tb.sv \

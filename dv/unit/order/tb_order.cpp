@@ -11,6 +11,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -799,14 +800,18 @@ std::vector<Job> unused_field_jobs(ilm::Rng& rng) {
 std::vector<Job> exponent_jobs(ilm::Rng& rng) {
   std::vector<Job> jobs;
   for (int exponent : {-128, -128, 127, -100, 100}) {
+    // a few percent of channels saturate at exponent -128, so draw until one does
+    constexpr int kDraws = 4096;
     Job job;
-    for (int attempt = 0; attempt < 64; ++attempt) {
+    bool found = false;
+    for (int attempt = 0; attempt < kDraws && !found; ++attempt) {
       job = channel_job(kLayers, uncorrelated(kLayers, rng), in_range_ratio(rng), rng);
       job.qr = ilm::qr_job(job.in);
       job.qr.exponent = exponent;
       build_words(job, false, rng);
-      if (exponent != -128 || expected_of(job).saturations > 0) break;
+      found = exponent != -128 || expected_of(job).saturations > 0;
     }
+    if (!found) throw std::runtime_error("exponent-extremes: no saturating channel in " + std::to_string(kDraws) + " draws");
     jobs.push_back(job);
   }
   return jobs;
