@@ -126,7 +126,7 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - critical
      - Five steps (fill, front, select, sort, filter), each with multipliers of its own and one job at a time, so no step waits on another's lanes. A step's rows live in RAM rings written by one step and read by one, and its cycle count is fixed per mode and layer count. The reference configuration has 56 complex multipliers, 8 more than the plan's 48 (a listed miss), because the selection and the filter need 16 each to stay within 200 cycles at 8 layers.
      - ``make test-order``: the interval between job starts, with results always offered and the weight store always ready, for LMMSE, decision feedback and Chase with lists of 1, 2, 4 and 8 at every layer count (``interval-*-layers-*``), against the bound of 200 cycles in every case. ``ref_weight_latency`` (``make test-top-ref``) fails above 64,000 cycles from the last accepted estimate beat. From the first beat it gives the figure and checks LATE_JOB against it, but does not fail above 64,000.
-     - On the final tree, ``make test-order`` passed all 810 runs of ``dv/tests/cases/order.txt``. The worst interval at 8 layers was 198 cycles in every mode, set by the post-sort of the sort step, with averages of 182.3 (LMMSE) to 187.2 cycles (Chase, list of 2); at 4 layers the worst was 154. ``ref_weight_latency`` measured 1,607 cycles from the last and 55,252 from the first accepted estimate beat, both within 64,000.
+     - On the final tree, ``make test-order`` passed all 1,116 runs of ``dv/tests/cases/order.txt``. The worst interval at 8 layers was 198 cycles in every mode, set by the post-sort of the sort step, with averages of 182.2 (LMMSE) to 187.8 cycles (Chase, list of 2); at 4 layers the worst was 168, also set by the sort step, whose single lane takes two cycles for each complex product. ``ref_weight_latency`` measured 1,607 cycles from the last and 55,252 from the first accepted estimate beat, both within 64,000.
    * - DR-20
      - The 8 Chase candidates must run side by side (each Schur chain takes about 100 cycles), which keeps 8 reduced copies of ``Ψ`` live with their own pivot orders. The plan forbade step copies, gave one permutation register, and its 1R1W wrappers cannot serve 4 row reads per cycle. The job context also left out ``R`` and had no place for ``F`` until retirement.
      - major
@@ -144,4 +144,4 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - minor
      - Each step has lanes of its own, so a job waits only for the step ahead of it to be free, and the select and sort steps share only the reciprocal square root. The bound is 200 cycles between job starts for every mode and layer count.
      - ``make test-order``: ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full`` and ``interval-random-mix-*``, every interval against the bound of the job that opens it.
-     - The four cases passed at both configurations with every seed of ``dv/tests/cases/order.txt`` on the final tree, worst interval 198 cycles at 8 layers and 154 at 4 layers.
+     - The four cases passed at both configurations with every seed of ``dv/tests/cases/order.txt`` on the final tree, worst interval 198 cycles at 8 layers and 168 at 4 layers.

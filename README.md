@@ -89,19 +89,19 @@ Each figure is the one printed by the make target named beside it, at the config
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, every unit from the current RTL: `ilm_order` and `ilm_regs` from commit 88357a0, the others from commit 628eab4, whose files of those units are the current ones and whose package differs only in types and widths that those units do not use). Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of one run on a machine shared with other builds:
+Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`). `ilm_order` comes from commit 1ef8ce9 and the other units from commit d314887, and no file that those units read has changed since. The netlists of the nine other units are identical, byte for byte, to those of the previous runs. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of these runs, which shared the machine with three other syntheses and the unit builds of the order designers (a load of about 20 on 8 cores), so the wall times are two to three times those of a quiet machine:
 
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Wall time | Peak memory |
 |---|---|---|---|---|---|---|
-| `ilm_qr` (two lanes) | 293,691 | 35,043 | +232.9 | 122 (16) | 47 min | 1.8 GB |
-| `ilm_order` | 358,998 and 5 `fakeregfile_128x64` | 48,842 | +246.3 | 67 | 28 min | 1.4 GB |
-| `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 37 min | 2.0 GB |
-| `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 41 min | 1.8 GB |
-| `ilm_sfa` | 128,030 | 16,407 | +693.6 | 40 | 18 min | 1.0 GB |
-| `ilm_io` | 122,484 and 3 `fakeregfile_128x64` | 17,340 | +570.1 | none | 9 min | 0.5 GB |
-| `ilm_llr` | 85,516 | 11,031 | +485.3 | 27 | 8 min | 0.5 GB |
-| `ilm_sched` | 40,784 | 5,599 | +163.6 | 3 (1) | 6 min | 0.5 GB |
-| `ilm_regs` | 26,469 | 3,529 | +518.0 | none | 1 min | 0.5 GB |
+| `ilm_qr` (two lanes) | 293,691 | 35,043 | +232.9 | 122 (16) | 92 min | 1.7 GB |
+| `ilm_order` | 305,850 and 12 `fakeregfile_128x64` | 43,637 | +223.7 | 57 | 34 min | 1.9 GB |
+| `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 86 min | 1.8 GB |
+| `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 86 min | 1.6 GB |
+| `ilm_sfa` | 128,030 | 16,407 | +693.6 | 40 | 62 min | 0.9 GB |
+| `ilm_io` | 122,484 and 3 `fakeregfile_128x64` | 17,340 | +570.1 | none | 14 min | 0.9 GB |
+| `ilm_llr` | 85,516 | 11,031 | +485.3 | 27 | 13 min | 0.7 GB |
+| `ilm_sched` | 40,784 | 5,599 | +163.6 | 3 (1) | 7 min | 0.5 GB |
+| `ilm_regs` | 26,469 | 3,529 | +518.0 | none | 16 min | 0.4 GB |
 | `ilm_wstore` | 3,098 and 8 `fakeram7_256x256` | 22,406 | +951.5 | 4 (4) | under 1 min | 0.3 GB |
 | top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 26,267 | 3,638 | not reported | 5 | | |
 
@@ -124,20 +124,20 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 
 | Item | Reason |
 |---|---|
-| Order-unit multipliers | The order unit has 56 complex multipliers at the reference configuration (8, 8, 16, 8 and 16 in its fill, front, select, sort and filter steps) against the specification's 48. The selection needs 16 to keep a Chase job at 8 layers within 200 cycles (167 cycles with 16, 193 with 8), and the filter needs 16 for its 2,048 products per job. |
+| Order-unit multipliers | The order unit has 56 complex multipliers at the reference configuration (8, 8, 16, 8 and 16 in its fill, front, select, sort and filter steps) against the specification's 48. The filter needs 16 for its 2,048 products per job. With 8 selection lanes, which would make 48, `make test-order` at the reference configuration passed with a worst interval of 198 cycles, but the selection's own bench (`make test-order-select`, built with 8 lanes) measured 193 cycles at 8 layers back to back and 200 under contention for the reciprocal square root, against the bound of 200 and the bench's step limit of 190. A selection at the bound with no proof that its contention is the worst case was not taken, so the reference configuration keeps 16 selection lanes. This was the second attempt at 48. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
 | Layout | One layout finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners: `ilm_regs`, from the RTL before the WEIGHT_SAT increment was narrowed from 9 to 8 bits. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing. The sub-blocks of the arithmetic units, `ilm_wstore` and the top-level units `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` were not laid out. |
 | Whole-top synthesis | `make synth-top` ran once, from netlists of the RTL before the `ilm_io` index guard, the 9-bit saturation sums and the rebuilt order unit, so its figures are for that RTL. The worst top-level path met with +186.3 ps (`ilm_sched` `active_slot` through `ilm_io` and `active_alloc` to the `ilm_sfa` prefetch). Netlists of all ten units of the current RTL now exist (see the synthesis table), but they lie in two work folders and `make synth-top` was not run on them. No flat synthesis of the top was attempted. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. The last `make synth-top` run, with models of four units and made before the current RTL of `ilm_regs` and `ilm_wstore`, listed these outputs as arriving later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
-| Area of `ilm_order` | The flat synthesis of the current RTL at the implementation configuration gives 358,998 cells against the specification's 150,000, with the clock met (+246.3 ps). Its 67 multipliers do not explain that size: 43,095 of the cells are flops, mostly the RAM arrays below 4,096 bits that the wrapper builds from flops (the shared row RAMs, the candidate rows of the selection, the working rows of the front and sort steps) and the token register of every step. Runs of single steps outside the project flow, made while they were written, gave about 51,000 cells for the front, 83,000 for the selection, 84,000 for the sort and 39,000 for the filter step. This was the first synthesis of the rebuilt unit. |
+| Area of `ilm_order` | The flat synthesis at the implementation configuration gives 305,850 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+223.7 ps, `make synth-ilm_order`). This is the second attempt, after 358,998 cells in the first synthesis of the rebuilt unit. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
 | Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs. |
 | Selection at one layer | The numerics specification skips the list-layer selection when `L = 1`, while the model forms `Psi` there for Chase jobs with a list of two or more and counts its saturations, and the front step follows the model. `Psi_00` of a consistent QR result stays below 2^30, so no count can arise from it by reasoning, but no test shows it. Found by comparing the model with the specification. |
-| Multipliers of the order steps | The front, select, sort and filter steps each have a complex-multiplier module of their own (`ilm_order_front_mult`, `ilm_order_select_lane`, `ilm_order_sort_lane`, `ilm_order_filter_mult`) beside `ilm_qr_cmul`, which the fill step uses. Their operand widths and pipeline cuts differ, but one parameterized module could serve most of them. The five step benches and `tb_order.cpp` likewise each carry their own copy of the bit-packing and channel helpers, which one shared header could hold. Found by reading the change. |
+| Multipliers of the order steps | The fill, front, sort and filter steps build their products from one sliced multiplier, `ilm_order_mult`. The selection lane keeps a multiplier of its own (`ilm_order_select_lane`), which sums a pair of products and the rounding half in one adder tree, and the QR lanes use `ilm_qr_cmul`, so three multiplier modules remain. The six benches of the order unit share their helpers through `dv/unit/order/order_bench.h`. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
 | Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
-| Formal environment | The lane turns of the estimate walk are proved (abc pdr), and the order unit's write order is proved with its five steps cut away, under step contracts that a proof of each step discharges. The front and sort steps' RAM slot contracts and the stability of their own token fields are held in simulation only, and no progress bound is proved for any step but the fill. That the datapath has no refill open when it reports a slot done (`ilm_top_done_drained`) is proved only in parts. The rules of the two coefficient caches and of the framing walk are proved on those units, while the arrival, prefetch and admission rules, the pipeline order from `ilm_io` to both caches and `ilm_llr`, and the weight store's stream contract are held in simulation only (`doc/formal.rst`, Refill drain). That each QR lane returns its own jobs in order is asserted (`ilm_qr_lane_order`) and not proved. The lane proof's environment reads two internal signals of `ilm_io_ce`. |
+| Formal environment | The lane turns of the estimate walk are proved (abc pdr), and the order unit's write order is proved with its five steps cut away, under step contracts that a proof of each step discharges. The front and sort steps' RAM slot contracts and the stability of their own token fields are held in simulation only, and no progress bound is proved for any step but the fill. That the datapath has no refill open when it reports a slot done (`ilm_top_done_drained`) is proved only in parts. The rules of the two coefficient caches and of the framing walk are proved on those units, while the arrival, prefetch and admission rules, the pipeline order from `ilm_io` to both caches and `ilm_llr`, and the weight store's stream contract are held in simulation only (`doc/formal.rst`, Refill drain). That each QR lane returns its own jobs in order is asserted (`ilm_qr_lane_order`) and not proved. The lane proof's environment reads two internal signals of `ilm_io_ce`. Sharing added to save area in the order unit is held by assertions in simulation only: one access per cycle to the joint R and Gram RAM, to the RAM and the gain multiplier that the filter's `φ` and `η` share at one lane, and the single dot-product register of the sort at one lane. |
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
