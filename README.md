@@ -107,7 +107,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 `ilm_order` is synthesized flat with the stock flow, like the other units.
 
-Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It needs the netlists of all ten units and has run once, from the RTL before the last `ilm_io` and saturation-sum changes (see the known issues). A flat synthesis of the whole top was not attempted.
+Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It ran on the ten netlists of the table above, in 11 minutes with a 1.2 GB peak. The ten units and the glue come to 1,927,762 cells and 271,309 um^2. The worst path between units met with +169.5 ps, from `ilm_sched` `active_slot` through `ilm_io` `active_alloc_index`, `ilm_sched` `active_alloc` and `ilm_io` `sfa_prefetch` into `ilm_sfa`. A flat synthesis of the whole top was not attempted.
 
 Layout (`make pnr-UNIT`, implementation configuration, whole units, four threads, each run alone apart from unit tests and synthesis beside it). One layout finished, of `ilm_regs`, read by `syn/layout_report.py` (cells and area leave out fill cells):
 
@@ -128,8 +128,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
 | Layout | One layout finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners: `ilm_regs`, from the RTL before the WEIGHT_SAT increment was narrowed from 9 to 8 bits. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing. The sub-blocks of the arithmetic units, `ilm_wstore` and the top-level units `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` were not laid out. |
-| Whole-top synthesis | `make synth-top` ran once, from netlists of the RTL before the `ilm_io` index guard, the 9-bit saturation sums and the rebuilt order unit, so its figures are for that RTL. The worst top-level path met with +186.3 ps (`ilm_sched` `active_slot` through `ilm_io` and `active_alloc` to the `ilm_sfa` prefetch). Netlists of all ten units of the current RTL now exist (see the synthesis table), but they lie in two work folders and `make synth-top` was not run on them. No flat synthesis of the top was attempted. |
-| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. The last `make synth-top` run, with models of four units and made before the current RTL of `ilm_regs` and `ilm_wstore`, listed these outputs as arriving later: `ilm_sched` `active_alloc` and `pending_alloc` (0.64 of the period), `page_clear` (0.39), `ue_totals` (0.38), `page_state` (0.37), `active_slot` and `swap` (0.36), `pending_slot` (0.34); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.46), `pready` (0.45); `ilm_wstore` `req_ready` (0.42). `active_cfg` and `pending_cfg` are now registered. `swap`, `page_clear` and `page_state` cannot be registered without changing the cycle behaviour. |
+| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` (0.64) and `pending_alloc` (0.63), `page_clear` (0.40), `swap` (0.37), `pending_slot` (0.35), `active_slot` and `ue_totals` (0.34), `page_state` (0.33); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` and `tag_load` (0.42), `pready` (0.40), `tag_load_value` (0.31); `ilm_io` `active_alloc_index` (0.49), `prefetch` and `sfa_prefetch` (0.43), `dl_mode` (0.39), `sfa_flush` (0.35), `ce_first_beat` (0.33); `ilm_qr` `ce_ready` (0.39); `ilm_order` `qr_ready` and `ilm_wstore` `req_ready` (0.35). None was registered, and every path through them meets at the top level. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
 | Area of `ilm_order` | The flat synthesis at the implementation configuration gives 305,850 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+223.7 ps, `make synth-ilm_order`). This is the second attempt, after 358,998 cells in the first synthesis of the rebuilt unit. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
 | Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs. |
 | Selection at one layer | The numerics specification skips the list-layer selection when `L = 1`, while the model forms `Psi` there for Chase jobs with a list of two or more and counts its saturations, and the front step follows the model. `Psi_00` of a consistent QR result stays below 2^30, so no count can arise from it by reasoning, but no test shows it. Found by comparing the model with the specification. |
