@@ -139,7 +139,7 @@ A job starts when its header word is accepted. In every case that offers QR word
 
 Each step of the order unit also has a bench of its own, ``make test-order-STEP`` for ``fill``, ``front``, ``select``, ``sort`` and ``filter`` (``dv/unit/order/step_STEP``), which builds the step alone at both configurations, drives its token and the RAM rows it reads from the model's ``OrderTrace``, and compares every RAM write, every token field, the saturation total and the cycles per job with the trace. The benches add cases that real QR results rarely reach: saturating rows, clamped shifts, dead rows and stages, tied norms, rsqrt contention from a second requester and random backpressure. They run outside CI, because their ten Verilator builds would lengthen a two-core CI run that already takes most of its 90-minute aim. Their run time in CI was not measured. The six benches of the order unit share their configuration constants, bit helpers, channel generators and result checks through ``dv/unit/order/order_bench.h``. On the final tree every step bench passed at seed 1 in both configurations (fill 9 and 9 cases, front 14 and 14, select 9 and 9, sort 71 and 43, filter 74 and 58, reference and implementation).
 
-Seeds beyond ``dv/tests/cases/order.txt`` are run outside CI through ``dv/unit/order/run.sh`` with a case list of new seeds. A sweep of 400 implementation and 312 reference seeds, on the RTL before the present step changes, passed every case but ``exponent-extremes`` at two reference seeds, where the bench kept a channel whose job did not saturate after 64 draws and so failed its own check that the case saturates. The bench now draws until a job saturates, and stops with an error after 4,096 draws, and both seeds are in the case list.
+Seeds beyond ``dv/tests/cases/order.txt`` are run outside CI through ``dv/unit/order/run.sh`` with a case list of new seeds. A sweep of 400 implementation and 312 reference seeds, on the RTL before the present step changes, passed every case but ``exponent-extremes`` at two reference seeds, where the bench kept a channel whose job did not saturate after 64 draws and so failed its own check that the case saturates. The bench now draws until a job saturates, and stops with an error after 4,096 draws, and both seeds are in the case list. A second sweep on the final RTL, of 300 implementation and 200 reference seeds drawn from ``random.Random(20261222)``, passed all 65,700 cases, with worst intervals of 198 cycles at 8 layers and 168 at 4. ``dv/unit/order/run.sh`` reads the known-issues list like the top-level runner, with each case named ``CONFIG/SEED/CASE``.
 
 Design review
 -------------

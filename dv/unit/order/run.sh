@@ -13,6 +13,13 @@ wanted=" ${ORDER_CONFIGS:-ref impl} "
 for config in $wanted; do
   [[ "$config" =~ ^(ref|impl)$ ]] || { echo "order: no such test configuration '$config'"; exit 1; }
 done
+# a failing case listed in the known-issues file as CONFIG/SEED/CASE is reported but not counted
+known_file=$(dirname "$0")/../../tests/known_issues.txt
+known_reason() {
+  [ -f "$known_file" ] || return 1
+  awk -v name="$1" '$1 == "test-order" && $2 == name { $1 = ""; $2 = ""; sub(/^ +/, ""); print; found = 1 } END { exit !found }' "$known_file"
+}
+known=0
 first_fail=()
 [ -z "${ORDER_FIRST_FAIL:-}${ILM_FIRST_FAIL:-}" ] || first_fail=(--first-fail)
 cover=${ILM_COVERAGE_DIR:-}
@@ -45,6 +52,17 @@ while read -r config seed rest; do
   case_fails=$(grep -c "^FAIL " "$log")
   passed=$((passed + case_passes))
   failed=$((failed + case_fails))
+  while read -r verdict name _; do
+    name=${name%:}
+    reason=$(known_reason "$config/$seed/$name") || continue
+    if [ "$verdict" = FAIL ]; then
+      echo "$config $seed: known issue, not counted: $name: $reason"
+      failed=$((failed - 1))
+      known=$((known + 1))
+    else
+      echo "$config $seed: $name is listed as a known issue but passed: $reason"
+    fi
+  done < <(grep -E "^(PASS|FAIL) " "$log")
 
   # a run that ends without its summary line, or exits non-zero with no failed case, is a failure
   if ! grep -qE "^$case_passes passed, $case_fails failed$" "$log" ||
@@ -73,5 +91,6 @@ for config in $wanted; do
   fi
 done
 
+[ "$known" -eq 0 ] || echo "$known known issues failed as listed in $known_file"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
