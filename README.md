@@ -43,7 +43,7 @@ The configuration struct `ilm_cfg_t` in `rtl/ilm_pkg.sv` has two settings. The r
 | `dv/tests/` | seeds and case lists, the test plan's cover points, and the known-issues list of failing tests |
 | `dv/cover/` | coverage report and its exclusion list |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | OpenROAD flow configuration and constraints |
+| `syn/` | OpenROAD flow configuration of each unit and of the laid-out sub-blocks, constraints, and the report scripts |
 
 ## Running
 
@@ -109,14 +109,27 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It ran on the ten netlists of the table above, in 11 minutes with a 1.2 GB peak. The ten units and the glue come to 1,927,762 cells and 271,309 um^2. The worst path between units met with +169.5 ps, from `ilm_sched` `active_slot` through `ilm_io` `active_alloc_index`, `ilm_sched` `active_alloc` and `ilm_io` `sfa_prefetch` into `ilm_sfa`. A flat synthesis of the whole top was not attempted.
 
-Layout (`make pnr-UNIT`, implementation configuration, whole units, four threads, each run alone apart from unit tests and synthesis beside it). One layout finished, of `ilm_regs`, read by `syn/layout_report.py` (cells and area leave out fill cells):
+Layout (`make pnr-UNIT`, implementation configuration, eight threads, each run alone apart from unit tests, small gate-level builds and synthesis beside it), read by `syn/layout_report.py`. Cells and area leave out fill cells, and an unrouted net is a signal net with two or more pins and no wire in the final database (`syn/routed_nets.py`):
 
-| Unit | Cells | Area (um^2) | WC setup slack (ps) | WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Routing DRC | Peak memory | RTL |
-|---|---|---|---|---|---|---|---|---|---|
-| `ilm_regs` | 29,119 | 3,686 | +19.8 | +38.9 | +511.8 | +29.5 | 0 | 9.4 GB | commit cc1aeca, whose WEIGHT_SAT increment was one bit wider than in the current package; `rtl/ilm_regs.sv` itself is unchanged |
-| `ilm_sched` | 41,563 after global routing | | +0.55 after global routing | +8.57 after global routing | | | not finished: stopped by hand in the first optimization iteration of detailed routing (15,041 violations after the first pass), to leave memory for the CI run | 12.7 GB | commit 1f63f0b, the current `rtl/ilm_sched.sv` |
+| Unit | Cells | Area (um^2) | WC setup slack (ps) | WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Unrouted nets | Routing DRC | Peak memory | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `ilm_rsqrt` | 10,772 | 1,304 | +819.2 | +30.6 | +966.0 | +25.4 | 0 of 10,236 | 0 | 5.6 GB | commit d314887, the current RTL |
+| `ilm_qr_route` | 19,331 | 2,608 | +776.7 | +60.1 | +942.8 | +40.6 | 0 of 19,708 | 0 | 8.3 GB | commit d314887, the current RTL, at 30 % utilization (the first run, at 40 %, stopped in pin placement with 3,338 pins for 3,180 places) |
+| `ilm_ws_merge` | 1,908 | 150 | +407.1 | +61.1 | +737.4 | +43.0 | 0 of 2,371 | 0 | 3.3 GB | commit d314887, the current RTL, at 15 % utilization (the first run, at 40 %, stopped in pin placement with 951 pins for 612 places) |
+| `ilm_wstore` | 10,596 and 8 `fakeram7_256x256` | 830 (standard cells) | +738.0 | +72.6 | +916.9 | +7.3 | 0 of 8,279 | 0 | 14.7 GB | commit d314887, the current RTL |
+| `ilm_regs` | 29,119 | 3,686 | +19.8 | +38.9 | +511.8 | +29.5 | not counted | 0 | 9.4 GB | commit cc1aeca, whose WEIGHT_SAT increment was one bit wider than in the current package; `rtl/ilm_regs.sv` itself is unchanged |
+| `ilm_sched` | 41,563 after global routing | | +0.55 after global routing | +8.57 after global routing | | | | not finished: stopped by hand in the first optimization iteration of detailed routing (15,041 violations after the first pass), to leave memory for the CI run | 12.7 GB | commit 1f63f0b, the current `rtl/ilm_sched.sv` |
 
-The `ilm_sched` run was the third, and each of the three stopped in detailed routing. About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. No largest repeated sub-block of `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` or `ilm_llr` has been laid out, and `ilm_wstore`, `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` have not been laid out from the current RTL.
+The `ilm_sched` run was the third, and each of the three stopped in detailed routing. `ilm_regs` was not laid out again from the current package. About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. For each of them the largest repeated sub-block that fits has its own configuration in `syn/`, with the unit's configuration and SDC, but none of these was laid out:
+
+| Unit | Sub-block (`make pnr-BLOCK`) | Instances | Cells after synthesis (`make synth-BLOCK`) |
+|---|---|---|---|
+| `ilm_qr` | `ilm_qr_cmul`, one complex multiplier of a lane's MAC array | 4 per lane | 19,552 |
+| `ilm_prec` | `ilm_prec_lane`, one solver lane | 4 | 30,611 |
+| `ilm_sfa` | `ilm_sfa_dl`, the downlink combiner (the one uplink lane, 66,439 cells, is too large) | 1 | 35,806 |
+| `ilm_chase` | `ilm_chase_metric`, one metric scaler (a whole stage is 51,420 to 61,771 cells) | 15 | 5,144 |
+| `ilm_io` | `ilm_io_frame`, the uplink frame parser (`ilm_io_admit` takes a type parameter that the flow cannot set) | 2 | 3,677 |
+| `ilm_llr` | `ilm_llr_scale`, one bit scaler | 8 | 5,806 |
 
 ## Known issues
 
@@ -126,8 +139,8 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 |---|---|
 | Order-unit multipliers | The order unit has 56 complex multipliers at the reference configuration (8, 8, 16, 8 and 16 in its fill, front, select, sort and filter steps) against the specification's 48. The filter needs 16 for its 2,048 products per job. With 8 selection lanes, which would make 48, `make test-order` at the reference configuration passed with a worst interval of 198 cycles, but the selection's own bench (`make test-order-select`, built with 8 lanes) measured 193 cycles at 8 layers back to back and 200 under contention for the reciprocal square root, against the bound of 200 and the bench's step limit of 190. A selection at the bound with no proof that its contention is the worst case was not taken, so the reference configuration keeps 16 selection lanes. This was the second attempt at 48. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
-| Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. |
-| Layout | One layout finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners: `ilm_regs`, from the RTL before the WEIGHT_SAT increment was narrowed from 9 to 8 bits. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing. The sub-blocks of the arithmetic units, `ilm_wstore` and the top-level units `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` were not laid out. |
+| Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out whole. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. The sub-blocks chosen to stand for six of them are small beside their units (3,677 to 35,806 cells against 85,516 to 326,259), so their layouts, once run, will show little of the units' routing. |
+| Layout | Finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners, from the current RTL: `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` (the last two at their second run, after the first stopped in pin placement at 40 % utilization) and `ilm_wstore`. `ilm_regs` finished from the RTL before the WEIGHT_SAT increment was narrowed from 9 to 8 bits and was not laid out again. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing. The sub-blocks of the six large units have configurations but were not laid out, because the machine's time went to the gate-level runs. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` (0.64) and `pending_alloc` (0.63), `page_clear` (0.40), `swap` (0.37), `pending_slot` (0.35), `active_slot` and `ue_totals` (0.34), `page_state` (0.33); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` and `tag_load` (0.42), `pready` (0.40), `tag_load_value` (0.31); `ilm_io` `active_alloc_index` (0.49), `prefetch` and `sfa_prefetch` (0.43), `dl_mode` (0.39), `sfa_flush` (0.35), `ce_first_beat` (0.33); `ilm_qr` `ce_ready` (0.39); `ilm_order` `qr_ready` and `ilm_wstore` `req_ready` (0.35). None was registered, and every path through them meets at the top level. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
 | Area of `ilm_order` | The flat synthesis at the implementation configuration gives 305,850 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+223.7 ps, `make synth-ilm_order`). This is the second attempt, after 358,998 cells in the first synthesis of the rebuilt unit. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
 | Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs. |
