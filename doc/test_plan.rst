@@ -659,16 +659,16 @@ The figures of the ``make coverage`` run of a four-core ``.ci/run`` of the final
      - 94.2
    * - ``ilm_io``
      - 450
-     - 443
-     - 98.4
+     - 442
+     - 98.2
    * - ``ilm_llr``
      - 191
      - 184
      - 96.3
    * - ``ilm_order``
-     - 1,776
-     - 1,719
-     - 96.8
+     - 1,805
+     - 1,746
+     - 96.7
    * - ``ilm_prec``
      - 381
      - 373

@@ -81,7 +81,7 @@ Each figure is the one printed by the make target named beside it, at the config
 | Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 89 assertions in twelve proofs at small sizes, 88 proved unbounded by k-induction (k = 2 to 6) and one by abc pdr, of which 32 prove the step contracts that the order unit's write-order proof assumes | `make formal` |
 | Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
 | Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
-| Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %, `ilm_order` 96.8 % | `make coverage` |
+| Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %, `ilm_order` 96.7 % | `make coverage` |
 | Cover points of the test plan hit | every point | 109 of 109 | `make coverage` |
 | Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 8 of 10 run, all 8 pass with the RTL's digest; the `ilm_qr` build was killed for memory and `ilm_order` was not run | `make gate` |
 | Unit netlists started from X in Icarus, control outputs known after reset | every unit | 10 of 10 pass, `ilm_io` now with `ce_lane` | `make gate` |
