@@ -66,22 +66,24 @@ module ilm_qr_load
   typedef logic signed [NewW-1:0] new_t;
   typedef logic signed [ProductW-1:0] product_t;
 
+  // The rounding bit is cast through $unsigned, because slang types a bit of a signed typedef
+  // variable as signed and synthesis would then add -1 where simulation adds 1.
   function automatic part_t round_acc(part_t value, logic [ShiftW-1:0] shift);
     logic [ShiftW-1:0] limited;
     limited = (shift > ShiftW'(QrW)) ? ShiftW'(QrW) : shift;
     if (limited == '0) return value;
-    return (value >>> limited) + part_t'(value[limited-1'b1]);
+    return (value >>> limited) + part_t'($unsigned(value[limited-1'b1]));
   endfunction
 
   function automatic new_t round_new(new_t value, logic [ShiftW-1:0] shift);
     logic [ShiftW-1:0] limited;
     limited = (shift > ShiftW'(NewW)) ? ShiftW'(NewW) : shift;
     if (limited == '0) return value;
-    return (value >>> limited) + new_t'(value[limited-1'b1]);
+    return (value >>> limited) + new_t'($unsigned(value[limited-1'b1]));
   endfunction
 
   function automatic product_t round_product(product_t value);
-    return (value >>> ProductShift) + product_t'(value[ProductShift-1]);
+    return (value >>> ProductShift) + product_t'($unsigned(value[ProductShift-1]));
   endfunction
 
   function automatic logic [BitW-1:0] bit_length(logic [QrW-1:0] value);

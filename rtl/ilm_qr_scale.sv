@@ -70,9 +70,11 @@ module ilm_qr_scale
     logic signed [DotW-1:0] im;
   } entry_t;
 
+  // The rounding bit is cast through $unsigned, because slang types a bit of a signed typedef
+  // variable as signed and synthesis would then add -1 where simulation adds 1.
   function automatic wide_t round_wide(wide_t value, logic [6:0] shift);
     if (shift == '0) return value;
-    return (value >>> shift) + wide_t'(value[shift-1'b1]);
+    return (value >>> shift) + wide_t'($unsigned(value[shift-1'b1]));
   endfunction
 
   function automatic part_t saturate(wide_t value, output logic clipped);
