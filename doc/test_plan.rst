@@ -271,7 +271,7 @@ In Icarus (``iverilog -g2012``), with the library's own cell models, every flop 
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
-Results of ``make gate`` at the implementation configuration follow, with the harness built from the final tree. The netlists of ``ilm_regs`` and ``ilm_order`` come from commit 88357a0, and the others from commit 628eab4, whose files of those units are the current ones and whose package differs only in types and widths that those units do not use, so every row compares a netlist with its own RTL. Times are wall-clock on a machine shared with other builds, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist. The RTL run of ``ul_dl_short`` ended with digest 0xeaf5b7eef47ae707 at cycle 2,669, and every unit that passed ended with the same digest.
+Results of ``make gate`` at the implementation configuration follow, with the netlists of the synthesis table in the README: ``ilm_qr`` from commit c37cad2, ``ilm_order`` from commit 1ef8ce9 and the eight other units from commit d314887, whose files of those units are the final ones. The harness of the ``ilm_qr`` and ``ilm_prec`` rows was built from the final tree, and that of the other rows from commit dc40b42, whose files differ from the final tree only in the four ``$unsigned`` casts of ``ilm_qr`` (no change in simulation) and in files the harness does not read. The RTL run gave the same digest on both trees. Times are wall-clock on a machine shared with other builds, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist. The RTL run of ``ul_dl_short`` ended with digest 0xeaf5b7eef47ae707 at cycle 2,669, and every unit that passed ended with the same digest.
 
 .. list-table::
    :header-rows: 1
@@ -288,85 +288,89 @@ Results of ``make gate`` at the implementation configuration follow, with the ha
    * - ``ilm_regs``
      - 26,469
      - PASS, RTL digest
-     - 212 s, 0.86 GB
+     - 171 s, 0.63 GB
      - 0.4 s
      - PASS, 8 outputs
-     - 3.9 s, 0.36 GB
-     - 4.8 s, 0.14 GB
+     - 9.4 s, 0.36 GB
+     - 8.4 s, 0.14 GB
    * - ``ilm_sched``
      - 40,784
      - PASS, RTL digest
-     - 219 s, 0.82 GB
-     - 0.8 s
+     - 88 s, 0.82 GB
+     - 0.1 s
      - PASS, 18 outputs
-     - 5.0 s, 0.42 GB
-     - 4.6 s, 0.15 GB
+     - 2.4 s, 0.42 GB
+     - 2.0 s, 0.15 GB
    * - ``ilm_wstore``
      - 3,098
      - PASS, RTL digest
-     - 110 s, 0.63 GB
-     - 0.2 s
+     - 164 s, 0.45 GB
+     - 0.4 s
      - PASS, 4 outputs
-     - 0.6 s, 0.06 GB
-     - 0.3 s, 0.02 GB
+     - 1.3 s, 0.06 GB
+     - 0.7 s, 0.02 GB
    * - ``ilm_llr``
      - 85,516
      - PASS, RTL digest
-     - 488 s, 1.70 GB
-     - 0.6 s
+     - 404 s, 1.71 GB
+     - 0.3 s
      - PASS, 2 outputs
-     - 10 s, 0.86 GB
-     - 7.2 s, 0.31 GB
+     - 9.8 s, 0.86 GB
+     - 9.8 s, 0.31 GB
    * - ``ilm_qr``
-     - 293,691
-     - not run
-     - not run
-     - not run
+     - 295,969
+     - PASS, RTL digest
+     - 1161 s, 7.88 GB
+     - 1.2 s
      - PASS, 4 outputs
-     - 25 s, 2.86 GB
-     - 21 s, 1.04 GB
+     - 20 s, 2.88 GB
+     - 17 s, 1.05 GB
    * - ``ilm_order``
-     - 358,998
-     - not run
-     - not run
-     - not run
+     - 305,850
+     - PASS, RTL digest
+     - 969 s, 5.46 GB
+     - 0.6 s
      - PASS, 3 outputs
-     - 32 s, 3.43 GB
-     - 32 s, 1.25 GB
+     - 19 s, 2.94 GB
+     - 18 s, 1.06 GB
    * - ``ilm_prec``
      - 326,259
      - PASS, RTL digest
-     - 3195 s, 6.16 GB
-     - 1.8 s
+     - 1105 s, 6.17 GB
+     - 0.9 s
      - PASS, 3 outputs
-     - 36 s, 3.21 GB
-     - 32 s, 1.17 GB
+     - 20 s, 3.21 GB
+     - 21 s, 1.17 GB
    * - ``ilm_sfa``
      - 128,030
      - PASS, RTL digest
-     - 848 s, 2.57 GB
-     - 0.6 s
+     - 438 s, 2.57 GB
+     - 0.5 s
      - PASS, 6 outputs
-     - 15 s, 1.29 GB
-     - 14 s, 0.48 GB
+     - 8.5 s, 1.29 GB
+     - 6.9 s, 0.48 GB
    * - ``ilm_chase``
      - 274,898
      - PASS, RTL digest
-     - 2537 s, 5.35 GB
-     - 1.4 s
+     - 1005 s, 5.36 GB
+     - 0.7 s
      - PASS, 4 outputs
-     - 23 s, 2.79 GB
-     - 23 s, 1.02 GB
+     - 19 s, 2.79 GB
+     - 17 s, 1.02 GB
    * - ``ilm_io``
      - 122,484
      - PASS, RTL digest
-     - 655 s, 2.18 GB
-     - 1.0 s
+     - 672 s, 2.18 GB
+     - 0.8 s
      - PASS, 17 outputs
-     - 20 s, 1.17 GB
-     - 17 s, 0.42 GB
+     - 11 s, 1.17 GB
+     - 12 s, 0.42 GB
 
-The ``ilm_qr`` and ``ilm_order`` netlists passed their reset checks but were not run in the harness. The ``ilm_qr`` harness build was killed by the kernel for memory at 8 GB, beside other builds, and a second build had not finished when these results were written. The ``ilm_order`` netlist was synthesized last, and its harness build, which would take about as long as those of ``ilm_prec`` and ``ilm_chase`` above, was not started. ``make gate-top`` and ``make gate-reset-top`` were not run: the first joins every netlist in one Verilator build, whose single-unit peaks above add up to more than the machine holds beside other work, and the second needs the glue netlist of ``make synth-top``, which was not run. So no check started the whole block from X. The ``ilm_io`` netlist now passes the reset check with ``ce_lane`` in its control list, which the earlier netlist failed on ``ce_beat.lane``.
+The ``ilm_qr`` netlist of commit d314887 failed ``ul_dl_short``. Its first wrong output was downlink beat 54 at cycle 1,204, whose sample 7 was (-185, 1603) where the model and the RTL give (-184, 1603), from each of the three initial flop states tried. A netlist that Yosys writes from the RTL without mapping failed in the same way, and the QR bench built with it failed from its first job (R[0][0] of 445,279 against 445,281 from the model). The cause is in the front end of synthesis: slang types a one-bit select of a variable whose type is a signed typedef as signed (IEEE 1800-2017, 11.8.1, makes it unsigned), so the rounding terms ``part_t'(value[n])`` of ``ilm_qr_load`` and ``wide_t'(value[n])`` of ``ilm_qr_scale`` added -1 in the netlist where simulation adds 1. The four terms now cast the bit through ``$unsigned``, which changes nothing in simulation, and the netlist of the final tree, in the table, passes with the RTL's digest. The search of ``rtl/`` for the same shape, a cast of a one-bit select, found only these four. A bit of a signed typedef variable used in arithmetic without a cast would go wrong in the same way, and no search for that was made, so the other units rest on their own gate-level runs.
+
+The first harness build of ``ilm_prec`` was stopped by hand to free memory for that search, and the second, on the final tree, passed.
+
+``make gate-top`` was not run. It joins every netlist in one Verilator build, and the single-unit build peaks above add up to about 33 GB against the machine's 24 GB. ``make gate-reset-top`` was not run either. It was queued after the last unit runs, and before it started the disk of the machine filled up with the mutant copies of three CI clones, which ended every running process. The single-unit Icarus compile peaks above add up to about 16 GB.
 
 Both checks were shown to fail on a fault. A copy of the ``ilm_regs`` netlist with one deliberate test bug (cell ``_25909_``, which drives ``prdata[3]``, changed from OA21 to AO21) failed ``ul_dl_short`` at cycle 70 with LAST_TAG read as 0x108 against 0x100. The ``ilm_sched`` reset bench, edited to hold ``rst_n`` high from the start, reported all 18 control outputs unknown.
 

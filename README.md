@@ -80,20 +80,20 @@ Each figure is the one printed by the make target named beside it, at the config
 | Q^H Q - I of the extended Q, worst against the stated bound | 1.0 of bound | 0.48 of bound | `make test-model` |
 | Bank handover, in-order retirement, in-order routing of two QR lanes, lane turns of the estimate walk, write order of the order unit, refill rules of the coefficient caches and the framing walk | proved | 89 assertions in twelve proofs at small sizes, 88 proved unbounded by k-induction (k = 2 to 6) and one by abc pdr, of which 32 prove the step contracts that the order unit's write-order proof assumes | `make formal` |
 | Weight-store reads per one-PRB group (reference) | 48 cycles | combiner 33 words, list detector 10 words, each on its own port (by construction); checked each group by the assertion `ilm_io_admit_next_group_cached` | `make test-top`, `make test-top-ref` |
-| Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed, and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
+| Mutants (deliberate test bugs) killed | every enabled row | 46 of 46 enabled rows killed (m59 by the selection step bench, see the known issues), and m31 and m43 proved equivalent with their control mutants refuted; the table has 50 rows, 2 of them waived as equivalent | `make mutants` |
 | Line and branch coverage per unit, over every unit and top-level test | 90 % | 94.2 % (`ilm_chase`) to 100 %, `ilm_order` 96.7 % | `make coverage` |
 | Cover points of the test plan hit | every point | 109 of 109 | `make coverage` |
-| Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 8 of 10 run, all 8 pass with the RTL's digest; the `ilm_qr` build was killed for memory and `ilm_order` was not run | `make gate` |
-| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 10 of 10 pass, `ilm_io` now with `ce_lane` | `make gate` |
-| Unit RTL elaborated to generic cells and started from X in Icarus, control outputs known after reset | every unit | 9 of 10 pass, on commit 0568b36, whose RTL of those nine units is the current one; `ilm_order` not run (the flattened netlist of the earlier unit did not compile in 35 minutes, and the rebuilt unit was not tried) | `make gate-reset-rtl` |
+| Unit netlists in the top-level harness, `ul_dl_short` against the model and the RTL's output digest | every unit | 10 of 10 pass with the RTL's digest, `ilm_qr` after its rounding terms were fixed (see the known issues, Synthesis front end) | `make gate` |
+| Unit netlists started from X in Icarus, control outputs known after reset | every unit | 10 of 10 pass | `make gate` |
+| Unit RTL elaborated to generic cells and started from X in Icarus, control outputs known after reset | every unit | 9 of 10 pass, on commit 0568b36, whose RTL of those nine units is the current one apart from the four `$unsigned` casts of `ilm_qr`; `ilm_order` not run (the flattened netlist of the earlier unit did not compile in 35 minutes, and the rebuilt unit was not tried) | `make gate-reset-rtl` |
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`). `ilm_order` comes from commit 1ef8ce9 and the other units from commit d314887, and no file that those units read has changed since. The netlists of the nine other units are identical, byte for byte, to those of the previous runs. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of these runs, which shared the machine with three other syntheses and the unit builds of the order designers (a load of about 20 on 8 cores), so the wall times are two to three times those of a quiet machine:
+Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`). `ilm_qr` comes from commit c37cad2, `ilm_order` from commit 1ef8ce9 and the other units from commit d314887, and no file that those units read has changed since. The netlists of the eight units other than `ilm_qr` and `ilm_order` are identical, byte for byte, to those of the previous runs. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of these runs, which shared the machine with three other syntheses and the unit builds of the order designers (a load of about 20 on 8 cores), so the wall times are two to three times those of a quiet machine:
 
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Wall time | Peak memory |
 |---|---|---|---|---|---|---|
-| `ilm_qr` (two lanes) | 293,691 | 35,043 | +232.9 | 122 (16) | 92 min | 1.7 GB |
+| `ilm_qr` (two lanes) | 295,969 | 35,278 | +237.6 | 122 (16) | 21 min | 1.8 GB |
 | `ilm_order` | 305,850 and 12 `fakeregfile_128x64` | 43,637 | +223.7 | 57 | 34 min | 1.9 GB |
 | `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 86 min | 1.8 GB |
 | `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 86 min | 1.6 GB |
@@ -107,7 +107,7 @@ Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`mak
 
 `ilm_order` is synthesized flat with the stock flow, like the other units.
 
-Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. It ran on the ten netlists of the table above, in 11 minutes with a 1.2 GB peak. The ten units and the glue come to 1,927,762 cells and 271,309 um^2. The worst path between units met with +169.5 ps, from `ilm_sched` `active_slot` through `ilm_io` `active_alloc_index`, `ilm_sched` `active_alloc` and `ilm_io` `sfa_prefetch` into `ilm_sfa`. A flat synthesis of the whole top was not attempted.
+Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run took the ten netlists of the table above, in 4 minutes with a 1.2 GB peak, reusing the glue netlist of the run before. The ten units and the glue come to 1,932,318 cells and 271,780 um^2. The worst path between units met with +169.5 ps, from `ilm_sched` `active_slot` through `ilm_io` `active_alloc_index`, `ilm_sched` `active_alloc` and `ilm_io` `sfa_prefetch` into `ilm_sfa`. A flat synthesis of the whole top was not attempted.
 
 Layout (`make pnr-UNIT`, implementation configuration, eight threads, each run alone apart from unit tests, small gate-level builds and synthesis beside it), read by `syn/layout_report.py`. Cells and area leave out fill cells, and an unrouted net is a signal net with two or more pins and no wire in the final database (`syn/routed_nets.py`):
 
@@ -141,11 +141,11 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out whole. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. The sub-blocks chosen to stand for six of them are small beside their units (3,677 to 35,806 cells against 85,516 to 326,259), so their layouts, once run, will show little of the units' routing. |
 | Layout | Finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners, from the current RTL: `ilm_rsqrt`, `ilm_qr_route` and `ilm_ws_merge` (the last two at their second run, after the first stopped in pin placement at 40 % utilization) and `ilm_wstore`. `ilm_regs` finished from the RTL before the WEIGHT_SAT increment was narrowed from 9 to 8 bits and was not laid out again. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing. The sub-blocks of the six large units have configurations but were not laid out, because the machine's time went to the gate-level runs. |
-| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` (0.64) and `pending_alloc` (0.63), `page_clear` (0.40), `swap` (0.37), `pending_slot` (0.35), `active_slot` and `ue_totals` (0.34), `page_state` (0.33); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` and `tag_load` (0.42), `pready` (0.40), `tag_load_value` (0.31); `ilm_io` `active_alloc_index` (0.49), `prefetch` and `sfa_prefetch` (0.43), `dl_mode` (0.39), `sfa_flush` (0.35), `ce_first_beat` (0.33); `ilm_qr` `ce_ready` (0.39); `ilm_order` `qr_ready` and `ilm_wstore` `req_ready` (0.35). None was registered, and every path through them meets at the top level. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
+| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` (0.64) and `pending_alloc` (0.63), `page_clear` (0.40), `swap` (0.37), `pending_slot` (0.35), `active_slot` and `ue_totals` (0.34), `page_state` (0.33); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` and `tag_load` (0.42), `pready` (0.40), `tag_load_value` (0.31); `ilm_io` `active_alloc_index` (0.49), `prefetch` and `sfa_prefetch` (0.43), `dl_mode` (0.39), `sfa_flush` (0.35), `ce_first_beat` (0.33); `ilm_qr` `ce_ready`, `ilm_order` `qr_ready` and `ilm_wstore` `req_ready` (0.35). None was registered, and every path through them meets at the top level. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
 | Area of `ilm_order` | The flat synthesis at the implementation configuration gives 305,850 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+223.7 ps, `make synth-ilm_order`). This is the second attempt, after 358,998 cells in the first synthesis of the rebuilt unit. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
-| Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs. |
+| Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs, and the mutant run builds the selection's bench for m59. That mutant, a wrong low bit in one partial product of the selection lane, was caught by `make test-order` at the reference configuration until the `exponent-extremes` case drew its channels anew, which moved the random draws of every later case, and it now passes every seed of the case list. `make test-order` therefore checks the selection's arithmetic only through the list layer it picks. |
 | Selection at one layer | The numerics specification skips the list-layer selection when `L = 1`, while the model forms `Psi` there for Chase jobs with a list of two or more and counts its saturations, and the front step follows the model. `Psi_00` of a consistent QR result stays below 2^30, so no count can arise from it by reasoning, but no test shows it. Found by comparing the model with the specification. |
-| Multipliers of the order steps | The fill, front, sort and filter steps build their products from one sliced multiplier, `ilm_order_mult`. The selection lane keeps a multiplier of its own (`ilm_order_select_lane`), which sums a pair of products and the rounding half in one adder tree, and the QR lanes use `ilm_qr_cmul`, so three multiplier modules remain. The six benches of the order unit share their helpers through `dv/unit/order/order_bench.h`. |
+| Multipliers of the order steps | The fill, front, sort and filter steps build their products from one sliced multiplier, `ilm_order_mult`. The selection lane keeps a multiplier of its own (`ilm_order_select_lane`), which sums a pair of products and the rounding half in one adder tree, and the QR lanes use `ilm_qr_cmul`, so three multiplier modules remain. The sort lane's path for more than one lane repeats the partial-product and combine functions of `ilm_qr_cmul` at other widths, and the order benches' configuration and channel helpers in `order_bench.h` repeat those of the QR, list-detector and precoder benches (found by `duplicates` over this change, not mended). The six benches of the order unit share their helpers through `dv/unit/order/order_bench.h`. |
 | Estimate tags across a reset | `NEXT_TAG` keeps estimate blocks from before a reset out only if software writes it after the reset with the tag that follows the last one it gave the estimator. Left at 0, a block of an earlier slot with a tag 1 to 127 newer than the first new slot ends that slot's walk and is later taken by the slot that gets its tag (`reset_estimates_tag_zero`). The rest of a block cut by the reset is handled by its own tag only if the estimator holds `tuser` through every beat of a block. |
 | Randomized tests | `random_traffic_*` and `random_faults_*` check LATE_JOB on every slot, but they keep DEADLINE clear of each slot's retirement window, whose upper end is a bound from the specification's job limits. A weight engine slower than those limits would fail them on a slot taken as on time, and the tests do not show the cycle in which LATE_JOB is raised. They cannot make a short last group at the implementation configuration. The test plan's Gaps section lists the rest. |
 | Initial state | Each `make test-top` case runs from the one initial state that its seed gives. Only the twelve cases of `make test-top-init` compare outputs across initial seeds, and `make test-top-sweep` (outside CI) checks only that each run passes. One sweep of the 83 cases from the initial seeds 1435996269 and 988028451 (`make test-top-sweep SWEEP_COUNT=2`) passed all 166 runs. |
@@ -153,6 +153,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Mutant equivalence proofs | m31 and m43 count as equivalent only because a control mutant of each, which changes behaviour, is refuted by the same setup. The m43 proof (`make prove-ws-merge`) holds under three rules on the merge's sources (sequence numbers per job, one input holding the lower numbers of a slot, `slot_start` with no job open), and the m31 proof (`make prove-chase`) runs at the implementation configuration only. |
 | Coverage | Toggle coverage is not run in CI. Short last groups of 2 and 3 PRBs cannot occur at either configuration (273 leaves a last group of 1 PRB for group sizes 2 and 4, and 24 divides by every size), so they are not cover points. |
 | Input buffers | At the reference configuration the 51-beat uplink input buffer still sits in four register-file macros with 51 of their 128 words used. The margin of 8 cycles on the first group's fetch after a start of slot rests on reasoning, and the assertion on the read schedule does not cover the first group after a swap. |
-| Gate-level sign-off | `make gate` ran all ten unit netlists of the current RTL from X in Icarus and eight of them in the top-level harness, and all passed (see the test plan, Gate-level runs). The `ilm_qr` harness build was killed by the kernel for memory beside other builds, and a second build had not finished when the results were written. The harness build of the `ilm_order` netlist, made last, was not started. The whole top was neither joined in one build (`make gate-top`) nor started from X (`make gate-reset-top`, which needs the glue netlist of `make synth-top`). |
+| Synthesis front end | slang, the front end of Yosys here, types a one-bit select of a variable whose type is a signed typedef as signed, where the standard makes it unsigned. Four rounding terms of the QR lanes had that shape, and the `ilm_qr` netlist added -1 where the RTL adds 1 (found by `make gate`, see the test plan, Gate-level runs). They now cast the bit through `$unsigned`. Only casts of a one-bit select were searched for, so a bit of a signed typedef variable used in arithmetic elsewhere would go unseen until a gate-level run meets it. |
+| Gate-level sign-off | `make gate` ran all ten unit netlists from X in Icarus and in the top-level harness (see the test plan, Gate-level runs). Every unit passes both, `ilm_qr` after the fix of its rounding terms that the first run of its netlist led to. The whole top was not joined in one Verilator build (`make gate-top`), whose single-unit build peaks add up to about 33 GB, and `make gate-reset-top` was queued but not started before the machine's disk filled up and ended every running process, so no check has started the whole block from X. |
 | LMMSE accuracy above 30 dB | Up to 0.165 dB from float64 for a layer at 31.4 dB SINR (6 degrees, 35 dB per-port SNR). Outside the specification's range, printed by `make accuracy` as information. |
 | 256QAM layers below about -7 dB SINR | The combiner output saturates (its range is -64 to 64 grid units, unchanged by the wider word). Counted in `SFA_SAT`. |
