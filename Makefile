@@ -58,7 +58,10 @@ export ILM_FIRST_FAIL := $(FIRST_FAIL)
 build_on_demand = $(if $(FIRST_FAIL),$(MAKE) --no-print-directory $(1))
 export ILM_BUILD_ON_DEMAND := $(if $(FIRST_FAIL),$(MAKE) --no-print-directory)
 
-CONFIGS := ref impl
+CONFIGS := ref impl wide
+# Yosys did not finish reading the wide configuration's precoder alone in 15 minutes, so elaboration
+# checks cover the other two (see the README's known issues)
+ELAB_CONFIGS := ref impl
 TOP := ilm_top
 SYN_UNITS := $(patsubst syn/%/config.mk,%,$(wildcard syn/*/config.mk))
 
@@ -72,7 +75,7 @@ TEST_SHARED :=
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
 .PHONY: help lint elab test coverage mutants synth pnr clean
-.PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(CONFIGS))
+.PHONY: $(addprefix lint-,$(CONFIGS)) $(addprefix elab-,$(ELAB_CONFIGS))
 .PHONY: $(addprefix synth-,$(SYN_UNITS)) $(addprefix synth-sections-,$(SYN_UNITS)) $(addprefix pnr-,$(SYN_UNITS))
 
 help:
@@ -96,7 +99,7 @@ $(addprefix lint-,$(CONFIGS)): lint-%: rtl/ilm_%.f
 # ports is left to lint, where Verilator reports it as UNOPTFLAT. Instance caching, which
 # read_slang leaves off by default, gives instances with identical bodies one shared module,
 # so each body is checked once, in less than half the time.
-elab: $(addprefix elab-,$(CONFIGS))
+elab: $(addprefix elab-,$(ELAB_CONFIGS))
 
 ELAB_DIR = $(BUILD)/elab/$*
 ELAB_LATCHES = t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
@@ -106,7 +109,7 @@ ELAB_SCRIPT = read_slang --best-effort-hierarchy --disable-instance-caching=fals
 	tee -q -o $(ELAB_DIR)/latches.log select -count $(ELAB_LATCHES); \
 	select w:* c:* t:$$* %d; write_json -selected $(ELAB_DIR)/netlist.json
 
-$(addprefix elab-,$(CONFIGS)): elab-%: rtl/ilm_%.f syn/elab_check.py
+$(addprefix elab-,$(ELAB_CONFIGS)): elab-%: rtl/ilm_%.f syn/elab_check.py
 	@mkdir -p $(ELAB_DIR)
 	rm -f $(ELAB_DIR)/{yosys.log,check.log,latches.log,netlist.json}
 	$(YOSYS) -q -l $(ELAB_DIR)/yosys.log -p '$(ELAB_SCRIPT)'

@@ -1,4 +1,5 @@
 +define+ILM_CFG_IMPL
++incdir+rtl
 rtl/ilm_pkg.sv
 rtl/ilm_rst_sync.sv
 rtl/ilm_skid.sv
@@ -11,6 +12,7 @@ rtl/ilm_coef_cache.sv
 rtl/ilm_io_ce.sv
 rtl/ilm_io_llr.sv
 rtl/ilm_io_admit.sv
+rtl/ilm_io_frame_walk.sv
 rtl/ilm_io_frame.sv
 rtl/ilm_io_rx.sv
 rtl/ilm_io_dl.sv
@@ -18,13 +20,16 @@ rtl/ilm_io_tx.sv
 rtl/ilm_io.sv
 rtl/ilm_chase_metric.sv
 rtl/ilm_chase_fill.sv
+rtl/ilm_chase_slots.sv
 rtl/ilm_chase_list.sv
 rtl/ilm_chase_stage.sv
 rtl/ilm_chase.sv
 rtl/ilm_llr_pam.sv
 rtl/ilm_llr_scale.sv
+rtl/ilm_llr_lane.sv
 rtl/ilm_llr.sv
 rtl/ilm_order_fill.sv
+rtl/ilm_order_codes_pkg.sv
 rtl/ilm_order_front_lane.sv
 rtl/ilm_order_front_accum.sv
 rtl/ilm_order_front_dstore.sv
@@ -35,12 +40,15 @@ rtl/ilm_order_front_issue.sv
 rtl/ilm_order_front_row.sv
 rtl/ilm_order_front_scale.sv
 rtl/ilm_order_front_result.sv
+rtl/ilm_order_front_stages.sv
 rtl/ilm_order_front.sv
 rtl/ilm_order_select_lane.sv
 rtl/ilm_order_select_walk.sv
 rtl/ilm_order_select_coef.sv
 rtl/ilm_order_select_pick.sv
 rtl/ilm_order_select_slot.sv
+rtl/ilm_order_select_operand.sv
+rtl/ilm_order_select_update.sv
 rtl/ilm_order_select_engine.sv
 rtl/ilm_order_select.sv
 rtl/ilm_order_mult.sv
@@ -49,6 +57,8 @@ rtl/ilm_order_sort_norm.sv
 rtl/ilm_order_sort_coef.sv
 rtl/ilm_order_sort_walk.sv
 rtl/ilm_order_sort_rsqrt.sv
+rtl/ilm_order_sort_program.sv
+rtl/ilm_order_sort_update.sv
 rtl/ilm_order_sort_rows.sv
 rtl/ilm_order_sort_weight.sv
 rtl/ilm_order_sort.sv
@@ -63,6 +73,8 @@ rtl/ilm_order.sv
 rtl/ilm_qr_cmul.sv
 rtl/ilm_qr_norm2.sv
 rtl/ilm_qr_scale.sv
+rtl/ilm_qr_sat.sv
+rtl/ilm_qr_array.sv
 rtl/ilm_qr_core.sv
 rtl/ilm_qr_load.sv
 rtl/ilm_qr_matrix.sv
@@ -79,6 +91,7 @@ rtl/ilm_prec_mult.sv
 rtl/ilm_prec_lane.sv
 rtl/ilm_prec_bank.sv
 rtl/ilm_prec_solve.sv
+rtl/ilm_prec_pass.sv
 rtl/ilm_prec_scale.sv
 rtl/ilm_prec.sv
 rtl/ilm_ws_merge.sv

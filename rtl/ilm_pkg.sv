@@ -8,11 +8,13 @@ package ilm_pkg;
     int unsigned prbs;
     int unsigned ues;
     int unsigned qr_lanes;
+    int unsigned qr_lane_macs;
     int unsigned order_fill_lanes;
     int unsigned order_front_lanes;
     int unsigned order_select_lanes;
     int unsigned order_sort_lanes;
     int unsigned order_filter_lanes;
+    int unsigned order_rsqrt_units;
     int unsigned prec_macs;
   } ilm_cfg_t;
 
@@ -22,14 +24,17 @@ package ilm_pkg;
       prbs: 273,
       ues: 16,
       qr_lanes: 2,
+      qr_lane_macs: 8,
       order_fill_lanes: 8,
       order_front_lanes: 8,
       order_select_lanes: 16,
       order_sort_lanes: 8,
       order_filter_lanes: 16,
+      order_rsqrt_units: 1,
       prec_macs: 8
   };
-  // the reference build leaves this unused, as ILM_CFG_IMPL or the flow's top parameter selects it
+  // each build leaves the other settings unused, as ILM_CFG_IMPL, ILM_CFG_WIDE or the flow's top
+  // parameter selects one
   /* verilator lint_off UNUSEDPARAM */
   localparam ilm_cfg_t IlmCfgImpl = '{
       ports: 8,
@@ -37,25 +42,48 @@ package ilm_pkg;
       prbs: 24,
       ues: 16,
       qr_lanes: 2,
+      qr_lane_macs: 4,
       order_fill_lanes: 1,
       order_front_lanes: 1,
       order_select_lanes: 1,
       order_sort_lanes: 1,
       order_filter_lanes: 1,
+      order_rsqrt_units: 1,
       prec_macs: 4
+  };
+
+  localparam ilm_cfg_t IlmCfgWide = '{
+      ports: 64,
+      layers: 16,
+      prbs: 273,
+      ues: 16,
+      qr_lanes: 4,
+      qr_lane_macs: 40,
+      order_fill_lanes: 32,
+      order_front_lanes: 32,
+      order_select_lanes: 64,
+      order_sort_lanes: 32,
+      order_filter_lanes: 128,
+      order_rsqrt_units: 2,
+      prec_macs: 64
   };
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int unsigned MaxPorts = 32;
-  localparam int unsigned MaxLayers = 8;
+  // register fields and the descriptor format only, never a datapath size
+  localparam int unsigned MaxPorts = 64;
+  localparam int unsigned MaxLayers = 16;
   localparam int unsigned MaxUes = 16;
+  localparam int unsigned MaxUeLayers = 8;
+  localparam int unsigned MaxQrLanes = 4;
   localparam int unsigned NumDesc = 16;
   localparam int unsigned NumPages = 3;
   localparam int unsigned NumSymbols = 14;
   localparam int unsigned ScPerPrb = 12;
-  localparam int unsigned PortsPerBeat = 8;
+  localparam int unsigned MinPortsPerBeat = 8;
+  localparam int unsigned MinDlLayersPerBeat = 8;
+  localparam int unsigned MinLlrPerBeat = 16;
+  localparam int unsigned WordEntries = 8;
   localparam int unsigned VectorPeriod = 4;
-  localparam int unsigned LlrPerBeat = 16;
   localparam int unsigned MaxBitsPerSymbol = 8;
 
   localparam int unsigned PrbW = 9;
@@ -63,8 +91,8 @@ package ilm_pkg;
   localparam int unsigned SeqW = 9;
   localparam int unsigned TagW = 8;
   localparam int unsigned UeW = 4;
-  localparam int unsigned LayerW = 3;
-  localparam int unsigned LayerCntW = 4;
+  localparam int unsigned MinLayerW = 3;
+  localparam int unsigned MinLayerCntW = 4;
   localparam int unsigned SymW = 4;
   localparam int unsigned ScW = 12;
   localparam int unsigned PageW = 2;
@@ -82,9 +110,8 @@ package ilm_pkg;
   localparam int unsigned EnergyWeightW = WeightMantW + WeightShiftW;
   localparam int unsigned ExpW = 8;
   localparam int unsigned CeExpW = 6;
-  localparam int unsigned AxisW = 256;
-  localparam int unsigned LlrAxisW = 128;
-  localparam int unsigned WordW = PortsPerBeat * 2 * CoefW;
+  // detector-store word, eight complex coefficients
+  localparam int unsigned WordW = WordEntries * 2 * CoefW;
 
   localparam int unsigned RxUserW = 8;
   localparam int unsigned CeUserW = 24;
@@ -121,13 +148,13 @@ package ilm_pkg;
   localparam int unsigned ConfigPortsShift = 0;
   localparam int unsigned ConfigPortsW = 8;
   localparam int unsigned ConfigLayersShift = 8;
-  localparam int unsigned ConfigLayersW = 4;
-  localparam int unsigned ConfigPrbsShift = 12;
+  localparam int unsigned ConfigLayersW = 5;
+  localparam int unsigned ConfigPrbsShift = 13;
   localparam int unsigned ConfigPrbsW = 9;
-  localparam int unsigned ConfigUesShift = 21;
+  localparam int unsigned ConfigUesShift = 22;
   localparam int unsigned ConfigUesW = 5;
-  localparam int unsigned ConfigQrLanesShift = 26;
-  localparam int unsigned ConfigQrLanesW = 2;
+  localparam int unsigned ConfigQrLanesShift = 27;
+  localparam int unsigned ConfigQrLanesW = 3;
 
   localparam int unsigned CtrlCommitShift = 0;
 
@@ -171,8 +198,64 @@ package ilm_pkg;
 
   // each derived size reads only some fields of the configuration
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned max2(int unsigned a, int unsigned b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // index widths, never narrower than those of 8 ports and layers
+  function automatic int unsigned layer_w(ilm_cfg_t cfg);
+    return max2(MinLayerW, $clog2(cfg.layers));
+  endfunction
+
+  function automatic int unsigned layer_cnt_w(ilm_cfg_t cfg);
+    return max2(MinLayerCntW, $clog2(cfg.layers + 1));
+  endfunction
+
+  function automatic int unsigned qr_lane_w(ilm_cfg_t cfg);
+    return max2(1, $clog2(cfg.qr_lanes));
+  endfunction
+
+  function automatic int unsigned qr_row_w(ilm_cfg_t cfg);
+    return max2(6, $clog2(cfg.ports + cfg.layers));
+  endfunction
+
+  // ports: a vector is four beats of ports / 4 (one beat at 8 ports), a downlink vector one beat
+  function automatic int unsigned ports_per_beat(ilm_cfg_t cfg);
+    return max2(MinPortsPerBeat, cfg.ports / VectorPeriod);
+  endfunction
+
   function automatic int unsigned beats_per_vector(ilm_cfg_t cfg);
-    return cfg.ports / PortsPerBeat;
+    return cfg.ports / ports_per_beat(cfg);
+  endfunction
+
+  function automatic int unsigned dl_layers_per_beat(ilm_cfg_t cfg);
+    return max2(MinDlLayersPerBeat, cfg.layers);
+  endfunction
+
+  // entries of an internal sample beat, which carries receive ports or downlink layers
+  function automatic int unsigned beat_entries(ilm_cfg_t cfg);
+    return max2(ports_per_beat(cfg), dl_layers_per_beat(cfg));
+  endfunction
+
+  function automatic int unsigned axis_w(ilm_cfg_t cfg);
+    return ports_per_beat(cfg) * 2 * SampleW;
+  endfunction
+
+  function automatic int unsigned dl_axis_w(ilm_cfg_t cfg);
+    return dl_layers_per_beat(cfg) * 2 * SampleW;
+  endfunction
+
+  function automatic int unsigned llr_per_beat(ilm_cfg_t cfg);
+    return max2(MinLlrPerBeat, 2 * cfg.layers);
+  endfunction
+
+  function automatic int unsigned llr_axis_w(ilm_cfg_t cfg);
+    return llr_per_beat(cfg) * LlrW;
+  endfunction
+
+  // LLRs of one vector of an allocation group
+  function automatic int unsigned llr_total_w(ilm_cfg_t cfg);
+    return max2(7, $clog2(MaxBitsPerSymbol * cfg.layers + 1));
   endfunction
 
   function automatic int unsigned sfa_macs(ilm_cfg_t cfg);
@@ -187,24 +270,41 @@ package ilm_pkg;
     return cfg.ports + cfg.layers;
   endfunction
 
-  // weight store layout, in 288-bit words per PRB group
+  // weight store layout per PRB group, in the writers' word numbering
+  // combiner-store words carry ws_entries complex coefficients, detector-store words eight
+  function automatic int unsigned ws_entries(ilm_cfg_t cfg);
+    return max2(WordEntries, cfg.ports * cfg.layers / 32);
+  endfunction
+
+  function automatic int unsigned ws_word_w(ilm_cfg_t cfg);
+    return ws_entries(cfg) * 2 * CoefW;
+  endfunction
+
   function automatic int unsigned ws_filter_words(ilm_cfg_t cfg);
-    return cfg.layers * cfg.ports / PortsPerBeat;
+    return cfg.layers * cfg.ports / ws_entries(cfg);
+  endfunction
+
+  // detector-store words of one feedback row and of the per-layer records
+  function automatic int unsigned ws_row_words(ilm_cfg_t cfg);
+    return (cfg.layers + WordEntries - 1) / WordEntries;
   endfunction
 
   function automatic int unsigned ws_feedback_words(ilm_cfg_t cfg);
-    return cfg.layers;
+    return cfg.layers * ws_row_words(cfg);
   endfunction
 
-  localparam int unsigned WsRecordWords = 2;
+  // layer records, then the group record, which goes to both stores
+  function automatic int unsigned ws_record_words(ilm_cfg_t cfg);
+    return ws_row_words(cfg) + 1;
+  endfunction
+
+  function automatic int unsigned ws_group_record_word(ilm_cfg_t cfg);
+    return ws_row_words(cfg);
+  endfunction
 
   // precoder coefficients, then one downlink record word
   function automatic int unsigned ws_precoder_words(ilm_cfg_t cfg);
-    return cfg.layers * cfg.ports / PortsPerBeat + 1;
-  endfunction
-
-  function automatic int unsigned ws_dl_record_word(ilm_cfg_t cfg);
-    return ws_precoder_base(cfg) + cfg.layers * cfg.ports / PortsPerBeat;
+    return cfg.layers * cfg.ports / ws_entries(cfg) + 1;
   endfunction
 
   function automatic int unsigned ws_feedback_base(ilm_cfg_t cfg);
@@ -216,7 +316,11 @@ package ilm_pkg;
   endfunction
 
   function automatic int unsigned ws_precoder_base(ilm_cfg_t cfg);
-    return ws_record_base(cfg) + WsRecordWords;
+    return ws_record_base(cfg) + ws_record_words(cfg);
+  endfunction
+
+  function automatic int unsigned ws_dl_record_word(ilm_cfg_t cfg);
+    return ws_precoder_base(cfg) + ws_precoder_words(cfg) - 1;
   endfunction
 
   function automatic int unsigned ws_stride(ilm_cfg_t cfg);
@@ -230,7 +334,7 @@ package ilm_pkg;
   // saturation flags that can be raised in one cycle, which size the WEIGHT_SAT increment
   function automatic int unsigned qr_lane_sat_flags(ilm_cfg_t cfg);
     // clipped parts of every bank, two R parts, C and the rsqrt exponent
-    return 2 * cfg.layers + 4;
+    return 2 * cfg.qr_lane_macs + 4;
   endfunction
 
   // each step of the order unit raises at most two flags per lane and four of its own a cycle
@@ -245,11 +349,17 @@ package ilm_pkg;
 
   function automatic int unsigned prec_sat_flags(ilm_cfg_t cfg);
     // two parts per solver lane, then every part of a coefficient beat and the shift
-    return 2 * cfg.prec_macs + 2 * PortsPerBeat + 1;
+    return 2 * cfg.prec_macs + 2 * ws_entries(cfg) + 1;
   endfunction
 
   function automatic int unsigned weight_sat_flags(ilm_cfg_t cfg);
     return cfg.qr_lanes * qr_lane_sat_flags(cfg) + order_sat_flags(cfg) + prec_sat_flags(cfg);
+  endfunction
+
+  // The WEIGHT_SAT increment keeps the reference width at the smaller configurations, so their
+  // counters do not change.
+  function automatic int unsigned weight_inc_w(ilm_cfg_t cfg);
+    return max2($clog2(weight_sat_flags(IlmCfgRef) + 1), $clog2(weight_sat_flags(cfg) + 1));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -342,7 +452,7 @@ package ilm_pkg;
 
   typedef struct packed {
     ilm_desc_w0_t                        w0;
-    logic [MaxLayers-1:0][DescCodeW-1:0] layer_code;
+    logic [MaxUeLayers-1:0][DescCodeW-1:0] layer_code;
   } ilm_desc_t;
 
   typedef struct packed {
@@ -377,22 +487,6 @@ package ilm_pkg;
   // allocation group: the co-scheduled descriptors of one PRB range
 
   typedef struct packed {
-    logic                          valid;
-    logic                          dir;
-    logic [PrbW-1:0]               prb_start;
-    logic [PrbW-1:0]               prb_count;
-    logic [GroupW-1:0]             group_first;
-    logic [GroupW-1:0]             group_count;
-    logic [SeqW-1:0]               seq_first;
-    logic [LayerCntW-1:0]          layers;
-    logic [1:0]                    mode;
-    logic [3:0]                    list_size;
-    logic [MaxLayers-1:0][UeW-1:0] layer_ue;
-    logic [MaxLayers-1:0][3:0]     layer_code;
-    logic [6:0]                    llr_total;
-  } ilm_alloc_t;
-
-  typedef struct packed {
     logic                 valid;
     logic [TagW-1:0]      tag;
     logic [PageW-1:0]     page;
@@ -411,36 +505,6 @@ package ilm_pkg;
 
   // estimate path: ilm_io to a QR lane
 
-  localparam int unsigned QrLaneW = 1;
-
-  typedef struct packed {
-    logic [SeqW-1:0]               seq;
-    logic [TagW-1:0]               tag;
-    logic                          dir;
-    logic [GroupW-1:0]             group;
-    logic [2:0]                    prb_count;
-    logic [LayerCntW-1:0]          layers;
-    logic [1:0]                    mode;
-    logic [3:0]                    list_size;
-    logic [MaxLayers-1:0][UeW-1:0] layer_ue;
-    logic [MaxLayers-1:0][3:0]     layer_code;
-    logic [SlotMantW-1:0]              sigma_mant;
-    logic [5:0]                    sigma_exp;
-  } ilm_job_t;
-
-  typedef struct packed {
-    logic [QrLaneW-1:0]                    lane;
-    logic                                  header;
-    ilm_job_t                              job;
-    logic [1:0]                            prb;
-    logic [LayerW-1:0]                     column;
-    logic [1:0]                            beat;
-    logic                                  zero;
-    logic signed [CeExpW-1:0]              exponent;
-    logic [PortsPerBeat-1:0][2*SampleW-1:0] data;
-    logic                                  last;
-  } ilm_ce_beat_t;
-
   // QR result: ilm_qr to ilm_order and ilm_prec
 
   typedef enum logic [1:0] {
@@ -448,24 +512,6 @@ package ilm_pkg;
     ILM_QRW_R      = 2'd1,
     ILM_QRW_Q      = 2'd2
   } ilm_qr_word_e;
-
-  typedef struct packed {
-    ilm_job_t                             job;
-    logic signed [ExpW-1:0]               exponent;
-    logic [MaxLayers-1:0][LayerW-1:0]     perm;
-    logic [QrW-1:0]                       sigma;
-    logic [MaxLayers-1:0][QrW-1:0]        inv_r_mant;
-    logic [MaxLayers-1:0][ExpW-1:0]       inv_r_exp;
-    logic                                 saturated;
-  } ilm_qr_header_t;
-
-  typedef struct packed {
-    ilm_qr_word_e                         kind;
-    logic [5:0]                           row;
-    logic [MaxLayers-1:0][2*QrW-1:0]      data;
-    ilm_qr_header_t                       header;
-    logic                                 last;
-  } ilm_qr_word_t;
 
   // order unit: the job token passed from step to step, and the rows the steps share
 
@@ -481,31 +527,6 @@ package ilm_pkg;
   localparam int unsigned OrderRowExpW = 11;
   localparam int unsigned OrderPsiW = 32;
   localparam int unsigned OrderXiW = 32;
-
-  typedef struct packed {
-    ilm_job_t                                job;
-    logic signed [ExpW-1:0]                  exponent;
-    logic [MaxLayers-1:0][LayerW-1:0]        perm;
-    logic [QrW-1:0]                          sigma;
-    logic [MaxLayers-1:0][QrW-1:0]           inv_r_mant;
-    logic [MaxLayers-1:0][ExpW-1:0]          inv_r_exp;
-    logic                                    singular;
-    logic [MaxLayers-1:0][OrderHW-1:0]       row_h;
-    logic [MaxLayers-1:0][OrderMuW-1:0]      row_mu;
-    logic                                    first_valid;
-    logic [LayerW-1:0]                       first;
-    logic [MaxLayers-1:0][LayerW-1:0]        pivot;
-    logic [MaxLayers-1:0]                    row_live;
-    logic [MaxLayers-1:0][LayerW-1:0]        row_layer;
-    logic [MaxLayers-1:0][OrderGainW-1:0]    row_gain;
-    logic [MaxLayers-1:0][OrderRowExpW-1:0]  row_exp;
-    logic [MaxLayers-1:0][WeightMantW-1:0]   w_mant;
-    logic [MaxLayers-1:0][WeightShiftW-1:0]  w_shift;
-    logic [MaxLayers-1:0][WeightMantW-1:0]   v_mant;
-    logic [MaxLayers-1:0][WeightShiftW-1:0]  v_shift;
-    logic [MaxLayers-1:0][OrderGainW-1:0]    fb_gain;
-    logic [MaxLayers-1:0][ExpW-1:0]          fb_exp;
-  } ilm_order_token_t;
 
   // word widths of the shared row RAMs, entry j of a word at [j*2*W +: 2*W], real part low
   /* verilator lint_off UNUSEDSIGNAL */
@@ -532,25 +553,7 @@ package ilm_pkg;
 
   // precoder: a solved job, handed from the back-substitution to the scaling section
 
-  typedef struct packed {
-    ilm_job_t                         job;
-    logic signed [ExpW-1:0]           exponent;
-    logic [MaxLayers-1:0][LayerW-1:0] perm;
-    logic [4:0]                       lambda;
-    logic                             singular;
-    logic [OmegaW-1:0]                omega_or;
-    logic                             bank;
-  } ilm_prec_job_t;
-
   // weight store
-
-  typedef struct packed {
-    logic [SeqW-1:0]                      seq;
-    logic [GroupW-1:0]                    group;
-    logic [6:0]                           word;
-    logic [WordW-1:0]                     data;
-    logic                                 last;
-  } ilm_ws_write_t;
 
   typedef enum logic [1:0] {
     ILM_WS_FILTER   = 2'd0,
@@ -569,38 +572,12 @@ package ilm_pkg;
   } ilm_ws_req_t;
 
   typedef struct packed {
-    logic [GroupW-1:0] group;
-    logic [6:0]        word;
-    logic [WordW-1:0]  data;
-    logic              last;
-  } ilm_ws_rsp_t;
-
-  typedef struct packed {
     logic [WeightMantW-1:0]  weight_mant;
     logic [WeightShiftW-1:0] weight_shift;
     logic [UeW-1:0] ue;
     logic [3:0]  mod_code;
     logic [5:0]  rsvd;
   } ilm_layer_rec_t;
-
-  typedef struct packed {
-    logic [WordW-54-1:0]              rsvd;
-    logic signed [ExpW-1:0]           feedback_shift;
-    logic [MaxLayers-1:0][LayerW-1:0] perm;
-    logic [LayerW-1:0]                list_layer;
-    logic [3:0]                       list_size;
-    logic [LayerCntW-1:0]             layers;
-    logic [1:0]                       mode;
-    logic signed [ExpW-1:0]           filter_shift;
-    logic                             valid;
-  } ilm_group_rec_t;
-
-  typedef struct packed {
-    logic [WordW-13-1:0]    rsvd;
-    logic [LayerCntW-1:0]   layers;
-    logic signed [ExpW-1:0] precoder_shift;
-    logic                   valid;
-  } ilm_dl_rec_t;
 
   // datapath
 
@@ -620,25 +597,6 @@ package ilm_pkg;
     logic                  last_of_slot;
   } ilm_vec_tag_t;
 
-  typedef struct packed {
-    ilm_vec_tag_t                           tag;
-    logic [1:0]                             beat;
-    logic                                   last_beat;
-    logic [PortsPerBeat-1:0][2*SampleW-1:0] data;
-  } ilm_vec_beat_t;
-
-  typedef struct packed {
-    ilm_vec_tag_t                        tag;
-    logic [MaxLayers-1:0][2*ZPartW-1:0]  z;
-  } ilm_layer_vec_t;
-
-  typedef struct packed {
-    ilm_vec_tag_t                                  tag;
-    logic [MaxLayers-1:0][MaxBitsPerSymbol-1:0][LlrW-1:0] llr;
-    logic [MaxLayers-1:0][3:0]                     bits;
-    logic [MaxLayers-1:0][UeW-1:0]                 ue;
-  } ilm_llr_vec_t;
-
   // list detection: candidates in stage order, levels as 5-bit odd integers, real part low
 
   localparam int unsigned LevelW = 5;
@@ -647,27 +605,7 @@ package ilm_pkg;
   localparam int unsigned MaxCands = 8;
   localparam int unsigned CandLanes = 2;
 
-  typedef struct packed {
-    logic                                active;
-    logic                                sat;
-    logic [CostW-1:0]                    cost;
-    logic [MaxLayers-1:0][2*LevelW-1:0]  x;
-    logic [MaxLayers-1:0][2*ZPartW-1:0]  u;
-  } ilm_cand_t;
-
   // group terms that ilm_llr needs, handed over with each vector
-  typedef struct packed {
-    logic [1:0]                       mode;
-    logic [LayerCntW-1:0]             layers;
-    logic [MaxLayers-1:0][LayerW-1:0] perm;
-    ilm_layer_rec_t [MaxLayers-1:0]   layer;
-  } ilm_det_rec_t;
-
-  typedef struct packed {
-    ilm_vec_tag_t                        tag;
-    logic [MaxLayers-1:0][2*ZPartW-1:0]  z;
-    ilm_det_rec_t                        rec;
-  } ilm_det_vec_t;
 
   typedef struct packed {
     logic              valid;
@@ -705,16 +643,6 @@ package ilm_pkg;
   } ilm_io_events_t;
 
   localparam int unsigned IncW = 7;
-  // sized for the reference configuration, the largest, and checked by ilm_top for its own
-  localparam int unsigned WeightIncW = $clog2(weight_sat_flags(IlmCfgRef) + 1);
-
-  typedef struct packed {
-    logic [IncW-1:0]       sfa_sat;
-    logic [IncW-1:0]       llr_clip;
-    logic [IncW-1:0]       tx_clip;
-    logic [WeightIncW-1:0] weight_sat;
-    logic [IncW-1:0]       detect_sat;
-  } ilm_count_inc_t;
 
   // reciprocal square root, shared by the QR lanes and used inside ilm_order
 

@@ -1,11 +1,18 @@
+`include "ilm_typedef.svh"
+
 module ilm_top
   import ilm_pkg::*;
 #(
 `ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl
+    parameter ilm_cfg_t Cfg = IlmCfgImpl,
+`elsif ILM_CFG_WIDE
+    parameter ilm_cfg_t Cfg = IlmCfgWide,
 `else
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
 `endif
+    localparam int unsigned AxisW = axis_w(Cfg),
+    localparam int unsigned DlAxisW = dl_axis_w(Cfg),
+    localparam int unsigned LlrAxisW = llr_axis_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,7 +31,7 @@ module ilm_top
 
     input  logic               s_axis_dl_tvalid,
     output logic               s_axis_dl_tready,
-    input  logic [AxisW-1:0]   s_axis_dl_tdata,
+    input  logic [DlAxisW-1:0] s_axis_dl_tdata,
     input  logic [RxUserW-1:0] s_axis_dl_tuser,
     input  logic               s_axis_dl_tlast,
 
@@ -55,6 +62,11 @@ module ilm_top
 
     output logic irq
 );
+
+  `ILM_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned QrLaneW = qr_lane_w(Cfg);
+  localparam int unsigned WeightIncW = weight_inc_w(Cfg);
 
   logic rst_n_sync;
 
@@ -102,7 +114,8 @@ module ilm_top
   logic          active_bank;
 
   ilm_regs #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .CountIncT(ilm_count_inc_t)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n_sync),
@@ -140,7 +153,8 @@ module ilm_top
   );
 
   ilm_sched #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .AllocT(ilm_alloc_t)
   ) u_sched (
       .clk                (clk),
       .rst_n              (rst_n_sync),
@@ -203,7 +217,7 @@ module ilm_top
 
   logic [WeightIncW-1:0] qr_sat_inc;
   logic [WeightIncW-1:0] order_sat_inc;
-  logic [      IncW-1:0] prec_sat_inc;
+  logic [max2(IncW, $clog2(prec_sat_flags(Cfg) + 1))-1:0] prec_sat_inc;
 
   logic [Cfg.qr_lanes-1:0] lane_ce_valid;
   logic [Cfg.qr_lanes-1:0] lane_ce_ready;
@@ -217,7 +231,9 @@ module ilm_top
     assign lane_ce_valid[lane] = ce_valid && (ce_lane == QrLaneW'(lane));
 
     ilm_qr #(
-        .Cfg(Cfg)
+        .Cfg    (Cfg),
+        .CeBeatT(ilm_ce_beat_t),
+        .QrWordT(ilm_qr_word_t)
     ) u_qr (
         .clk            (clk),
         .rst_n          (rst_n_sync),
@@ -248,7 +264,8 @@ module ilm_top
   ilm_qr_word_t prec_qr_word;
 
   ilm_qr_route #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .QrWordT(ilm_qr_word_t)
   ) u_qr_route (
       .clk       (clk),
       .rst_n     (rst_n_sync),
@@ -276,7 +293,11 @@ module ilm_top
   );
 
   ilm_order #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .QrWordT    (ilm_qr_word_t),
+      .WsWriteT   (ilm_ws_write_t),
+      .OrderTokenT(ilm_order_token_t),
+      .GroupRecT  (ilm_group_rec_t)
   ) u_order (
       .clk           (clk),
       .rst_n         (rst_n_sync),
@@ -290,7 +311,11 @@ module ilm_top
   );
 
   ilm_prec #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .QrWordT (ilm_qr_word_t),
+      .WsWriteT(ilm_ws_write_t),
+      .PrecJobT(ilm_prec_job_t),
+      .DlRecT  (ilm_dl_rec_t)
   ) u_prec (
       .clk           (clk),
       .rst_n         (rst_n_sync),
@@ -306,7 +331,8 @@ module ilm_top
 
   // downlink jobs come first in a slot, and whole jobs reach the store in sequence order
   ilm_ws_merge #(
-      .Inputs(2)
+      .Inputs  (2),
+      .WsWriteT(ilm_ws_write_t)
   ) u_ws_merge (
       .clk       (clk),
       .rst_n     (rst_n_sync),
@@ -328,7 +354,9 @@ module ilm_top
   ilm_ws_rsp_t [WsReaders-1:0] ws_rsp;
 
   ilm_wstore #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .WsWriteT(ilm_ws_write_t),
+      .WsRspT  (ilm_ws_rsp_t)
   ) u_wstore (
       .clk        (clk),
       .rst_n      (rst_n_sync),
@@ -366,7 +394,12 @@ module ilm_top
   logic [IncW-1:0]  tx_clip_inc;
 
   ilm_sfa #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .VecBeatT (ilm_vec_beat_t),
+      .LayerVecT(ilm_layer_vec_t),
+      .WsRspT   (ilm_ws_rsp_t),
+      .GroupRecT(ilm_group_rec_t),
+      .DlRecT   (ilm_dl_rec_t)
   ) u_sfa (
       .clk         (clk),
       .rst_n       (rst_n_sync),
@@ -398,7 +431,13 @@ module ilm_top
 
   // the list detector holds the terms ilm_llr needs, so its fill state gates admission
   ilm_chase #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .LayerVecT(ilm_layer_vec_t),
+      .WsRspT   (ilm_ws_rsp_t),
+      .CandT    (ilm_cand_t),
+      .DetVecT  (ilm_det_vec_t),
+      .DetRecT  (ilm_det_rec_t),
+      .GroupRecT(ilm_group_rec_t)
   ) u_chase (
       .clk         (clk),
       .rst_n       (rst_n_sync),
@@ -420,7 +459,11 @@ module ilm_top
   );
 
   ilm_llr #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .CandT  (ilm_cand_t),
+      .DetVecT(ilm_det_vec_t),
+      .DetRecT(ilm_det_rec_t),
+      .LlrVecT(ilm_llr_vec_t)
   ) u_llr (
       .clk      (clk),
       .rst_n    (rst_n_sync),
@@ -435,7 +478,12 @@ module ilm_top
   );
 
   ilm_io #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .AllocT  (ilm_alloc_t),
+      .JobT    (ilm_job_t),
+      .CeBeatT (ilm_ce_beat_t),
+      .VecBeatT(ilm_vec_beat_t),
+      .LlrVecT (ilm_llr_vec_t)
   ) u_io (
       .clk                (clk),
       .rst_n              (rst_n_sync),
@@ -499,10 +547,6 @@ module ilm_top
   );
 
   // saturation counters
-
-  if (weight_sat_flags(Cfg) >= 2 ** WeightIncW) begin : g_weight_inc_width
-    $error("ilm_top: WeightIncW is too narrow for the weight engine's saturation flags");
-  end
 
   always_comb begin
     count_inc = '0;

@@ -5,6 +5,7 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 export VERILOG_FILES = $(addprefix $(ILM_ROOT)/,$(filter-out +%,$(file < $(ILM_ROOT)/rtl/ilm_impl.f)))
 export VERILOG_DEFINES = -D ILM_CFG_IMPL
+export VERILOG_INCLUDE_DIRS = $(ILM_ROOT)/rtl
 export SDC_FILE = $(ILM_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
