@@ -1,3 +1,5 @@
+`include "ilm_typedef.svh"
+
 module ilm_formal_lanes
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
@@ -14,6 +16,13 @@ module ilm_formal_lanes
     output ilm_formal_activity_t                         activity
 );
 
+  `ILM_TYPEDEF_ALL(FormalRouteCfg)
+
+  localparam int unsigned AxisW = axis_w(FormalRouteCfg);
+  localparam int unsigned QrLaneW = qr_lane_w(FormalRouteCfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(FormalRouteCfg);
+  localparam logic [QrLaneW-1:0] LastLane = QrLaneW'(FormalRouteCfg.qr_lanes - 1);
+
   ilm_formal_lanes_stim_t stim;
 
   assign stim = stim_bits[LanesStimW-1:0];
@@ -27,20 +36,22 @@ module ilm_formal_lanes
 
   ilm_slot_t                slot;
   ilm_slot_t                pending_slot;
+  ilm_alloc_t               stim_alloc;
   ilm_alloc_t               pending_alloc;
   logic       [CeUserW-1:0] ce_user;
 
   always_comb begin
     slot = stim.slot;
-    pending_alloc = stim.alloc;
+    stim_alloc = stim.alloc;
+    pending_alloc = stim_alloc;
     ce_user = stim.ce_user;
-    pending_alloc.layers = LayerCntW'(1) + LayerCntW'(stim.alloc.layers[0]);
+    pending_alloc.layers = LayerCntW'(1) + LayerCntW'(stim_alloc.layers[0]);
     if (!(&stim.raw)) begin
       slot.tag = TagW'(stim.slot.tag[0]);
       slot.alloc_count = 5'd1 + 5'(stim.slot.alloc_count[0]);
       slot.group_size = 3'd1 << stim.slot.group_size[1:0];
-      pending_alloc.prb_start = PrbW'(stim.alloc.prb_start[1:0]);
-      pending_alloc.prb_count = PrbW'(stim.alloc.prb_count[1:0]) + 1'b1;
+      pending_alloc.prb_start = PrbW'(stim_alloc.prb_start[1:0]);
+      pending_alloc.prb_count = PrbW'(stim_alloc.prb_count[1:0]) + 1'b1;
       ce_user[8:0] = 9'(stim.ce_user[1:0]);
       ce_user[23:16] = 8'(stim.ce_user[16]);
     end
@@ -101,7 +112,10 @@ module ilm_formal_lanes
   assign ce_ready = stim.ready != '0;
 
   ilm_io_ce #(
-      .Cfg(FormalRouteCfg)
+      .Cfg    (FormalRouteCfg),
+      .AllocT (ilm_alloc_t),
+      .JobT   (ilm_job_t),
+      .CeBeatT(ilm_ce_beat_t)
   ) u_ce (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -133,14 +147,85 @@ module ilm_formal_lanes
     if (!rst_n) begin
       expected_lane <= '0;
     end else if (job_end) begin
-      expected_lane <= expected_lane + 1'b1;
+      expected_lane <= (expected_lane == LastLane) ? '0 : expected_lane + 1'b1;
     end
+  end
+
+  // the lane that selects ce_ready follows the turn in every cycle, with or without a beat
+  logic two_lanes_ok;
+
+  assign two_lanes_ok = (!ce_valid || ce_beat.lane == expected_lane) && ce_lane == expected_lane;
+
+  // A second walk with three lanes takes the same stream in lockstep, because its turn wraps
+  // before the lane field does.
+  function automatic ilm_cfg_t with_lanes(ilm_cfg_t cfg, int unsigned lanes);
+    ilm_cfg_t changed;
+    changed = cfg;
+    changed.qr_lanes = lanes;
+    return changed;
+  endfunction
+
+  localparam ilm_cfg_t ThreeLaneCfg = with_lanes(FormalRouteCfg, 3);
+
+  logic three_lanes_ok;
+
+  if (1) begin : g_three
+    `ILM_TYPEDEF_ALL(ThreeLaneCfg)
+
+    localparam int unsigned LaneW = qr_lane_w(ThreeLaneCfg);
+
+    // only the lane and last bit of each beat are read
+    // verilator lint_off UNUSEDSIGNAL
+    logic                       tready;
+    logic           [      4:0] alloc_index;
+    logic                       first_beat;
+    ilm_io_events_t             walk_events;
+    ilm_ce_beat_t               beat;
+    // verilator lint_on UNUSEDSIGNAL
+    logic                       valid;
+    logic           [LaneW-1:0] lane;
+    logic           [LaneW-1:0] expected;
+
+    ilm_io_ce #(
+        .Cfg    (ThreeLaneCfg),
+        .AllocT (ilm_alloc_t),
+        .JobT   (ilm_job_t),
+        .CeBeatT(ilm_ce_beat_t)
+    ) u_ce (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .s_axis_ce_tvalid   (beat_valid),
+        .s_axis_ce_tready   (tready),
+        .s_axis_ce_tdata    (beat_data),
+        .s_axis_ce_tuser    (beat_user),
+        .s_axis_ce_tlast    (beat_last),
+        .pending_slot       (pending_slot),
+        .pending_cfg        (stim.slot_cfg),
+        .pending_alloc_index(alloc_index),
+        .pending_alloc      (pending_alloc),
+        .ce_first_beat      (first_beat),
+        .ce_valid           (valid),
+        .ce_ready           (ce_ready),
+        .ce_beat            (beat),
+        .ce_lane            (lane),
+        .events             (walk_events)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        expected <= '0;
+      end else if (valid && ce_ready && beat.last) begin
+        expected <= (expected == LaneW'(2)) ? '0 : expected + 1'b1;
+      end
+    end
+
+    assign three_lanes_ok = (!valid || beat.lane == expected) && lane == expected
+        && valid == ce_valid && tready == s_axis_ce_tready;
   end
 
   logic turn_ok;
 
-  // the lane that selects ce_ready follows the turn in every cycle, with or without a beat
-  assign turn_ok = (!ce_valid || ce_beat.lane == expected_lane) && ce_lane == expected_lane;
+  assign turn_ok = two_lanes_ok && three_lanes_ok;
 
 `ifdef FORMAL
   assign activity = '0;

@@ -1,3 +1,5 @@
+`include "ilm_typedef.svh"
+
 module ilm_formal_walk
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
@@ -16,6 +18,9 @@ module ilm_formal_walk
     output logic                  hold_sos_ok
 );
 
+  `ILM_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned InW = Downlink ? dl_axis_w(Cfg) : axis_w(Cfg);
   localparam int unsigned DataCountW = $clog2(FormalDataDepth + 1);
   localparam int unsigned TagCountW = $clog2(FormalTagDepth + 1);
 
@@ -122,10 +127,10 @@ module ilm_formal_walk
   // the beats' data, drop counts and events are not read by the rule
   // verilator lint_off UNUSEDSIGNAL
   logic                 s_axis_tready;
-  logic [    AxisW-1:0] data;
+  logic [      InW-1:0] data;
   logic [          1:0] tag_drop;
   logic                 last_vector;
-  logic [          6:0] span_llrs;
+  logic [llr_total_w(Cfg)-1:0] span_llrs;
   logic                 slot_done;
   logic                 slot_has_vectors;
   ilm_io_events_t       events;
@@ -138,6 +143,7 @@ module ilm_formal_walk
 
   ilm_io_frame #(
       .Cfg      (Cfg),
+      .AllocT   (ilm_alloc_t),
       .Downlink (Downlink),
       .DataDepth(FormalDataDepth),
       .TagDepth (FormalTagDepth)
@@ -291,18 +297,18 @@ module ilm_formal_walk
     first_alloc.group_first = GroupW'(PrbW'(spans[start_first[1:0]].start) >> shift);
     first_alloc.group_count = GroupW'((PrbW'(spans[start_first[1:0]].count) + mask) >> shift);
     cur_alloc = '0;
-    cur_alloc.prb_start = PrbW'(spans[u_frame.cur_index[1:0]].start);
-    cur_alloc.prb_count = PrbW'(spans[u_frame.cur_index[1:0]].count);
-    cur_alloc.group_first = GroupW'(PrbW'(spans[u_frame.cur_index[1:0]].start) >> shift);
-    cur_alloc.group_count = GroupW'((PrbW'(spans[u_frame.cur_index[1:0]].count) + mask) >> shift);
+    cur_alloc.prb_start = PrbW'(spans[u_frame.u_walk.cur_index[1:0]].start);
+    cur_alloc.prb_count = PrbW'(spans[u_frame.u_walk.cur_index[1:0]].count);
+    cur_alloc.group_first = GroupW'(PrbW'(spans[u_frame.u_walk.cur_index[1:0]].start) >> shift);
+    cur_alloc.group_count = GroupW'((PrbW'(spans[u_frame.u_walk.cur_index[1:0]].count) + mask) >> shift);
   end
 
   // ends of the slot's last span and of the span before the current one
   always_comb begin
     ilm_formal_span_t last_span;
     ilm_formal_span_t before_span;
-    last_span = spans[2'(u_frame.alloc_end - 1'b1)];
-    before_span = spans[2'(u_frame.cur_index - 1'b1)];
+    last_span = spans[2'(u_frame.u_walk.alloc_end - 1'b1)];
+    before_span = spans[2'(u_frame.u_walk.cur_index - 1'b1)];
     last_end = PrbW'(last_span.start) + PrbW'(last_span.count);
     before_end = PrbW'(before_span.start) + PrbW'(before_span.count);
   end
@@ -310,47 +316,47 @@ module ilm_formal_walk
   // the symbol the walk stands in, and whether an allocated vector lies ahead in the slot
   assign in_symbol = u_frame.state == FrameData || u_frame.state == FrameFill;
   assign cur_symbol = in_symbol ? u_frame.symbol : lowest(u_frame.remaining);
-  assign later = (u_frame.symbol_mask >> cur_symbol >> 1) != '0;
+  assign later = (u_frame.u_walk.symbol_mask >> cur_symbol >> 1) != '0;
   assign later_left = (u_frame.remaining & ~(NumSymbols'(1) << cur_symbol)) != '0;
-  assign here = u_frame.cur_valid && u_frame.prb >= u_frame.cur.prb_start;
-  assign here_group = group_of(u_frame.prb, u_frame.group_shift);
+  assign here = u_frame.u_walk.cur_valid && u_frame.u_walk.prb >= u_frame.u_walk.cur.prb_start;
+  assign here_group = group_of(u_frame.u_walk.prb, u_frame.u_walk.group_shift);
   // the group of the last allocated vector pushed before the walk's position, whose own vector is
   // pushed with its last beat
-  assign group_start = u_frame.sc_in_prb == '0 &&
-      (u_frame.prb & PrbW'((1 << u_frame.group_shift) - 1)) == '0;
+  assign group_start = u_frame.u_walk.sc_in_prb == '0 &&
+      (u_frame.u_walk.prb & PrbW'((1 << u_frame.u_walk.group_shift) - 1)) == '0;
 
   always_comb begin
     if (here && !group_start) begin
       before_group = here_group;
-    end else if (here && u_frame.prb != u_frame.cur.prb_start) begin
+    end else if (here && u_frame.u_walk.prb != u_frame.u_walk.cur.prb_start) begin
       before_group = here_group - 1'b1;
-    end else if (u_frame.cur_valid && 5'(u_frame.cur_index) != u_frame.first_index) begin
-      before_group = group_of(before_end - 1'b1, u_frame.group_shift);
+    end else if (u_frame.u_walk.cur_valid && 5'(u_frame.u_walk.cur_index) != u_frame.u_walk.first_index) begin
+      before_group = group_of(before_end - 1'b1, u_frame.u_walk.group_shift);
     end else begin
-      before_group = group_of(last_end - 1'b1, u_frame.group_shift);
+      before_group = group_of(last_end - 1'b1, u_frame.u_walk.group_shift);
     end
   end
 
   // at or before the slot's first allocated vector, so nothing has reached the caches yet
-  assign at_first = cur_symbol == lowest(u_frame.symbol_mask) && u_frame.cur_valid &&
-      5'(u_frame.cur_index) == u_frame.first_index && (u_frame.prb < u_frame.cur.prb_start ||
-      (u_frame.prb == u_frame.cur.prb_start && u_frame.sc_in_prb == '0));
+  assign at_first = cur_symbol == lowest(u_frame.u_walk.symbol_mask) && u_frame.u_walk.cur_valid &&
+      5'(u_frame.u_walk.cur_index) == u_frame.u_walk.first_index && (u_frame.u_walk.prb < u_frame.u_walk.cur.prb_start ||
+      (u_frame.u_walk.prb == u_frame.u_walk.cur.prb_start && u_frame.u_walk.sc_in_prb == '0));
 
-  assign passed = u_frame.remaining == '0 || (in_symbol && !later_left && !u_frame.cur_valid);
-  assign ahead = u_frame.remaining != '0 && (u_frame.cur_valid || (u_frame.has_groups && later_left));
+  assign passed = u_frame.remaining == '0 || (in_symbol && !later_left && !u_frame.u_walk.cur_valid);
+  assign ahead = u_frame.remaining != '0 && (u_frame.u_walk.cur_valid || (u_frame.u_walk.has_groups && later_left));
 
   always_comb begin
-    if (u_frame.cur_valid) begin
-      ahead_group = group_of(here ? u_frame.prb : u_frame.cur.prb_start, u_frame.group_shift);
+    if (u_frame.u_walk.cur_valid) begin
+      ahead_group = group_of(here ? u_frame.u_walk.prb : u_frame.u_walk.cur.prb_start, u_frame.u_walk.group_shift);
     end else begin
-      ahead_group = u_frame.first_span.group_first;
+      ahead_group = u_frame.u_walk.first_span.group_first;
     end
-    if (here_group != u_frame.cur.group_last) begin
+    if (here_group != u_frame.u_walk.cur.group_last) begin
       here_next = here_group + 1'b1;
-    end else if (u_frame.next_exists) begin
-      here_next = u_frame.next_span.group_first;
+    end else if (u_frame.u_walk.next_exists) begin
+      here_next = u_frame.u_walk.next_span.group_first;
     end else if (later) begin
-      here_next = u_frame.first_span.group_first;
+      here_next = u_frame.u_walk.first_span.group_first;
     end else begin
       here_next = here_group;
     end
@@ -358,15 +364,15 @@ module ilm_formal_walk
   end
 
   assign slot_ok = u_frame.remaining == '0 || (!swap_q &&
-      u_frame.symbol_mask == start_mask && (u_frame.remaining & ~start_mask) == '0 &&
-      u_frame.group_shift == shift && u_frame.alloc_end == start_end &&
-      u_frame.first_index == start_first && u_frame.has_groups == (start_first < start_end) &&
-      (!u_frame.has_groups || u_frame.first_span == u_frame.to_span(first_alloc)));
+      u_frame.u_walk.symbol_mask == start_mask && (u_frame.remaining & ~start_mask) == '0 &&
+      u_frame.u_walk.group_shift == shift && u_frame.u_walk.alloc_end == start_end &&
+      u_frame.u_walk.first_index == start_first && u_frame.u_walk.has_groups == (start_first < start_end) &&
+      (!u_frame.u_walk.has_groups || u_frame.u_walk.first_span == u_frame.u_walk.to_span(first_alloc)));
 
-  assign position_ok = u_frame.prb <= PrbW'(Cfg.prbs) && u_frame.sc_in_prb <= 4'd11 &&
-      (u_frame.state == FrameFill || u_frame.prb < PrbW'(Cfg.prbs)) &&
-      (u_frame.prb < PrbW'(Cfg.prbs) || (u_frame.sc_in_prb == '0 && u_frame.beat_index == '0)) &&
-      32'(u_frame.beat_index) < u_frame.Beats &&
+  assign position_ok = u_frame.u_walk.prb <= PrbW'(Cfg.prbs) && u_frame.u_walk.sc_in_prb <= 4'd11 &&
+      (u_frame.state == FrameFill || u_frame.u_walk.prb < PrbW'(Cfg.prbs)) &&
+      (u_frame.u_walk.prb < PrbW'(Cfg.prbs) || (u_frame.u_walk.sc_in_prb == '0 && u_frame.u_walk.beat_index == '0)) &&
+      32'(u_frame.u_walk.beat_index) < u_frame.u_walk.Beats &&
       (u_frame.state != FrameWait || u_frame.remaining == '0) &&
       (u_frame.remaining != '0 || u_frame.state == FrameWait || u_frame.state == FrameSeek ||
        u_frame.state == FrameDiscard) &&
@@ -374,26 +380,26 @@ module ilm_formal_walk
       (u_frame.state != FrameFill || u_frame.fill_mode != FillIndex ||
        (32'(u_frame.fill_target) < NumSymbols && u_frame.remaining[u_frame.fill_target] &&
         u_frame.fill_target > u_frame.symbol)) &&
-      (in_symbol || u_frame.remaining == '0 || (u_frame.prb == '0 && u_frame.sc_in_prb == '0 &&
-       u_frame.beat_index == '0 && u_frame.cur == u_frame.first_span &&
-       u_frame.cur_valid == u_frame.has_groups && u_frame.cur_index == u_frame.first_index[3:0] &&
-       u_frame.next_index == u_frame.first_index + 1'b1)) &&
-      (u_frame.remaining == '0 || !u_frame.cur_valid || (u_frame.cur == u_frame.to_span(cur_alloc) &&
-       5'(u_frame.cur_index) >= u_frame.first_index && 5'(u_frame.cur_index) < u_frame.alloc_end &&
-       u_frame.next_index == 5'(u_frame.cur_index) + 1'b1 &&
-       u_frame.prb < u_frame.cur.prb_end)) &&
-      (u_frame.remaining == '0 || u_frame.cur_valid || !u_frame.has_groups || !in_symbol ||
-       (u_frame.next_index == u_frame.alloc_end && u_frame.prb >= last_end)) &&
-      (u_frame.remaining == '0 || !u_frame.cur_valid || 5'(u_frame.cur_index) == u_frame.first_index ||
-       u_frame.prb >= before_end);
+      (in_symbol || u_frame.remaining == '0 || (u_frame.u_walk.prb == '0 && u_frame.u_walk.sc_in_prb == '0 &&
+       u_frame.u_walk.beat_index == '0 && u_frame.u_walk.cur == u_frame.u_walk.first_span &&
+       u_frame.u_walk.cur_valid == u_frame.u_walk.has_groups && u_frame.u_walk.cur_index == u_frame.u_walk.first_index[3:0] &&
+       u_frame.u_walk.next_index == u_frame.u_walk.first_index + 1'b1)) &&
+      (u_frame.remaining == '0 || !u_frame.u_walk.cur_valid || (u_frame.u_walk.cur == u_frame.u_walk.to_span(cur_alloc) &&
+       5'(u_frame.u_walk.cur_index) >= u_frame.u_walk.first_index && 5'(u_frame.u_walk.cur_index) < u_frame.u_walk.alloc_end &&
+       u_frame.u_walk.next_index == 5'(u_frame.u_walk.cur_index) + 1'b1 &&
+       u_frame.u_walk.prb < u_frame.u_walk.cur.prb_end)) &&
+      (u_frame.remaining == '0 || u_frame.u_walk.cur_valid || !u_frame.u_walk.has_groups || !in_symbol ||
+       (u_frame.u_walk.next_index == u_frame.u_walk.alloc_end && u_frame.u_walk.prb >= last_end)) &&
+      (u_frame.remaining == '0 || !u_frame.u_walk.cur_valid || 5'(u_frame.u_walk.cur_index) == u_frame.u_walk.first_index ||
+       u_frame.u_walk.prb >= before_end);
 
   assign observer_ok = (!ahead || (named && named_group == expect_group)) &&
       (!last_arrived || !ahead) && (!arrived || !passed || last_arrived) &&
       (!arrived || u_frame.remaining == '0 || arrived_group == before_group) &&
-      (u_frame.has_groups || !(arrived || named || last_arrived)) &&
-      (u_frame.remaining == '0 || !u_frame.has_groups || arrived == !at_first) &&
+      (u_frame.u_walk.has_groups || !(arrived || named || last_arrived)) &&
+      (u_frame.remaining == '0 || !u_frame.u_walk.has_groups || arrived == !at_first) &&
       (u_frame.remaining == '0 || u_frame.remaining ==
-       (u_frame.symbol_mask & ~((NumSymbols'(1) << lowest(u_frame.remaining)) - 1'b1)));
+       (u_frame.u_walk.symbol_mask & ~((NumSymbols'(1) << lowest(u_frame.remaining)) - 1'b1)));
 
   assign walk_ok = slot_ok && position_ok && observer_ok;
 

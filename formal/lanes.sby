@@ -11,6 +11,7 @@ prep -top ilm_formal_lanes
 
 [files]
 ../rtl/ilm_pkg.sv
+../rtl/ilm_typedef.svh
 ../rtl/ilm_fifo.sv
 ../rtl/ilm_io_ce.sv
 ilm_formal_pkg.sv

@@ -1,7 +1,16 @@
 module ilm_io
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type AllocT,
+    parameter type JobT,
+    parameter type CeBeatT,
+    parameter type VecBeatT,
+    parameter type LlrVecT,
+    localparam int unsigned AxisW = axis_w(Cfg),
+    localparam int unsigned DlAxisW = dl_axis_w(Cfg),
+    localparam int unsigned LlrAxisW = llr_axis_w(Cfg),
+    localparam int unsigned QrLaneW = qr_lane_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +29,7 @@ module ilm_io
 
     input  logic               s_axis_dl_tvalid,
     output logic               s_axis_dl_tready,
-    input  logic [  AxisW-1:0] s_axis_dl_tdata,
+    input  logic [DlAxisW-1:0] s_axis_dl_tdata,
     input  logic [RxUserW-1:0] s_axis_dl_tuser,
     input  logic               s_axis_dl_tlast,
 
@@ -46,22 +55,22 @@ module ilm_io
     input  ilm_slot_cfg_t                 active_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [         4:0] pending_alloc_index,
-    input  ilm_alloc_t                    pending_alloc,
+    input  AllocT                         pending_alloc,
     output logic           [         4:0] active_alloc_index,
-    input  ilm_alloc_t                    active_alloc,
+    input  AllocT                         active_alloc,
     input  ilm_ue_totals_t                ue_totals,
     input  logic           [TimeoutW-1:0] idle_timeout,
     input  logic                          swap,
     output logic                          ce_first_beat,
     output logic                          active_done,
 
-    output logic                       ce_valid,
-    input  logic                       ce_ready,
-    output ilm_ce_beat_t               ce_beat,
-    output logic         [QrLaneW-1:0] ce_lane,
+    output logic                 ce_valid,
+    input  logic                 ce_ready,
+    output CeBeatT               ce_beat,
+    output logic   [QrLaneW-1:0] ce_lane,
 
     output logic             vec_valid,
-    output ilm_vec_beat_t    vec_beat,
+    output VecBeatT          vec_beat,
     output ilm_prefetch_t    prefetch,
     output ilm_prefetch_t    sfa_prefetch,
     output logic             sfa_flush,
@@ -69,15 +78,18 @@ module ilm_io
     input  ilm_cache_state_t sfa_cache,
     input  ilm_cache_state_t llr_cache,
     input  logic             llr_valid,
-    input  ilm_llr_vec_t     llr_vec,
+    input  LlrVecT           llr_vec,
     input  logic             tx_valid,
-    input  ilm_vec_beat_t    tx_beat,
+    input  VecBeatT          tx_beat,
 
     output ilm_io_events_t events
 );
 
-  localparam int unsigned LlrFifoDepth = 128;
-  localparam int unsigned CreditW = $clog2(LlrFifoDepth * LlrPerBeat + 1);
+  // The list detector holds more vectors in flight past 8 layers, so the LLR FIFO grows there to
+  // keep admission at line rate.
+  localparam int unsigned LlrFifoDepth = 128 * max2(1, Cfg.layers / 8);
+  localparam int unsigned VectorLlrW = llr_total_w(Cfg);
+  localparam int unsigned CreditW = $clog2(LlrFifoDepth * llr_per_beat(Cfg) + 1);
   localparam int unsigned TxFifoDepth = 12 * beats_per_vector(Cfg);
   localparam int unsigned TxCreditW = $clog2(TxFifoDepth + 1);
 
@@ -143,7 +155,10 @@ module ilm_io
   ilm_io_events_t dl_events;
 
   ilm_io_ce #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .AllocT (AllocT),
+      .JobT   (JobT),
+      .CeBeatT(CeBeatT)
   ) u_ce (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -164,28 +179,30 @@ module ilm_io
       .events             (ce_events)
   );
 
-  logic          [  CreditW-1:0] credit_free;
-  logic                          slot_reserved;
-  logic                          admit_valid;
-  logic          [          3:0] admit_alloc;
-  logic          [          6:0] admit_llrs;
-  logic                          slot_taken;
-  logic                          slot_has_vectors;
-  logic          [          4:0] rx_alloc_index;
-  logic          [          4:0] dl_alloc_index;
-  logic                          rx_vec_valid;
-  ilm_vec_beat_t                 rx_vec_beat;
-  logic                          dl_vec_valid;
-  ilm_vec_beat_t                 dl_vec_beat;
-  ilm_prefetch_t                 dl_prefetch;
-  logic          [TxCreditW-1:0] tx_credit_free;
-  logic                          dl_admit;
+  logic          [   CreditW-1:0] credit_free;
+  logic                           slot_reserved;
+  logic                           admit_valid;
+  logic          [           3:0] admit_alloc;
+  logic          [VectorLlrW-1:0] admit_llrs;
+  logic                           slot_taken;
+  logic                           slot_has_vectors;
+  logic          [           4:0] rx_alloc_index;
+  logic          [           4:0] dl_alloc_index;
+  logic                           rx_vec_valid;
+  VecBeatT                        rx_vec_beat;
+  logic                           dl_vec_valid;
+  VecBeatT                        dl_vec_beat;
+  ilm_prefetch_t                  dl_prefetch;
+  logic          [ TxCreditW-1:0] tx_credit_free;
+  logic                           dl_admit;
 
   assign active_alloc_index = dl_mode ? dl_alloc_index : rx_alloc_index;
 
   ilm_io_rx #(
-      .Cfg    (Cfg),
-      .CreditW(CreditW)
+      .Cfg     (Cfg),
+      .AllocT  (AllocT),
+      .VecBeatT(VecBeatT),
+      .CreditW (CreditW)
   ) u_rx (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -217,8 +234,9 @@ module ilm_io
   );
 
   ilm_io_llr #(
-      .Cfg  (Cfg),
-      .Depth(LlrFifoDepth)
+      .Cfg    (Cfg),
+      .LlrVecT(LlrVecT),
+      .Depth  (LlrFifoDepth)
   ) u_llr (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -249,8 +267,10 @@ module ilm_io
   // downlink ports
 
   ilm_io_dl #(
-      .Cfg    (Cfg),
-      .CreditW(TxCreditW)
+      .Cfg     (Cfg),
+      .AllocT  (AllocT),
+      .VecBeatT(VecBeatT),
+      .CreditW (TxCreditW)
   ) u_dl (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -275,8 +295,9 @@ module ilm_io
   );
 
   ilm_io_tx #(
-      .Cfg  (Cfg),
-      .Depth(TxFifoDepth)
+      .Cfg     (Cfg),
+      .VecBeatT(VecBeatT),
+      .Depth   (TxFifoDepth)
   ) u_tx (
       .clk             (clk),
       .rst_n           (rst_n),

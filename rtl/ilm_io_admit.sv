@@ -2,13 +2,16 @@ module ilm_io_admit
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type VecBeatT,
     parameter int unsigned CreditW = 12,
     parameter type entry_t = logic,
     parameter int unsigned DataDepth = 4,
     parameter int unsigned TagDepth = 4,
     parameter int unsigned VectorBeats = beats_per_vector(Cfg),
+    parameter int unsigned InW = axis_w(Cfg),
     // bits of each beat that the datapath reads, from bit 0
-    parameter int unsigned DataW = AxisW,
+    parameter int unsigned DataW = InW,
+    localparam int unsigned VectorLlrW = llr_total_w(Cfg),
     localparam int unsigned DataCountW = $clog2(DataDepth + 1),
     localparam int unsigned TagCountW = $clog2(TagDepth + 1)
 ) (
@@ -18,7 +21,7 @@ module ilm_io_admit
     input  logic                  data_push,
     // a downlink beat carries a symbol for every layer slot, of which only Cfg.layers are kept
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [     AxisW-1:0] data_in,
+    input  logic [       InW-1:0] data_in,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                  data_pop,
     output logic                  data_valid,
@@ -33,17 +36,18 @@ module ilm_io_admit
     input ilm_cache_state_t sfa_cache,
     input ilm_cache_state_t llr_cache,
 
-    input  logic [CreditW-1:0] credit_free,
-    input  logic               slot_reserved,
-    output logic               admit_valid,
-    output logic [        3:0] admit_alloc,
-    output logic [        6:0] admit_llrs,
+    input  logic [   CreditW-1:0] credit_free,
+    input  logic                  slot_reserved,
+    output logic                  admit_valid,
+    output logic [           3:0] admit_alloc,
+    output logic [VectorLlrW-1:0] admit_llrs,
 
-    output logic          vec_valid,
-    output ilm_vec_beat_t vec_beat
+    output logic    vec_valid,
+    output VecBeatT vec_beat
 );
 
   localparam int unsigned Beats = VectorBeats;
+  localparam int unsigned BeatDataW = beat_entries(Cfg) * 2 * SampleW;
 
   function automatic logic cached(ilm_cache_state_t cache, logic [GroupW-1:0] group);
     return (cache.valid[0] && cache.group[0] == group) || (cache.valid[1] && cache.group[1] == group);
@@ -210,7 +214,7 @@ module ilm_io_admit
       vec_beat.tag <= tag_now;
       vec_beat.beat <= beat_now;
       vec_beat.last_beat <= beat_now == 2'(Beats - 1);
-      vec_beat.data <= tag_now.erased ? '0 : AxisW'(data_head);
+      vec_beat.data <= tag_now.erased ? '0 : BeatDataW'(data_head);
     end
   end
 

@@ -1,7 +1,12 @@
 module ilm_io_ce
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type AllocT,
+    parameter type JobT,
+    parameter type CeBeatT,
+    localparam int unsigned AxisW = axis_w(Cfg),
+    localparam int unsigned QrLaneW = qr_lane_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,20 +22,22 @@ module ilm_io_ce
     input  ilm_slot_t           pending_slot,
     input  ilm_slot_cfg_t       pending_cfg,
     output logic          [4:0] pending_alloc_index,
-    input  ilm_alloc_t          pending_alloc,
+    input  AllocT               pending_alloc,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic ce_first_beat,
 
-    output logic                       ce_valid,
-    input  logic                       ce_ready,
-    output ilm_ce_beat_t               ce_beat,
-    output logic         [QrLaneW-1:0] ce_lane,
+    output logic                 ce_valid,
+    input  logic                 ce_ready,
+    output CeBeatT               ce_beat,
+    output logic   [QrLaneW-1:0] ce_lane,
 
     output ilm_io_events_t events
 );
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam logic [QrLaneW-1:0] LastLane = QrLaneW'(Cfg.qr_lanes - 1);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
@@ -97,20 +104,20 @@ module ilm_io_ce
 
   // walk position
 
-  logic     [       1:0] group_shift;
-  logic     [  PrbW-1:0] group_mask;
-  logic     [  PrbW-1:0] prb_end;
-  logic     [GroupW-1:0] group;
-  logic     [  PrbW-1:0] group_base;
-  logic     [  PrbW-1:0] group_left;
-  logic                  group_start;
-  logic                  group_end;
-  logic                  prb_last;
-  logic                  block_end;
-  key_t                  walk_position;
-  logic                  walk_done;
-  logic                  last_alloc;
-  ilm_job_t              job;
+  logic [       1:0] group_shift;
+  logic [  PrbW-1:0] group_mask;
+  logic [  PrbW-1:0] prb_end;
+  logic [GroupW-1:0] group;
+  logic [  PrbW-1:0] group_base;
+  logic [  PrbW-1:0] group_left;
+  logic              group_start;
+  logic              group_end;
+  logic              prb_last;
+  logic              block_end;
+  key_t              walk_position;
+  logic              walk_done;
+  logic              last_alloc;
+  JobT               job;
 
   always_comb begin
     case (pending_slot.group_size)
@@ -147,16 +154,16 @@ module ilm_io_ce
 
   // beats toward the qr lane
 
-  logic                         out_push;
-  logic                         out_push_ready;
-  ilm_ce_beat_t                 out_beat;
-  logic         [OutCountW-1:0] out_count;
-  logic                         out_room;
+  logic                   out_push;
+  logic                   out_push_ready;
+  CeBeatT                 out_beat;
+  logic   [OutCountW-1:0] out_count;
+  logic                   out_room;
 
   assign out_room = 32'(out_count) < OutDepth;
 
   ilm_fifo #(
-      .T    (ilm_ce_beat_t),
+      .T    (CeBeatT),
       .Depth(OutDepth)
   ) u_out (
       .clk       (clk),
@@ -392,12 +399,12 @@ module ilm_io_ce
         first_sent <= 1'b1;
       end
 
-      // jobs alternate between the lanes in sequence order
+      // jobs go to the lanes in turn, in sequence order
       if (out_push && out_beat.last) begin
-        job_lane <= job_lane + 1'b1;
+        job_lane <= (job_lane == LastLane) ? '0 : job_lane + 1'b1;
       end
       if (ce_valid && ce_ready && ce_beat.last) begin
-        head_lane <= head_lane + 1'b1;
+        head_lane <= (head_lane == LastLane) ? '0 : head_lane + 1'b1;
       end
 
       if (take) begin

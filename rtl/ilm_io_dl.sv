@@ -2,26 +2,29 @@ module ilm_io_dl
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    parameter int unsigned CreditW = 8
+    parameter type AllocT,
+    parameter type VecBeatT,
+    parameter int unsigned CreditW = 8,
+    localparam int unsigned DlAxisW = dl_axis_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
 
     input  logic               s_axis_dl_tvalid,
     output logic               s_axis_dl_tready,
-    input  logic [  AxisW-1:0] s_axis_dl_tdata,
+    input  logic [DlAxisW-1:0] s_axis_dl_tdata,
     input  logic [RxUserW-1:0] s_axis_dl_tuser,
     input  logic               s_axis_dl_tlast,
 
-    input  ilm_slot_t                 active_slot,
-    output logic       [         4:0] active_alloc_index,
-    input  ilm_alloc_t                active_alloc,
-    input  logic       [TimeoutW-1:0] idle_timeout,
-    input  logic                      swap,
-    input  logic                      slot_start,
+    input  ilm_slot_t                active_slot,
+    output logic      [         4:0] active_alloc_index,
+    input  AllocT                    active_alloc,
+    input  logic      [TimeoutW-1:0] idle_timeout,
+    input  logic                     swap,
+    input  logic                     slot_start,
 
     output logic             vec_valid,
-    output ilm_vec_beat_t    vec_beat,
+    output VecBeatT          vec_beat,
     output ilm_prefetch_t    prefetch,
     input  ilm_cache_state_t sfa_cache,
 
@@ -40,15 +43,16 @@ module ilm_io_dl
   localparam int unsigned TagDepth = DataDepth + 2;
   localparam int unsigned DataCountW = $clog2(DataDepth + 1);
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
+  localparam int unsigned VectorLlrW = llr_total_w(Cfg);
 
   typedef struct packed {
-    ilm_vec_tag_t tag;
-    logic [1:0]   drop;
-    logic [6:0]   llrs;
+    ilm_vec_tag_t          tag;
+    logic [1:0]            drop;
+    logic [VectorLlrW-1:0] llrs;
   } entry_t;
 
   logic                          data_push;
-  logic         [     AxisW-1:0] data;
+  logic         [   DlAxisW-1:0] data;
   logic                          data_pop;
   logic                          data_valid;
   logic         [DataCountW-1:0] data_count;
@@ -67,15 +71,16 @@ module ilm_io_dl
   // allocation, llr count and uplink slot state are not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic                          last_allocated;
-  logic         [           6:0] span_llrs;
+  logic         [VectorLlrW-1:0] span_llrs;
   logic                          slot_done;
   logic                          slot_has_vectors;
   logic         [           3:0] admit_alloc;
-  logic         [           6:0] admit_llrs;
+  logic         [VectorLlrW-1:0] admit_llrs;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ilm_io_frame #(
       .Cfg      (Cfg),
+      .AllocT   (AllocT),
       .Downlink (1'b1),
       .DataDepth(DataDepth),
       .TagDepth (TagDepth)
@@ -129,11 +134,13 @@ module ilm_io_dl
       tag_entry.tag.next_valid = 1'b0;
     end
     tag_entry.drop = tag_drop;
-    tag_entry.llrs = 7'(Beats);
+    tag_entry.llrs = VectorLlrW'(Beats);
   end
 
   ilm_io_admit #(
       .Cfg        (Cfg),
+      .VecBeatT   (VecBeatT),
+      .InW        (DlAxisW),
       .CreditW    (CreditW),
       .entry_t    (entry_t),
       .DataDepth  (DataDepth),

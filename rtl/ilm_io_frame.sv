@@ -2,9 +2,12 @@ module ilm_io_frame
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type AllocT,
     parameter bit Downlink = 1'b0,
     parameter int unsigned DataDepth = 4,
     parameter int unsigned TagDepth = 4,
+    localparam int unsigned InW = Downlink ? dl_axis_w(Cfg) : axis_w(Cfg),
+    localparam int unsigned VectorLlrW = llr_total_w(Cfg),
     localparam int unsigned DataCountW = $clog2(DataDepth + 1),
     localparam int unsigned TagCountW = $clog2(TagDepth + 1)
 ) (
@@ -13,16 +16,13 @@ module ilm_io_frame
 
     input  logic               s_axis_tvalid,
     output logic               s_axis_tready,
-    input  logic [  AxisW-1:0] s_axis_tdata,
+    input  logic [    InW-1:0] s_axis_tdata,
     input  logic [RxUserW-1:0] s_axis_tuser,
     input  logic               s_axis_tlast,
 
-    // reads the slot's tag, map, group size and allocation range only
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ilm_slot_t                    active_slot,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic          [         4:0] active_alloc_index,
-    input  ilm_alloc_t                   active_alloc,
+    input  AllocT                        active_alloc,
     input  logic          [TimeoutW-1:0] idle_timeout,
     input  logic                         swap,
     input  logic                         slot_start,
@@ -30,7 +30,7 @@ module ilm_io_frame
     output ilm_prefetch_t                prefetch,
 
     output logic                          data_push,
-    output logic         [     AxisW-1:0] data,
+    output logic         [       InW-1:0] data,
     input  logic                          data_pop,
     input  logic         [DataCountW-1:0] data_count,
     output logic                          tag_push,
@@ -39,11 +39,11 @@ module ilm_io_frame
     input  logic                          tag_pop,
     input  logic         [ TagCountW-1:0] tag_count,
 
-    output logic       allocated,
-    output logic       last_vector,
-    output logic       last_allocated,
-    output logic       later_symbols,
-    output logic [6:0] span_llrs,
+    output logic                  allocated,
+    output logic                  last_vector,
+    output logic                  last_allocated,
+    output logic                  later_symbols,
+    output logic [VectorLlrW-1:0] span_llrs,
 
     output logic           slot_done,
     output logic           slot_has_vectors,
@@ -51,9 +51,6 @@ module ilm_io_frame
 );
 
   localparam int unsigned Beats = Downlink ? 1 : beats_per_vector(Cfg);
-  localparam int unsigned Prbs = Cfg.prbs;
-  localparam logic [3:0] LastSc = 4'(ScPerPrb - 1);
-  localparam ilm_sym_e SymbolKind = Downlink ? ILM_SYM_DL : ILM_SYM_UL;
 
   localparam ilm_frm_e CauseNoSos = Downlink ? ILM_FRM_DL_NO_SOS : ILM_FRM_RX_NO_SOS;
   localparam ilm_frm_e CauseEarlySos = Downlink ? ILM_FRM_DL_EARLY_SOS : ILM_FRM_RX_EARLY_SOS;
@@ -63,15 +60,7 @@ module ilm_io_frame
   localparam ilm_frm_e CauseTimeout = Downlink ? ILM_FRM_DL_TIMEOUT : ILM_FRM_RX_TIMEOUT;
 
   typedef struct packed {
-    logic [6:0]        llrs;
-    logic [PrbW-1:0]   prb_start;
-    logic [PrbW-1:0]   prb_end;
-    logic [GroupW-1:0] group_first;
-    logic [GroupW-1:0] group_last;
-  } span_t;
-
-  typedef struct packed {
-    logic [AxisW-1:0]   data;
+    logic [InW-1:0]     data;
     logic [RxUserW-1:0] user;
     logic               last;
   } beat_t;
@@ -99,19 +88,6 @@ module ilm_io_frame
     POS_RESET
   } pos_op_e;
 
-  // a span keeps the few allocation fields that the walk needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic span_t to_span(ilm_alloc_t alloc);
-    span_t span;
-    span.prb_start = alloc.prb_start;
-    span.prb_end = alloc.prb_start + alloc.prb_count;
-    span.group_first = alloc.group_first;
-    span.group_last = alloc.group_first + alloc.group_count - 1'b1;
-    span.llrs = alloc.llr_total;
-    return span;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic logic [SymW-1:0] lowest(logic [NumSymbols-1:0] mask);
     lowest = '0;
     for (int s = NumSymbols - 1; s >= 0; s--) begin
@@ -121,58 +97,6 @@ module ilm_io_frame
     end
   endfunction
 
-  // slot parameters
-
-  logic  [      TagW-1:0] slot_tag;
-  logic  [NumSymbols-1:0] symbol_mask;
-  logic  [           4:0] alloc_end;
-  logic  [           4:0] first_index;
-  span_t                  first_span;
-  logic                   has_groups;
-  logic  [           1:0] group_shift;
-  logic  [NumSymbols-1:0] start_mask;
-  logic  [           1:0] start_shift;
-  logic  [           4:0] start_first;
-  logic  [           4:0] start_end;
-
-  always_comb begin
-    for (int s = 0; s < NumSymbols; s++) begin
-      start_mask[s] = active_slot.symbol_map[s] == SymbolKind;
-    end
-    case (active_slot.group_size)
-      3'd2: start_shift = 2'd1;
-      3'd4: start_shift = 2'd2;
-      default: start_shift = 2'd0;
-    endcase
-  end
-
-  // downlink allocations come first in the slot's table, uplink ones from ul_alloc_first
-  assign start_first = Downlink ? '0 : active_slot.ul_alloc_first;
-  assign start_end   = Downlink ? active_slot.ul_alloc_first : active_slot.alloc_count;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_tag <= '0;
-      symbol_mask <= '0;
-      alloc_end <= '0;
-      first_index <= '0;
-      first_span <= '0;
-      has_groups <= 1'b0;
-      group_shift <= '0;
-    end else if (slot_start) begin
-      slot_tag <= active_slot.tag;
-      symbol_mask <= start_mask;
-      alloc_end <= start_end;
-      first_index <= start_first;
-      first_span <= to_span(active_alloc);
-      has_groups <= start_first < start_end;
-      group_shift <= start_shift;
-    end
-  end
-
-  assign prefetch.valid = slot_start && start_mask != '0 && start_first < start_end;
-  assign prefetch.group = active_alloc.group_first;
-
   // framing state
 
   state_e                  state;
@@ -180,17 +104,6 @@ module ilm_io_frame
   logic   [      SymW-1:0] fill_target;
   logic   [NumSymbols-1:0] remaining;
   logic   [      SymW-1:0] symbol;
-  logic   [      PrbW-1:0] prb;
-  logic   [           3:0] sc_in_prb;
-  logic   [           1:0] beat_index;
-  logic   [       ScW-1:0] sc;
-  // group_first of the current span is never needed, only that of the first and next spans
-  /* verilator lint_off UNUSEDSIGNAL */
-  span_t                   cur;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                    cur_valid;
-  logic   [           3:0] cur_index;
-  logic   [           4:0] next_index;
   logic                    hold_valid;
   beat_t                   hold;
   logic                    packet_start;
@@ -198,7 +111,6 @@ module ilm_io_frame
   logic                    ready_q;
 
   assign s_axis_tready = ready_q;
-  assign active_alloc_index = slot_start ? start_first : next_index;
 
   // beat source
 
@@ -232,26 +144,56 @@ module ilm_io_frame
   assign in_entry = in_known ? in_symbol : '0;
   assign in_remaining = in_known && remaining[in_entry];
 
-  // position
+  // allocation walk
 
-  logic               slot_open;
-  logic  [  SymW-1:0] expected;
-  logic               next_exists;
-  span_t              next_span;
-  logic  [  SymW-1:0] tag_symbol;
-  logic               carries_tag;
-  logic  [GroupW-1:0] group;
+  logic [NumSymbols-1:0] start_mask;
+  logic                  pos_beat;
+  logic                  pos_advance;
+  logic                  pos_jump;
+  logic                  pos_reset;
+  logic [      SymW-1:0] tag_symbol;
+  logic                  tag_erased;
+  logic [           1:0] beat_index;
+  logic                  walk_end;
+  logic                  slot_open;
+  logic [      SymW-1:0] expected;
+  logic                  carries_tag;
 
   assign slot_open = remaining != '0;
-  assign expected = lowest(remaining);
-  assign allocated = cur_valid && prb >= cur.prb_start;
-  assign next_exists = next_index < alloc_end;
-  assign next_span = to_span(active_alloc);
-  assign last_vector = prb == PrbW'(Prbs - 1) && sc_in_prb == LastSc;
-  assign last_allocated = prb == cur.prb_end - 1'b1 && sc_in_prb == LastSc && !next_exists;
-  assign later_symbols = (symbol_mask >> tag_symbol >> 1) != '0;
-  assign span_llrs = cur.llrs;
-  assign group = GroupW'(prb >> group_shift);
+  assign expected  = lowest(remaining);
+
+  ilm_io_frame_walk #(
+      .Cfg     (Cfg),
+      .AllocT  (AllocT),
+      .Downlink(Downlink)
+  ) u_walk (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .active_slot       (active_slot),
+      .active_alloc_index(active_alloc_index),
+      .active_alloc      (active_alloc),
+      .slot_start        (slot_start),
+      .start_mask        (start_mask),
+      .prefetch          (prefetch),
+      .pos_beat          (pos_beat),
+      .pos_advance       (pos_advance),
+      .pos_jump          (pos_jump),
+      .pos_reset         (pos_reset),
+      .tag_symbol        (tag_symbol),
+      .tag_erased        (tag_erased),
+      .tag               (tag),
+      .beat_index        (beat_index),
+      .walk_end          (walk_end),
+      .allocated         (allocated),
+      .last_vector       (last_vector),
+      .last_allocated    (last_allocated),
+      .later_symbols     (later_symbols),
+      .span_llrs         (span_llrs),
+      .slot_has_vectors  (slot_has_vectors),
+      .symbol_head       (state == FRAME_SEEK || state == FRAME_HEAD),
+      .alloc_owned       (Downlink ? state != FRAME_WAIT : !wait_turn),
+      .slot_open         (slot_open)
+  );
 
   // a downlink vector outside every allocation still gets a tag because the transmit port
   // carries every subcarrier, while an uplink one is skipped
@@ -268,7 +210,6 @@ module ilm_io_frame
   logic                      hold_store;
   logic                      hold_started;
   logic                      hold_clear;
-  logic                      tag_erased;
   logic                      timeout;
   logic                      idle;
   ilm_frm_e                  cause;
@@ -430,7 +371,7 @@ module ilm_io_frame
       end
 
       FRAME_FILL: begin
-        if (prb == PrbW'(Prbs)) begin
+        if (walk_end) begin
           remaining_n = left;
           pos_op = POS_RESET;
           unique case (fill_mode)
@@ -464,29 +405,10 @@ module ilm_io_frame
     endcase
   end
 
-  // vector tag
-
-  always_comb begin
-    tag = '0;
-    tag.dir = Downlink ? ILM_DIR_DL : ILM_DIR_UL;
-    tag.slot_tag = slot_tag;
-    tag.symbol = tag_symbol;
-    tag.sc = sc;
-    tag.group = group;
-    tag.alloc = cur_index;
-    tag.first_of_group = sc_in_prb == '0 && (prb & ((PrbW'(1) << group_shift) - 1'b1)) == '0;
-    if (group != cur.group_last) begin
-      tag.next_group = group + 1'b1;
-      tag.next_valid = 1'b1;
-    end else if (next_exists) begin
-      tag.next_group = next_span.group_first;
-      tag.next_valid = 1'b1;
-    end else if (later_symbols) begin
-      tag.next_group = first_span.group_first;
-      tag.next_valid = 1'b1;
-    end
-    tag.erased = tag_erased;
-  end
+  assign pos_beat = pos_op == POS_BEAT;
+  assign pos_advance = pos_op == POS_ADVANCE;
+  assign pos_jump = pos_op == POS_JUMP;
+  assign pos_reset = pos_op == POS_RESET;
 
   // registers
 
@@ -514,14 +436,6 @@ module ilm_io_frame
       fill_target <= '0;
       remaining <= '0;
       symbol <= '0;
-      prb <= '0;
-      sc_in_prb <= '0;
-      beat_index <= '0;
-      sc <= '0;
-      cur <= '0;
-      cur_valid <= 1'b0;
-      cur_index <= '0;
-      next_index <= '0;
       hold_valid <= 1'b0;
       packet_start <= 1'b1;
       idle_count <= '0;
@@ -549,64 +463,12 @@ module ilm_io_frame
         state <= start_state;
         remaining <= start_mask;
         symbol <= '0;
-        prb <= '0;
-        sc_in_prb <= '0;
-        beat_index <= '0;
-        sc <= '0;
-        cur <= to_span(active_alloc);
-        cur_valid <= start_first < start_end;
-        cur_index <= start_first[3:0];
-        next_index <= start_first + 1'b1;
       end else begin
         state <= state_n;
         fill_mode <= fill_mode_n;
         fill_target <= fill_target_n;
         remaining <= remaining_n;
         symbol <= symbol_n;
-
-        unique case (pos_op)
-          POS_BEAT: beat_index <= beat_index + 1'b1;
-          POS_ADVANCE: begin
-            beat_index <= '0;
-            sc <= sc + 1'b1;
-            if (sc_in_prb == LastSc) begin
-              sc_in_prb <= '0;
-              prb <= prb + 1'b1;
-              if (cur_valid && prb + 1'b1 == cur.prb_end) begin
-                cur_valid <= next_exists;
-                if (next_exists) begin
-                  cur <= next_span;
-                  cur_index <= next_index[3:0];
-                  next_index <= next_index + 1'b1;
-                end
-              end
-            end else begin
-              sc_in_prb <= sc_in_prb + 1'b1;
-            end
-          end
-          POS_JUMP: begin
-            beat_index <= '0;
-            sc_in_prb  <= '0;
-            if (cur_valid) begin
-              prb <= cur.prb_start;
-              sc  <= ScW'({cur.prb_start, 3'b000}) + ScW'({cur.prb_start, 2'b00});
-            end else begin
-              prb <= PrbW'(Prbs);
-            end
-          end
-          POS_RESET: begin
-            prb <= '0;
-            sc_in_prb <= '0;
-            beat_index <= '0;
-            sc <= '0;
-            cur <= first_span;
-            cur_valid <= has_groups;
-            cur_index <= first_index[3:0];
-            next_index <= first_index + 1'b1;
-          end
-          default: begin
-          end
-        endcase
       end
     end
   end
@@ -623,7 +485,6 @@ module ilm_io_frame
   end
 
   assign slot_done = remaining == '0 && state == FRAME_WAIT;
-  assign slot_has_vectors = has_groups && symbol_mask != '0;
 
 `ifndef SYNTHESIS
   // groups named to the coefficient caches since the slot started
@@ -637,8 +498,10 @@ module ilm_io_frame
   logic              named;
   logic [GroupW-1:0] named_group;
   logic              last_arrived;
+  logic [GroupW-1:0] group;
 
   // only allocated vectors read coefficients, and the caches see them in this order
+  assign group = tag.group;
   assign arrival = tag_push && allocated;
   assign opens = arrival && (!arrived || group != arrived_group);
   assign names = opens && tag.next_valid && tag.next_group != group;
@@ -680,33 +543,9 @@ module ilm_io_frame
   ilm_io_frame_slot_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start |-> state == FRAME_WAIT || state == FRAME_SEEK);
-  // the first beat of a symbol is taken at the symbol's first vector, which is never its last
-  ilm_io_frame_head_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == FRAME_SEEK || state == FRAME_HEAD |-> prb == '0 && sc_in_prb == '0
-      && beat_index == '0);
-  // the allocation read port belongs to the uplink side once the downlink side waits for the
-  // next swap, and to the downlink side while the uplink side waits its turn
-  ilm_io_frame_alloc_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !slot_start && (Downlink ? state != FRAME_WAIT : !wait_turn) && cur_valid && next_exists
-      |-> next_span.prb_start >= cur.prb_end);
-  // Each allocation the walk takes is in range and aligned to the group size. A slot with no
-  // symbol of this direction can leave an entry of the other direction or none in cur.
-  ilm_io_frame_alloc_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !slot_start && cur_valid && remaining != '0
-      |-> cur.prb_start < cur.prb_end && cur.prb_end <= PrbW'(Prbs)
-      && (cur.prb_start & ((PrbW'(1) << group_shift) - 1'b1)) == '0
-      && ((cur.prb_end & ((PrbW'(1) << group_shift) - 1'b1)) == '0 || cur.prb_end == PrbW'(Prbs)));
-  ilm_io_frame_alloc_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !slot_start && cur_valid |-> next_index <= alloc_end);
   ilm_io_frame_symbol_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(in_entry) < NumSymbols && 32'(symbol) < NumSymbols && 32'(fill_target) < NumSymbols);
-  ilm_io_frame_prb_range :
-  assert property (@(posedge clk) disable iff (!rst_n) prb <= PrbW'(Prbs));
 
   // parked beats
   logic [SymW-1:0] hold_symbol;
@@ -731,10 +570,6 @@ module ilm_io_frame
       slot_last |-> !names && named && named_group == group);
   ilm_io_frame_none_after_last :
   assert property (@(posedge clk) disable iff (!rst_n) arrival |-> !last_arrived);
-  if (Beats == 1) begin : g_one_beat
-    ilm_io_frame_one_beat :
-    assert property (@(posedge clk) disable iff (!rst_n) beat_index == '0);
-  end
 `endif
 
 endmodule

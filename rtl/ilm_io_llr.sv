@@ -2,7 +2,11 @@ module ilm_io_llr
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type LlrVecT,
     parameter int unsigned Depth = 128,
+    localparam int unsigned LlrPerBeat = llr_per_beat(Cfg),
+    localparam int unsigned LlrAxisW = llr_axis_w(Cfg),
+    localparam int unsigned VectorLlrW = llr_total_w(Cfg),
     localparam int unsigned CreditW = $clog2(Depth * LlrPerBeat + 1)
 ) (
     input logic clk,
@@ -14,14 +18,14 @@ module ilm_io_llr
     input logic           slot_taken,
     input logic           slot_has_vectors,
 
-    input  logic               admit_valid,
-    input  logic [        3:0] admit_alloc,
-    input  logic [        6:0] admit_llrs,
-    output logic [CreditW-1:0] credit_free,
-    output logic               slot_reserved,
+    input  logic                  admit_valid,
+    input  logic [           3:0] admit_alloc,
+    input  logic [VectorLlrW-1:0] admit_llrs,
+    output logic [   CreditW-1:0] credit_free,
+    output logic                  slot_reserved,
 
-    input logic         llr_valid,
-    input ilm_llr_vec_t llr_vec,
+    input logic   llr_valid,
+    input LlrVecT llr_vec,
 
     output logic                  m_axis_llr_tvalid,
     input  logic                  m_axis_llr_tready,
@@ -36,14 +40,23 @@ module ilm_io_llr
 
   localparam int unsigned Ues = Cfg.ues;
   localparam int unsigned Layers = Cfg.layers;
-  localparam int unsigned Steps = (Layers + 1) / 2;
+  // layers merged in a cycle, enough to finish a vector in its period
+  localparam int unsigned StepLayers = max2(2, (Layers + VectorPeriod - 1) / VectorPeriod);
+  localparam int unsigned Steps = (Layers + StepLayers - 1) / StepLayers;
   localparam int unsigned StepW = (Steps > 1) ? $clog2(Steps) : 1;
+  localparam int unsigned PaddedLayers = Steps * StepLayers;
+  localparam int unsigned PaddedLayerW = $clog2(PaddedLayers);
   localparam int unsigned ResidueLen = LlrPerBeat - 1;
   localparam int unsigned JoinLen = 2 * LlrPerBeat - 1;
   localparam int unsigned CountW = $clog2(LlrPerBeat + 1);
+  localparam int unsigned HeldW = $clog2(LlrPerBeat);
   localparam int unsigned TotalW = $bits(ue_totals.llr_total[0]);
-  // residues of 16 ues flush at most 15 beats early and each ue adds one partial beat per slot
-  localparam int unsigned StageDepth = 32;
+  localparam int unsigned Offers = 2 * StepLayers;
+  localparam int unsigned OfferCountW = $clog2(Offers + 1);
+  // Full beats outrun the port by at most the ues' residues, and each ue adds one partial beat
+  // per slot, so the stage holds both plus the beat of the current cycle.
+  localparam int unsigned StageBeats = Ues + Ues * (LlrPerBeat - 1) / LlrPerBeat + 1;
+  localparam int unsigned StageDepth = 2 ** $clog2(StageBeats);
   localparam int unsigned StagePtrW = $clog2(StageDepth);
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned Capacity = Depth * LlrPerBeat;
@@ -80,11 +93,16 @@ module ilm_io_llr
     chunk_t            full_data;
     chunk_t            rest;
     logic [CountW-1:0] rest_count;
-    logic [3:0]        held;
+    logic [HeldW-1:0]  held;
     logic [TotalW-1:0] remaining;
   } packed_t;
 
-  function automatic joined_t join_llrs(residue_t residue, logic [3:0] held, chunk_t fresh,
+  // the symbols a merge unit takes in one step must fit in one beat
+  if (StepLayers * MaxBitsPerSymbol > LlrPerBeat) begin : g_step_check
+    $error("ilm_io_llr: a step's llrs exceed one beat");
+  end
+
+  function automatic joined_t join_llrs(residue_t residue, logic [HeldW-1:0] held, chunk_t fresh,
                                         logic [CountW-1:0] fresh_count);
     joined_t joined;
     for (int p = 0; p < JoinLen; p++) begin
@@ -94,26 +112,26 @@ module ilm_io_llr
       if (p < ResidueLen && p < int'(held)) begin
         joined[p] = residue[p];
       end else if (k >= 0 && k < int'(fresh_count)) begin
-        joined[p] = fresh[k[3:0]];
+        joined[p] = fresh[HeldW'(k)];
       end
     end
     return joined;
   endfunction
 
-  // capture and layer-pair steps
+  // capture and layer steps
 
-  ilm_llr_vec_t             vector;
-  logic                     busy;
-  logic         [StepW-1:0] step;
-  logic         [      6:0] charge    [NumDesc];
-  logic         [      6:0] produced;
-  logic         [      6:0] unused;
-  logic                     last_seen;
+  LlrVecT                  vector;
+  logic                    busy;
+  logic   [     StepW-1:0] step;
+  logic   [VectorLlrW-1:0] charge    [NumDesc];
+  logic   [VectorLlrW-1:0] produced;
+  logic   [VectorLlrW-1:0] unused;
+  logic                    last_seen;
 
   always_comb begin
     produced = '0;
     for (int k = 0; k < Layers; k++) begin
-      produced = produced + 7'(vector.bits[k]);
+      produced = produced + VectorLlrW'(vector.bits[k]);
     end
     unused = charge[vector.tag.alloc] - produced;
   end
@@ -153,55 +171,66 @@ module ilm_io_llr
     end
   end
 
-  // split the step's two layers between the two merge units
+  // Split the step's layers between the merge units. A layer joins the first unit of its ue in the
+  // step, so every ue takes one merge a cycle, and its llrs keep layer order.
 
-  append_t [1:0] append;
+  append_t [StepLayers-1:0] append;
 
   always_comb begin
-    logic   [LayerW-1:0] first;
-    logic   [LayerW-1:0] second;
-    logic   [       3:0] first_bits;
-    logic   [       3:0] second_bits;
-    logic                same_ue;
-    chunk_t              both;
+    logic [PaddedLayers-1:0][3:0] all_bits;
+    logic [PaddedLayers-1:0][UeW-1:0] all_ue;
+    logic [PaddedLayers-1:0][MaxBitsPerSymbol-1:0][LlrW-1:0] all_llr;
+    logic [StepLayers-1:0][3:0] layer_bits;
+    logic [StepLayers-1:0][UeW-1:0] layer_ue;
+    logic [StepLayers-1:0][MaxBitsPerSymbol-1:0][LlrW-1:0] layer_llr;
+    logic [StepLayers-1:0][StepLayers-1:0] member;
+    logic [StepLayers-1:0][CountW-1:0] offset;
 
-    first = LayerW'(2 * step);
-    second = LayerW'(2 * step + 1);
-    first_bits = (32'(first) < Layers) ? vector.bits[first] : '0;
-    second_bits = (32'(second) < Layers) ? vector.bits[second] : '0;
-    same_ue = vector.ue[first] == vector.ue[second];
-
-    for (int p = 0; p < LlrPerBeat; p++) begin
-      int k;
-      k = p - int'(first_bits);
-      both[p] = '0;
-      if (p < int'(first_bits)) begin
-        both[p] = vector.llr[first][p%MaxBitsPerSymbol];
-      end else if (k < MaxBitsPerSymbol) begin
-        both[p] = vector.llr[second][k[2:0]];
-      end
+    // layers past the last of an uneven final step carry no bits
+    all_bits = '0;
+    all_ue = '0;
+    all_llr = '0;
+    all_bits[Layers-1:0] = vector.bits;
+    all_ue[Layers-1:0] = vector.ue;
+    all_llr[Layers-1:0] = vector.llr;
+    for (int j = 0; j < StepLayers; j++) begin
+      layer_bits[j] = all_bits[PaddedLayerW'(int'(step)*StepLayers+j)];
+      layer_ue[j]   = all_ue[PaddedLayerW'(int'(step)*StepLayers+j)];
+      layer_llr[j]  = all_llr[PaddedLayerW'(int'(step)*StepLayers+j)];
     end
 
     append = '0;
-    if (busy && first_bits != '0) begin
-      append[0].active = 1'b1;
-      append[0].ue = vector.ue[first];
-      append[0].fresh_count = CountW'(first_bits);
-      for (int p = 0; p < MaxBitsPerSymbol; p++) begin
-        append[0].fresh[p] = vector.llr[first][p];
+    member = '0;
+    offset = '0;
+    for (int j = 0; j < StepLayers; j++) begin
+      logic joined;
+      joined = 1'b0;
+      if (busy && layer_bits[j] != '0) begin
+        for (int m = 0; m < j; m++) begin
+          if (!joined && append[m].active && append[m].ue == layer_ue[j]) begin
+            joined = 1'b1;
+            member[m][j] = 1'b1;
+            offset[j] = append[m].fresh_count;
+            append[m].fresh_count = append[m].fresh_count + CountW'(layer_bits[j]);
+          end
+        end
+        if (!joined) begin
+          member[j][j] = 1'b1;
+          append[j].active = 1'b1;
+          append[j].ue = layer_ue[j];
+          append[j].fresh_count = CountW'(layer_bits[j]);
+        end
       end
     end
 
-    if (busy && second_bits != '0) begin
-      if (first_bits != '0 && same_ue) begin
-        append[0].fresh_count = CountW'(first_bits) + CountW'(second_bits);
-        append[0].fresh = both;
-      end else begin
-        append[1].active = 1'b1;
-        append[1].ue = vector.ue[second];
-        append[1].fresh_count = CountW'(second_bits);
-        for (int p = 0; p < MaxBitsPerSymbol; p++) begin
-          append[1].fresh[p] = vector.llr[second][p];
+    // each member's symbol sits after those of the unit's earlier members
+    for (int m = 0; m < StepLayers; m++) begin
+      for (int p = 0; p < LlrPerBeat; p++) begin
+        for (int j = m; j < StepLayers; j++) begin
+          if (member[m][j] && p >= int'(offset[j])) begin
+            append[m].fresh[p] = (p - int'(offset[j]) < MaxBitsPerSymbol)
+                ? layer_llr[j][3'(p - int'(offset[j]))] : '0;
+          end
         end
       end
     end
@@ -209,13 +238,13 @@ module ilm_io_llr
 
   // per-ue packers
 
-  residue_t              residue  [Ues];
-  logic     [       3:0] held     [Ues];
-  logic     [TotalW-1:0] remaining[Ues];
-  packed_t  [       1:0] merged;
+  residue_t                  residue  [Ues];
+  logic     [     HeldW-1:0] held     [Ues];
+  logic     [    TotalW-1:0] remaining[Ues];
+  packed_t  [StepLayers-1:0] merged;
 
   always_comb begin
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < StepLayers; m++) begin
       joined_t              joined;
       logic    [  CountW:0] total;
       logic    [TotalW-1:0] left;
@@ -240,7 +269,7 @@ module ilm_io_llr
                                             : CountW'(total);
       merged[m].full_last = final_beat && merged[m].full && merged[m].rest_count == '0;
       merged[m].partial = final_beat && merged[m].rest_count != '0;
-      merged[m].held = final_beat ? 4'd0 : merged[m].rest_count[3:0];
+      merged[m].held = final_beat ? '0 : HeldW'(merged[m].rest_count);
       merged[m].remaining = left;
     end
   end
@@ -262,7 +291,7 @@ module ilm_io_llr
           remaining[u] <= ue_totals.llr_total[u];
         end
       end else begin
-        for (int m = 0; m < 2; m++) begin
+        for (int m = 0; m < StepLayers; m++) begin
           if (append[m].active) begin
             held[append[m].ue] <= merged[m].held;
             remaining[append[m].ue] <= merged[m].remaining;
@@ -273,7 +302,7 @@ module ilm_io_llr
   end
 
   always_ff @(posedge clk) begin
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < StepLayers; m++) begin
       if (append[m].active) begin
         for (int p = 0; p < ResidueLen; p++) begin
           residue[append[m].ue][p] <= merged[m].rest[p];
@@ -282,13 +311,13 @@ module ilm_io_llr
     end
   end
 
-  // staging, up to four beats in a cycle
+  // staging, up to a full and a partial beat from each unit in a cycle
 
-  beat_t [3:0] offer;
-  logic  [3:0] offer_valid;
+  beat_t [Offers-1:0] offer;
+  logic  [Offers-1:0] offer_valid;
 
   always_comb begin
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < StepLayers; m++) begin
       offer_valid[2*m] = merged[m].full;
       offer[2*m].last = merged[m].full_last;
       offer[2*m].user = vector.tag.slot_tag;
@@ -305,20 +334,20 @@ module ilm_io_llr
     end
   end
 
-  beat_t                 stage       [StageDepth];
-  logic  [StagePtrW-1:0] stage_wr;
-  logic  [StagePtrW-1:0] stage_rd;
-  logic  [  StagePtrW:0] stage_count;
-  logic  [          2:0] offer_count;
-  logic  [StagePtrW-1:0] offer_slot  [         4];
-  logic                  stage_pop;
+  beat_t                   stage       [StageDepth];
+  logic  [  StagePtrW-1:0] stage_wr;
+  logic  [  StagePtrW-1:0] stage_rd;
+  logic  [    StagePtrW:0] stage_count;
+  logic  [OfferCountW-1:0] offer_count;
+  logic  [  StagePtrW-1:0] offer_slot  [    Offers];
+  logic                    stage_pop;
 
   always_comb begin
-    logic [2:0] taken;
+    logic [OfferCountW-1:0] taken;
     taken = '0;
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < Offers; i++) begin
       offer_slot[i] = stage_wr + StagePtrW'(taken);
-      taken = taken + 3'(offer_valid[i]);
+      taken = taken + OfferCountW'(offer_valid[i]);
     end
     offer_count = taken;
   end
@@ -340,7 +369,7 @@ module ilm_io_llr
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < Offers; i++) begin
       if (offer_valid[i]) begin
         stage[offer_slot[i]] <= offer[i];
       end
@@ -545,19 +574,19 @@ module ilm_io_llr
   ilm_io_llr_totals_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_start |-> (ue_totals.active | ~MaxUes'(ue_totals_nonzero)) == '1);
-  ilm_io_llr_ue_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      busy |-> (!append[0].active || 32'(append[0].ue) < Ues)
-      && (!append[1].active || 32'(append[1].ue) < Ues));
-  ilm_io_llr_count_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      append[0].active |-> remaining[append[0].ue] >= TotalW'(append[0].fresh_count));
-  ilm_io_llr_count_underflow_second :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      append[1].active |-> remaining[append[1].ue] >= TotalW'(append[1].fresh_count));
-  ilm_io_llr_distinct_ues :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      append[0].active && append[1].active |-> append[0].ue != append[1].ue);
+  for (genvar m = 0; m < StepLayers; m++) begin : g_unit_checks
+    ilm_io_llr_ue_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        append[m].active |-> busy && 32'(append[m].ue) < Ues);
+    ilm_io_llr_count_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        append[m].active |-> remaining[append[m].ue] >= TotalW'(append[m].fresh_count));
+    for (genvar n = m + 1; n < StepLayers; n++) begin : g_pair
+      ilm_io_llr_distinct_ues :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          append[m].active && append[n].active |-> append[m].ue != append[n].ue);
+    end
+  end
   ilm_io_llr_charge_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
       busy && step == '0 |-> charge[vector.tag.alloc] >= produced);

@@ -2,7 +2,11 @@ module ilm_io_rx
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    parameter int unsigned CreditW = 12
+    parameter type AllocT,
+    parameter type VecBeatT,
+    parameter int unsigned CreditW = 12,
+    localparam int unsigned AxisW = axis_w(Cfg),
+    localparam int unsigned VectorLlrW = llr_total_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,25 +17,25 @@ module ilm_io_rx
     input  logic [RxUserW-1:0] s_axis_rx_tuser,
     input  logic               s_axis_rx_tlast,
 
-    input  ilm_slot_t                 active_slot,
-    output logic       [         4:0] active_alloc_index,
-    input  ilm_alloc_t                active_alloc,
-    input  logic       [TimeoutW-1:0] idle_timeout,
-    input  logic                      swap,
-    input  logic                      slot_start,
-    input  logic                      wait_turn,
+    input  ilm_slot_t                active_slot,
+    output logic      [         4:0] active_alloc_index,
+    input  AllocT                    active_alloc,
+    input  logic      [TimeoutW-1:0] idle_timeout,
+    input  logic                     swap,
+    input  logic                     slot_start,
+    input  logic                     wait_turn,
 
     output logic             vec_valid,
-    output ilm_vec_beat_t    vec_beat,
+    output VecBeatT          vec_beat,
     output ilm_prefetch_t    prefetch,
     input  ilm_cache_state_t sfa_cache,
     input  ilm_cache_state_t llr_cache,
 
-    input  logic [CreditW-1:0] credit_free,
-    input  logic               slot_reserved,
-    output logic               admit_valid,
-    output logic [        3:0] admit_alloc,
-    output logic [        6:0] admit_llrs,
+    input  logic [   CreditW-1:0] credit_free,
+    input  logic                  slot_reserved,
+    output logic                  admit_valid,
+    output logic [           3:0] admit_alloc,
+    output logic [VectorLlrW-1:0] admit_llrs,
 
     output logic           slot_taken,
     output logic           slot_has_vectors,
@@ -43,7 +47,7 @@ module ilm_io_rx
   // on its own weight-store port. The data fifo holds every beat a line-rate source sends in
   // that time, so the slot starts at line rate.
   localparam int unsigned CombinerWords = ws_filter_words(Cfg) + 1;
-  localparam int unsigned DetectorWords = ws_feedback_words(Cfg) + WsRecordWords;
+  localparam int unsigned DetectorWords = ws_feedback_words(Cfg) + ws_record_words(Cfg);
   localparam int unsigned StartupCycles =
       (CombinerWords > DetectorWords ? CombinerWords : DetectorWords) + 8;
   localparam int unsigned StartupBeats = (StartupCycles * Beats + VectorPeriod - 1) / VectorPeriod;
@@ -53,9 +57,9 @@ module ilm_io_rx
   localparam int unsigned TagCountW = $clog2(TagDepth + 1);
 
   typedef struct packed {
-    ilm_vec_tag_t tag;
-    logic [1:0]   drop;
-    logic [6:0]   llrs;
+    ilm_vec_tag_t          tag;
+    logic [1:0]            drop;
+    logic [VectorLlrW-1:0] llrs;
   } entry_t;
 
   logic                          data_push;
@@ -72,7 +76,7 @@ module ilm_io_rx
   logic         [ TagCountW-1:0] tag_count;
   logic                          last_allocated;
   logic                          later_symbols;
-  logic         [           6:0] span_llrs;
+  logic         [VectorLlrW-1:0] span_llrs;
 
   // only the downlink side reads these, to mark its unallocated and last vectors
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,6 +86,7 @@ module ilm_io_rx
 
   ilm_io_frame #(
       .Cfg      (Cfg),
+      .AllocT   (AllocT),
       .Downlink (1'b0),
       .DataDepth(DataDepth),
       .TagDepth (TagDepth)
@@ -132,6 +137,7 @@ module ilm_io_rx
 
   ilm_io_admit #(
       .Cfg      (Cfg),
+      .VecBeatT (VecBeatT),
       .CreditW  (CreditW),
       .entry_t  (entry_t),
       .DataDepth(DataDepth),

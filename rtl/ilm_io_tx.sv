@@ -2,7 +2,9 @@ module ilm_io_tx
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type VecBeatT,
     parameter int unsigned Depth = 12,
+    localparam int unsigned AxisW = axis_w(Cfg),
     localparam int unsigned CreditW = $clog2(Depth + 1)
 ) (
     input logic clk,
@@ -15,8 +17,8 @@ module ilm_io_tx
 
     // the tag fields that frame the port are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic          tx_valid,
-    input ilm_vec_beat_t tx_beat,
+    input logic    tx_valid,
+    input VecBeatT tx_beat,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output logic               m_axis_tx_tvalid,
@@ -45,7 +47,7 @@ module ilm_io_tx
   entry_t write_entry;
 
   always_comb begin
-    write_entry.data = tx_beat.data;
+    write_entry.data = AxisW'(tx_beat.data);
     write_entry.user = TxUserW'({sos_pending, tx_beat.tag.symbol});
     write_entry.last = tx_beat.last_beat && tx_beat.tag.last_of_symbol;
   end
