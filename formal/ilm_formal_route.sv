@@ -1,7 +1,9 @@
 module ilm_formal_route
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = 2
+) (
     input  logic                                         clk,
     input  logic                                         rst_n,
     // the stimulus is padded to whole 32-bit words for the simulation driver
@@ -11,9 +13,23 @@ module ilm_formal_route
     output ilm_formal_activity_t                         activity
 );
 
-  localparam int unsigned Lanes = 2;
-  localparam int unsigned Depth = 2;
+  // job numbers of the jobs queued in the lanes must stay distinct
+  localparam int unsigned Depth = (2 * Lanes < (1 << FormalNumberW)) ? 2 : 1;
   localparam int unsigned Skid = 2;
+  localparam int unsigned LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
+
+  function automatic ilm_cfg_t lane_cfg(int unsigned lanes);
+    ilm_cfg_t cfg;
+    cfg = FormalRouteCfg;
+    cfg.qr_lanes = lanes;
+    return cfg;
+  endfunction
+
+  localparam ilm_cfg_t Cfg = lane_cfg(Lanes);
+
+  function automatic logic [LaneW-1:0] lane_after(logic [LaneW-1:0] lane, int unsigned steps);
+    return LaneW'((int'(lane) + steps) % Lanes);
+  endfunction
 
   typedef logic [FormalNumberW-1:0] number_t;
 
@@ -26,20 +42,28 @@ module ilm_formal_route
   } job_t;
 
   ilm_formal_route_stim_t stim;
+  logic [Lanes-1:0] lane_go;
 
   assign stim = stim_bits[RouteStimW-1:0];
 
-  // dispatcher: jobs in sequence order, alternately to the lanes from lane 0, as ilm_io assigns them
+  // lanes past the second take their go bits from the padding of the stimulus
+  if (Lanes > 2) begin : g_go_extra
+    assign lane_go = {stim_bits[RouteStimW+:Lanes-2], stim.lane_go};
+  end else begin : g_go
+    assign lane_go = stim.lane_go[Lanes-1:0];
+  end
+
+  // dispatcher: jobs in sequence order, to the lanes in turn from lane 0, as ilm_io assigns them
 
   logic [TagW-1:0] tag;
   logic [SeqW-1:0] seq;
-  logic next_lane;
+  logic [LaneW-1:0] next_lane;
   number_t dispatched;
   logic dispatch;
   logic new_slot;
   job_t new_job;
 
-  job_t [Lanes-1:0][Depth-1:0] queue;
+  job_t [Lanes-1:0][1:0] queue;
   logic [Lanes-1:0][1:0] count;
   logic [Lanes-1:0][FormalIndexW-1:0] emit_index;
   logic [Lanes-1:0] offering;
@@ -53,14 +77,14 @@ module ilm_formal_route
     if (!rst_n) begin
       tag <= '0;
       seq <= '0;
-      next_lane <= 1'b0;
+      next_lane <= '0;
       dispatched <= '0;
     end else if (new_slot) begin
       tag <= tag + 1'b1;
       seq <= '0;
     end else if (dispatch) begin
       seq <= seq + 1'b1;
-      next_lane <= !next_lane;
+      next_lane <= lane_after(next_lane, 1);
       dispatched <= dispatched + 1'b1;
     end
   end
@@ -79,10 +103,10 @@ module ilm_formal_route
     logic pop;
 
     assign head = queue[lane][0];
-    assign lane_valid[lane] = (count[lane] != '0) && (offering[lane] || stim.lane_go[lane]);
+    assign lane_valid[lane] = (count[lane] != '0) && (offering[lane] || lane_go[lane]);
     assign lane_take[lane] = lane_valid[lane] && lane_ready[lane];
     assign lane_last[lane] = emit_index[lane] == head.words;
-    assign push = dispatch && (next_lane == 1'(lane));
+    assign push = dispatch && (next_lane == LaneW'(lane));
     assign pop = lane_take[lane] && lane_last[lane];
 
     always_comb begin
@@ -134,8 +158,8 @@ module ilm_formal_route
   assign dl_ready = stim.dl_ready != '0;
 
   ilm_qr_route #(
-      .Cfg  (FormalRouteCfg),
-      .WordT(ilm_formal_word_t)
+      .Cfg    (Cfg),
+      .QrWordT(ilm_formal_word_t)
   ) u_route (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -154,19 +178,28 @@ module ilm_formal_route
 
   number_t taken_number;
   logic [FormalIndexW-1:0] taken_index;
+  logic [LaneW-1:0] taken_lane;
   logic take;
   ilm_formal_word_t take_word;
 
   assign take = |lane_take;
-  assign take_word = lane_take[1] ? lane_word[1] : lane_word[0];
+
+  always_comb begin
+    take_word = '0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (lane_take[lane]) take_word = lane_word[lane];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_number <= '0;
       taken_index  <= '0;
+      taken_lane   <= '0;
     end else if (take) begin
       taken_number <= taken_number + number_t'(take_word.last);
       taken_index  <= take_word.last ? '0 : taken_index + 1'b1;
+      if (take_word.last) taken_lane <= lane_after(taken_lane, 1);
     end
   end
 
@@ -208,8 +241,9 @@ module ilm_formal_route
   logic route_ok;
   logic skids_ok;
 
-  // jobs leave the lanes whole and in dispatch order
-  assign take_order_ok = !take || (take_word.number == taken_number && take_word.index == taken_index);
+  // jobs leave the lanes whole, one word at a time and in dispatch order
+  assign take_order_ok = (lane_take & (lane_take - 1'b1)) == '0
+      && (!take || (take_word.number == taken_number && take_word.index == taken_index));
 
   // each port delivers exactly the words routed to it, in the order taken
   assign ul_order_ok = !port_fire[0] || (ghost_count[0] != '0 && ul_word == ghost[0][0]);
@@ -217,32 +251,34 @@ module ilm_formal_route
   assign held_ok = ghost_count[0] <= 2'(Skid) && ghost_count[1] <= 2'(Skid)
       && ul_valid == (ghost_count[0] != '0) && dl_valid == (ghost_count[1] != '0);
 
-  // lemmas: the lane models against the reference
+  // lemmas: the lane models against the reference, where lane l holds the jobs that are
+  // (l - taken_lane) mod Lanes and every further Lanes jobs behind the next one to be taken
   always_comb begin
-    logic turn;
     number_t queued;
-    turn = taken_number[0];
-    queued = dispatched - taken_number;
-    lanes_ok = next_lane == dispatched[0]
-        && number_t'(count[turn]) == (queued + 1'b1) >> 1 && number_t'(count[!turn]) == queued >> 1
-        && count[0] <= 2'(Depth) && count[1] <= 2'(Depth)
-        && emit_index[!turn] == '0 && emit_index[turn] == taken_index;
+    queued   = dispatched - taken_number;
+    lanes_ok = int'(taken_lane) < Lanes && next_lane == lane_after(taken_lane, int'(queued));
     for (int lane = 0; lane < Lanes; lane++) begin
+      int unsigned ahead;
+      int unsigned expected;
+      ahead = (lane + Lanes - int'(taken_lane)) % Lanes;
+      expected = (int'(queued) > ahead) ? (int'(queued) - ahead + Lanes - 1) / Lanes : 0;
+      lanes_ok &= int'(count[lane]) == expected && count[lane] <= 2'(Depth);
+      lanes_ok &= emit_index[lane] == ((lane == int'(taken_lane)) ? taken_index : '0);
       if (count[lane] != '0) begin
-        lanes_ok &= queue[lane][0].number == taken_number + number_t'(lane != int'(turn));
+        lanes_ok &= queue[lane][0].number == taken_number + number_t'(ahead);
         lanes_ok &= emit_index[lane] <= queue[lane][0].words;
       end
       if (count[lane] == 2'd2) begin
-        lanes_ok &= queue[lane][1].number == queue[lane][0].number + number_t'(2);
+        lanes_ok &= queue[lane][1].number == queue[lane][0].number + number_t'(Lanes);
       end
       if (count[lane] == '0) lanes_ok &= !offering[lane] && emit_index[lane] == '0;
     end
   end
 
   // lemmas: the route's turn and direction, and its skids against the ghosts
-  assign route_ok = u_route.turn == taken_number[0]
-      && (taken_index == '0 || (count[taken_number[0]] != '0
-          && u_route.job_dir == queue[taken_number[0]][0].dir));
+  assign route_ok = u_route.turn == taken_lane
+      && (taken_index == '0 || (count[taken_lane] != '0
+          && u_route.job_dir == queue[taken_lane][0].dir));
 
   always_comb begin
     skids_ok = 1'b1;

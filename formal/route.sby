@@ -8,7 +8,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -DFORMAL --top ilm_formal_route ilm_pkg.sv ilm_skid.sv ilm_qr_route.sv ilm_formal_pkg.sv ilm_formal_route.sv
+read_slang -DFORMAL -G Lanes=2 --top ilm_formal_route ilm_pkg.sv ilm_skid.sv ilm_qr_route.sv ilm_formal_pkg.sv ilm_formal_route.sv
 prep -top ilm_formal_route
 
 [files]

@@ -2,8 +2,8 @@ module ilm_qr
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    parameter type BeatT = ilm_ce_beat_t,
-    parameter type WordT = ilm_qr_word_t,
+    parameter type CeBeatT,
+    parameter type QrWordT,
     parameter type RsqrtReqT = ilm_rsqrt_req_t,
     parameter type RsqrtRspT = ilm_rsqrt_rsp_t
 ) (
@@ -13,9 +13,9 @@ module ilm_qr
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic ce_valid,
-    output logic ce_ready,
-    input  BeatT ce_beat,
+    input  logic   ce_valid,
+    output logic   ce_ready,
+    input  CeBeatT ce_beat,
 
     output logic     rsqrt_req_valid,
     input  logic     rsqrt_req_ready,
@@ -23,9 +23,9 @@ module ilm_qr
     input  logic     rsqrt_rsp_valid,
     input  RsqrtRspT rsqrt_rsp,
 
-    output logic result_valid,
-    input  logic result_ready,
-    output WordT result,
+    output logic   result_valid,
+    input  logic   result_ready,
+    output QrWordT result,
 
     output logic [IncW-1:0] sat_inc
 );
@@ -35,7 +35,17 @@ module ilm_qr
   localparam int unsigned Rows = Ports + Layers;
   localparam int unsigned RowW = $clog2(Rows);
   localparam int unsigned ColumnW = (Layers > 1) ? $clog2(Layers) : 1;
-  localparam int unsigned NormW = 53;
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
+  localparam int unsigned Banks = Cfg.qr_lane_macs;
+  // one write port serves both an estimate beat and a slot of the row banks
+  localparam int unsigned WriteW = max2(ports_per_beat(Cfg), Banks);
+  // a column norm is exact in 2 QrW - 1 + log2(rows) bits
+  localparam int unsigned NormW = max2(53, 2 * QrW - 1 + $clog2(Rows));
+  localparam int unsigned JobW = $bits(ce_beat.job);
+
+  if (Rows % Banks != 0) begin : g_banks_check
+    $error("ilm_qr: qr_lane_macs must divide the ports and layers of the extended matrix");
+  end
 
   typedef enum logic [2:0] {
     BUF_FREE,
@@ -58,10 +68,10 @@ module ilm_qr
   logic load_write_valid;
   logic [ColumnW-1:0] load_write_column;
   logic [RowW-1:0] load_write_row;
-  logic [PortsPerBeat-1:0] load_write_mask;
-  logic [PortsPerBeat-1:0][2*QrW-1:0] load_write_data;
+  logic [WriteW-1:0] load_write_mask;
+  logic [WriteW-1:0][2*QrW-1:0] load_write_data;
   logic load_done;
-  ilm_job_t load_job;
+  logic [JobW-1:0] load_job;
   logic [LayerCntW-1:0] load_layers;
   logic signed [ExpW-1:0] load_exponent;
   logic [QrW-1:0] load_sigma;
@@ -69,8 +79,11 @@ module ilm_qr
   logic [NormW-1:0] load_norm;
 
   ilm_qr_load #(
-      .Cfg  (Cfg),
-      .BeatT(BeatT)
+      .Cfg    (Cfg),
+      .CeBeatT(CeBeatT),
+      .JobW   (JobW),
+      .WriteW (WriteW),
+      .NormW  (NormW)
   ) u_load (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -96,7 +109,7 @@ module ilm_qr
 
   // per-buffer job data from the load path
 
-  ilm_job_t [1:0] job;
+  logic [1:0][JobW-1:0] job;
   logic [1:0][LayerCntW-1:0] layers;
   logic [1:0][ExpW-1:0] exponent;
   logic [1:0][QrW-1:0] sigma;
@@ -122,8 +135,8 @@ module ilm_qr
   logic core_write_buffer;
   logic [ColumnW-1:0] core_write_column;
   logic [RowW-1:0] core_write_row;
-  logic [PortsPerBeat-1:0] core_write_mask;
-  logic [PortsPerBeat-1:0][2*QrW-1:0] core_write_data;
+  logic [WriteW-1:0] core_write_mask;
+  logic [WriteW-1:0][2*QrW-1:0] core_write_data;
   logic [1:0] core_done;
   logic [1:0][Layers-1:0][ColumnW-1:0] perm;
   logic [1:0][Layers-1:0][QrW-1:0] inv_mant;
@@ -134,7 +147,11 @@ module ilm_qr
   assign core_start = (state[core_buffer] == BUF_READY) && core_start_ready;
 
   ilm_qr_core #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .RsqrtReqT(RsqrtReqT),
+      .RsqrtRspT(RsqrtRspT),
+      .WriteW   (WriteW),
+      .NormW    (NormW)
   ) u_core (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -173,8 +190,9 @@ module ilm_qr
   assign out_ready = {state[1] == BUF_DONE, state[0] == BUF_DONE};
 
   ilm_qr_out #(
-      .Cfg  (Cfg),
-      .WordT(WordT)
+      .Cfg    (Cfg),
+      .QrWordT(QrWordT),
+      .JobW   (JobW)
   ) u_out (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -206,7 +224,8 @@ module ilm_qr
 
     ilm_qr_matrix #(
         .Rows   (Rows),
-        .Columns(Layers)
+        .Columns(Layers),
+        .WriteW (WriteW)
     ) u_matrix (
         .clk         (clk),
         .write_valid (from_load ? load_write_valid : (from_core && core_write_valid)),
@@ -265,10 +284,10 @@ module ilm_qr
   localparam int unsigned OrderDepth = 4;
   localparam int unsigned OrderCountW = $clog2(OrderDepth + 1);
 
-  logic                       job_taken;
-  logic                       job_returned;
-  ilm_job_t                   taken_job    [OrderDepth];
-  logic     [OrderCountW-1:0] taken_count;
+  logic                   job_taken;
+  logic                   job_returned;
+  logic [       JobW-1:0] taken_job    [OrderDepth];
+  logic [OrderCountW-1:0] taken_count;
 
   assign job_taken = ce_valid && ce_ready && ce_beat.header;
   assign job_returned = result_valid && result_ready && result.kind == ILM_QRW_HEADER;
@@ -291,13 +310,13 @@ module ilm_qr
       tail = tail - 1;
     end
     if (job_taken && tail < OrderDepth) begin
-      taken_job[tail] <= ce_beat.job;
+      taken_job[tail] <= JobW'(ce_beat.job);
     end
   end
 
   ilm_qr_lane_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_returned |-> taken_count != '0 && result.header.job == taken_job[0]);
+      job_returned |-> taken_count != '0 && JobW'(result.header.job) == taken_job[0]);
   ilm_qr_lane_order_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_taken && !job_returned |-> 32'(taken_count) < OrderDepth);

@@ -2,12 +2,16 @@ module ilm_qr_core
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type RsqrtReqT = ilm_rsqrt_req_t,
+    parameter type RsqrtRspT = ilm_rsqrt_rsp_t,
+    parameter int unsigned WriteW = 8,
+    parameter int unsigned NormW = 53,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned Rows = Ports + Layers,
     localparam int unsigned RowW = $clog2(Rows),
     localparam int unsigned ColumnW = (Layers > 1) ? $clog2(Layers) : 1,
-    localparam int unsigned NormW = 53
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,18 +25,18 @@ module ilm_qr_core
 
     input logic [1:0][Rows-1:0][Layers-1:0][2*QrW-1:0] entries,
 
-    output logic                               write_valid,
-    output logic                               write_buffer,
-    output logic [     ColumnW-1:0]            write_column,
-    output logic [        RowW-1:0]            write_row,
-    output logic [PortsPerBeat-1:0]            write_mask,
-    output logic [PortsPerBeat-1:0][2*QrW-1:0] write_data,
+    output logic                          write_valid,
+    output logic                          write_buffer,
+    output logic [ColumnW-1:0]            write_column,
+    output logic [   RowW-1:0]            write_row,
+    output logic [ WriteW-1:0]            write_mask,
+    output logic [ WriteW-1:0][2*QrW-1:0] write_data,
 
-    output logic           rsqrt_req_valid,
-    input  logic           rsqrt_req_ready,
-    output ilm_rsqrt_req_t rsqrt_req,
-    input  logic           rsqrt_rsp_valid,
-    input  ilm_rsqrt_rsp_t rsqrt_rsp,
+    output logic     rsqrt_req_valid,
+    input  logic     rsqrt_req_ready,
+    output RsqrtReqT rsqrt_req,
+    input  logic     rsqrt_rsp_valid,
+    input  RsqrtRspT rsqrt_rsp,
 
     output logic [     1:0]                                     done,
     output logic [     1:0][Layers-1:0][ColumnW-1:0]            perm,
@@ -43,21 +47,17 @@ module ilm_qr_core
     output logic [IncW-1:0]                                     sat_inc
 );
 
-  localparam int unsigned Slots = Rows / Layers;
-  localparam int unsigned PortSlots = Ports / Layers;
+  localparam int unsigned Banks = Cfg.qr_lane_macs;
+  localparam int unsigned Slots = Rows / Banks;
+  localparam int unsigned PortSlots = (Ports + Banks - 1) / Banks;
   localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned StepW = ColumnW;
   localparam int unsigned CountW = $clog2(Layers + 1);
-  localparam int unsigned DotW = 54;
+  // a dot product of two columns is exact in 2 QrW + log2(rows) bits
+  localparam int unsigned DotW = max2(54, 2 * QrW + $clog2(Rows));
   localparam int unsigned OperandW = QrW + 1;
-  localparam int unsigned ProductW = 2 * QrW + 2;
   localparam int unsigned ShiftW = 6;
-  localparam int unsigned TreeW = ProductW + 3;
-  localparam int unsigned SumW = 2 * QrW + 3;
   localparam logic signed [ExpW-1:0] ZeroPivotExp = 8'sd127;
-
-  typedef logic signed [QrW-1:0] part_t;
-  typedef logic signed [ProductW-1:0] product_t;
 
   typedef enum logic [1:0] {
     OP_DOT,
@@ -85,19 +85,6 @@ module ilm_qr_core
     logic [ShiftW-1:0]          shift;
     logic                       zero;
   } op_t;
-
-  function automatic part_t saturate(product_t value, output logic clipped);
-    clipped = 1'b0;
-    if (value > product_t'((1 << (QrW - 1)) - 1)) begin
-      clipped = 1'b1;
-      return part_t'((1 << (QrW - 1)) - 1);
-    end
-    if (value < -product_t'(1 << (QrW - 1))) begin
-      clipped = 1'b1;
-      return part_t'(-(1 << (QrW - 1)));
-    end
-    return part_t'(value);
-  endfunction
 
   function automatic logic [ColumnW-1:0] lowest(logic [Layers-1:0] mask);
     lowest = '0;
@@ -340,8 +327,14 @@ module ilm_qr_core
   logic [ExpW-1:0] rsp_exp_header;
 
   assign rsp_buffer = rsqrt_rsp.tag[RsqrtTagW-1];
-  assign rsp_step = StepW'(rsqrt_rsp.tag[StepW-1:0]);
-  assign rsp_exp_clip = (rsqrt_rsp.exponent == ZeroPivotExp);
+  // At 16 layers the step no longer fits the tag. It is then taken from the step count, because
+  // a buffer has one request outstanding until its updates, which wait for the response.
+  if (StepW < RsqrtTagW) begin : g_step_tag
+    assign rsp_step = StepW'(rsqrt_rsp.tag[StepW-1:0]);
+  end else begin : g_step_count
+    assign rsp_step = StepW'(chosen[rsp_buffer] - 1'b1);
+  end
+  assign rsp_exp_clip   = (rsqrt_rsp.exponent == ZeroPivotExp);
   assign rsp_exp_header = rsp_exp_clip ? ExpW'(127) : ExpW'(rsqrt_rsp.exponent + 8'sd21);
 
   logic [1:0] finish;
@@ -451,7 +444,7 @@ module ilm_qr_core
 
   // reciprocal square root requests
 
-  ilm_rsqrt_req_t rsqrt_push;
+  RsqrtReqT rsqrt_push;
   logic rsqrt_push_ready;
 
   assign rsqrt_push.value = RsqrtInW'(choice_norm);
@@ -460,7 +453,7 @@ module ilm_qr_core
   // the occupancy output is not needed here
   /* verilator lint_off PINCONNECTEMPTY */
   ilm_fifo #(
-      .T    (ilm_rsqrt_req_t),
+      .T    (RsqrtReqT),
       .Depth(2)
   ) u_rsqrt_fifo (
       .clk       (clk),
@@ -475,172 +468,61 @@ module ilm_qr_core
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // operand read
+  // MAC array, write-back, dot products and column norms
 
-  op_t  op_1;
-  op_t  op_2;
-  // later stages carry the whole op, and synthesis drops the fields they do not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  op_t  op_3;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic op_1_valid;
-  logic op_2_valid;
-  logic op_3_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_1_valid <= 1'b0;
-      op_2_valid <= 1'b0;
-      op_3_valid <= 1'b0;
-    end else begin
-      op_1_valid <= issue_valid;
-      op_2_valid <= op_1_valid;
-      op_3_valid <= op_2_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    op_1 <= issue;
-    op_2 <= op_1;
-    op_3 <= op_2;
-  end
-
-  // one complex MAC per row bank
-
-  logic [Layers-1:0][ProductW-1:0] product_re;
-  logic [Layers-1:0][ProductW-1:0] product_im;
-  logic [Layers-1:0][2*QrW-1:0] base_3;
-
-  for (genvar bank = 0; bank < Layers; bank++) begin : g_bank
-    logic [2*QrW-1:0] x_entry;
-    logic [2*QrW-1:0] y_entry;
-    logic signed [OperandW-1:0] b_re;
-    logic signed [OperandW-1:0] b_im;
-
-    assign x_entry = entries[op_1.buffer][int'(op_1.slot)*Layers+bank][op_1.pivot];
-    assign y_entry = entries[op_1.buffer][int'(op_1.slot)*Layers+bank][op_1.column];
-    assign b_re = (op_1.kind == OP_DOT) ? OperandW'($signed(y_entry[QrW-1:0])) : op_1.coef_re;
-    assign b_im = (op_1.kind == OP_DOT) ? OperandW'($signed(y_entry[2*QrW-1:QrW])) : op_1.coef_im;
-
-    ilm_qr_cmul u_cmul (
-        .clk   (clk),
-        .a_re  (x_entry[QrW-1:0]),
-        .a_im  (x_entry[2*QrW-1:QrW]),
-        .conj_a(op_1.kind == OP_DOT),
-        .b_re  (b_re),
-        .b_im  (b_im),
-        .p_re  (product_re[bank]),
-        .p_im  (product_im[bank])
-    );
-
-    // updated entries are read two cycles late, when no write to them is pending
-    always_ff @(posedge clk) begin
-      base_3[bank] <= entries[op_2.buffer][int'(op_2.slot)*Layers+bank][op_2.column];
-    end
-  end
-
-  // write back updates and normalized pivots
-
-  logic [Layers-1:0][2*QrW-1:0] result;
-  logic [Layers-1:0][1:0] clipped;
-
-  always_comb begin
-    for (int bank = 0; bank < Layers; bank++) begin
-      for (int part = 0; part < 2; part++) begin
-        product_t value;
-        product_t shifted;
-        logic round_bit;
-        value = (part == 0) ? product_t'($signed(product_re[bank])) :
-            product_t'($signed(product_im[bank]));
-        shifted = value >>> op_3.shift;
-        round_bit = (op_3.shift != '0) && value[op_3.shift-1'b1];
-
-        // base - (shifted + round_bit) as one adder, the rounding bit folded into its carry
-        if (op_3.kind == OP_UPDATE) begin
-          result[bank][part*QrW+:QrW] = saturate(
-            product_t'($signed(
-                base_3[bank][part*QrW+:QrW]
-            )) + ~shifted + product_t'(!round_bit),
-            clipped[bank][part]
-          );
-        end else begin
-          result[bank][part*QrW+:QrW] =
-              saturate(shifted + product_t'(round_bit), clipped[bank][part]);
-          if (op_3.zero) begin
-            result[bank][part*QrW+:QrW] = '0;
-            clipped[bank][part] = 1'b0;
-          end
-        end
-        if (!op_3_valid || op_3.kind == OP_DOT) clipped[bank][part] = 1'b0;
-      end
-    end
-  end
-
-  assign write_valid = op_3_valid && (op_3.kind != OP_DOT);
-  assign write_buffer = op_3.buffer;
-  assign write_column = op_3.column;
-  assign write_row = RowW'(int'(op_3.slot) * Layers);
-
-  always_comb begin
-    write_mask = '0;
-    write_data = '0;
-    for (int bank = 0; bank < Layers; bank++) begin
-      write_mask[bank] = 1'b1;
-      write_data[bank] = result[bank];
-    end
-  end
-
-  // dot products: sum the banks, then the slots
-
-  logic dot_1_valid;
-  logic dot_1_last;
-  logic dot_1_first;
-  logic dot_1_buffer;
-  logic [StepW-1:0] dot_1_step;
-  logic [ColumnW-1:0] dot_1_column;
-  logic signed [TreeW-1:0] tree_re;
-  logic signed [TreeW-1:0] tree_im;
-  logic signed [DotW-1:0] dot_re;
-  logic signed [DotW-1:0] dot_im;
+  logic [Banks-1:0][1:0] clipped;
+  logic clip_buffer;
+  logic [1:0] normalize_in_flight;
   logic dot_valid;
   logic dot_buffer;
   logic [StepW-1:0] dot_step;
   logic [ColumnW-1:0] dot_column;
+  logic signed [DotW-1:0] dot_re;
+  logic signed [DotW-1:0] dot_im;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dot_1_valid <= 1'b0;
-      dot_valid   <= 1'b0;
-    end else begin
-      dot_1_valid <= op_3_valid && op_3.kind == OP_DOT;
-      dot_valid   <= dot_1_valid && dot_1_last;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic signed [TreeW-1:0] sum_re;
-    logic signed [TreeW-1:0] sum_im;
-    sum_re = '0;
-    sum_im = '0;
-    for (int bank = 0; bank < Layers; bank++) begin
-      sum_re += TreeW'($signed(product_re[bank]));
-      sum_im += TreeW'($signed(product_im[bank]));
-    end
-    tree_re <= sum_re;
-    tree_im <= sum_im;
-    dot_1_first <= (op_3.slot == '0);
-    dot_1_last <= (op_3.slot == SlotW'(Slots - 1));
-    dot_1_buffer <= op_3.buffer;
-    dot_1_step <= op_3.step;
-    dot_1_column <= op_3.column;
-    if (dot_1_valid) begin
-      dot_re <= (dot_1_first ? '0 : dot_re) + DotW'(tree_re);
-      dot_im <= (dot_1_first ? '0 : dot_im) + DotW'(tree_im);
-      dot_buffer <= dot_1_buffer;
-      dot_step <= dot_1_step;
-      dot_column <= dot_1_column;
-    end
-  end
+  ilm_qr_array #(
+      .Cfg   (Cfg),
+      .WriteW(WriteW),
+      .NormW (NormW),
+      .DotW  (DotW)
+  ) u_array (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .issue_valid        (issue_valid),
+      .issue_dot          (issue.kind == OP_DOT),
+      .issue_update       (issue.kind == OP_UPDATE),
+      .issue_buffer       (issue.buffer),
+      .issue_slot         (issue.slot),
+      .issue_pivot        (issue.pivot),
+      .issue_column       (issue.column),
+      .issue_step         (issue.step),
+      .issue_first_column (issue.first_column),
+      .issue_last_of_step (issue.last_of_step),
+      .issue_coef_re      (issue.coef_re),
+      .issue_coef_im      (issue.coef_im),
+      .issue_shift        (issue.shift),
+      .issue_zero         (issue.zero),
+      .entries            (entries),
+      .write_valid        (write_valid),
+      .write_buffer       (write_buffer),
+      .write_column       (write_column),
+      .write_row          (write_row),
+      .write_mask         (write_mask),
+      .write_data         (write_data),
+      .dot_valid          (dot_valid),
+      .dot_buffer         (dot_buffer),
+      .dot_step           (dot_step),
+      .dot_column         (dot_column),
+      .dot_re             (dot_re),
+      .dot_im             (dot_im),
+      .choice_valid       (norm_choice_valid),
+      .choice_buffer      (norm_choice_buffer),
+      .choice_pivot       (norm_choice_pivot),
+      .choice_norm        (norm_choice_norm),
+      .normalize_in_flight(normalize_in_flight),
+      .clipped            (clipped),
+      .clip_buffer        (clip_buffer)
+  );
 
   // r entries and projection coefficients
 
@@ -653,7 +535,9 @@ module ilm_qr_core
   logic c_saturation;
 
   ilm_qr_scale #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .NormW(NormW),
+      .DotW (DotW)
   ) u_scale (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -690,97 +574,16 @@ module ilm_qr_core
 
   always_ff @(posedge clk) begin
     if (start) begin
-      r_entries[start_buffer] <= '0;
+      for (int step = 0; step < Layers; step++) r_entries[start_buffer][step] <= '0;
     end
     if (r_valid) begin
       r_entries[r_buffer][r_step][r_column] <= r_value;
     end
   end
 
-  // fresh column norms of updated entries
-
-  logic [Layers-1:0][2*QrW-1:0] written;
-  logic [4:0] sq_valid;
-  logic [3:0] sq_first_slot;
-  logic [4:0] sq_last_slot;
-  logic [4:0] sq_first_column;
-  logic [4:0] sq_last_of_step;
-  logic [4:0] sq_buffer;
-  logic [4:0][ColumnW-1:0] sq_column;
-  logic [Layers-1:0][2*QrW-1:0] bank_norm;
-
-  always_ff @(posedge clk) begin
-    written <= result;
-  end
-
-  for (genvar bank = 0; bank < Layers; bank++) begin : g_square
-    ilm_qr_norm2 u_norm2 (
-        .clk  (clk),
-        .value(written[bank]),
-        .norm (bank_norm[bank])
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_valid <= '0;
-    end else begin
-      sq_valid <= {sq_valid[3:0], op_3_valid && op_3.kind == OP_UPDATE};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    sq_first_slot <= {sq_first_slot[2:0], op_3.slot == '0};
-    sq_last_slot <= {sq_last_slot[3:0], op_3.slot == SlotW'(Slots - 1)};
-    sq_first_column <= {sq_first_column[3:0], op_3.first_column};
-    sq_last_of_step <= {sq_last_of_step[3:0], op_3.last_of_step};
-    sq_buffer <= {sq_buffer[3:0], op_3.buffer};
-    sq_column <= {sq_column[3:0], op_3.column};
-  end
-
-  logic [SumW-1:0] slot_sum;
-  logic [NormW-1:0] column_norm;
-  logic [NormW-1:0] best_norm;
-  logic [ColumnW-1:0] best_column;
-  logic column_done;
-  logic column_better;
-
-  // stage 2 sums the banks, stage 3 the slots
-  always_ff @(posedge clk) begin
-    logic [SumW-1:0] total;
-    total = '0;
-    for (int bank = 0; bank < Layers; bank++) total += SumW'(bank_norm[bank]);
-    slot_sum <= total;
-    if (sq_valid[3]) begin
-      column_norm <= (sq_first_slot[3] ? '0 : column_norm) + NormW'(slot_sum);
-    end
-  end
-
-  // columns of a step arrive in ascending order, so a tie keeps the lower one
-  assign column_done   = sq_valid[4] && sq_last_slot[4];
-  assign column_better = sq_first_column[4] || (column_norm < best_norm);
-
-  always_ff @(posedge clk) begin
-    if (column_done && column_better) begin
-      best_norm   <= column_norm;
-      best_column <= sq_column[4];
-    end
-  end
-
-  assign norm_choice_valid  = column_done && sq_last_of_step[4];
-  assign norm_choice_buffer = sq_buffer[4];
-  assign norm_choice_pivot  = column_better ? sq_column[4] : best_column;
-  assign norm_choice_norm   = column_better ? column_norm : best_norm;
-
   // completion
 
-  logic [1:0] normalize_in_flight;
-
   always_comb begin
-    normalize_in_flight = '0;
-    if (op_1_valid && op_1.kind == OP_NORMALIZE) normalize_in_flight[op_1.buffer] = 1'b1;
-    if (op_2_valid && op_2.kind == OP_NORMALIZE) normalize_in_flight[op_2.buffer] = 1'b1;
-    if (op_3_valid && op_3.kind == OP_NORMALIZE) normalize_in_flight[op_3.buffer] = 1'b1;
     for (int buffer = 0; buffer < 2; buffer++) begin
       finish[buffer] = active[buffer] && (normalized[buffer] == CountW'(layers[buffer]))
           && !normalize_in_flight[buffer] && !scaler_busy[buffer]
@@ -792,66 +595,41 @@ module ilm_qr_core
 
   // saturations
 
-  logic [1:0] saturation_seen;
-  logic [Layers-1:0][1:0] clipped_q;
-  logic [1:0] r_saturations_q;
-  logic c_saturation_q;
-  logic rsp_clip_q;
-  logic [IncW-1:0] sat_total;
+  ilm_qr_sat #(
+      .Banks(Banks)
+  ) u_sat (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (start),
+      .start_buffer (start_buffer),
+      .clipped      (clipped),
+      .clip_buffer  (clip_buffer),
+      .r_saturations(r_saturations),
+      .r_buffer     (r_buffer),
+      .c_saturation (c_saturation),
+      .c_buffer     (coef_write_buffer),
+      .rsp_clip     (rsqrt_rsp_valid && rsp_exp_clip),
+      .rsp_buffer   (rsp_buffer),
+      .saturated    (saturated),
+      .sat_inc      (sat_inc)
+  );
 
-  always_comb begin
-    saturation_seen = '0;
-    if (clipped != '0) saturation_seen[op_3.buffer] = 1'b1;
-    if (r_saturations != '0) saturation_seen[r_buffer] = 1'b1;
-    if (c_saturation) saturation_seen[coef_write_buffer] = 1'b1;
-    if (rsqrt_rsp_valid && rsp_exp_clip) saturation_seen[rsp_buffer] = 1'b1;
-  end
-
-  // the count is summed a cycle after the clip flags, which sit at the end of the write path
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clipped_q <= '0;
-      r_saturations_q <= '0;
-      c_saturation_q <= 1'b0;
-      rsp_clip_q <= 1'b0;
-    end else begin
-      clipped_q <= clipped;
-      r_saturations_q <= r_saturations;
-      c_saturation_q <= c_saturation;
-      rsp_clip_q <= rsqrt_rsp_valid && rsp_exp_clip;
-    end
-  end
-
-  always_comb begin
-    int unsigned total;
-    total = int'(r_saturations_q) + int'(c_saturation_q) + int'(rsp_clip_q);
-    for (int bank = 0; bank < Layers; bank++) begin
-      total += int'(clipped_q[bank][0]) + int'(clipped_q[bank][1]);
-    end
-    sat_total = IncW'(total);
-  end
-
-  // registered so the count leaves the unit from a flop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sat_inc <= '0;
-    end else begin
-      sat_inc <= sat_total;
-    end
-  end
+`ifndef SYNTHESIS
+  logic [1:0] rsqrt_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      saturated <= '0;
+      rsqrt_open <= '0;
     end else begin
       for (int buffer = 0; buffer < 2; buffer++) begin
-        if (start && start_buffer == 1'(buffer)) saturated[buffer] <= 1'b0;
-        else if (saturation_seen[buffer]) saturated[buffer] <= 1'b1;
+        if (choice_valid && choice_buffer == 1'(buffer)) rsqrt_open[buffer] <= 1'b1;
+        else if (rsqrt_rsp_valid && rsp_buffer == 1'(buffer)) rsqrt_open[buffer] <= 1'b0;
       end
     end
   end
 
-`ifndef SYNTHESIS
+  ilm_qr_core_rsqrt_single :
+  assert property (@(posedge clk) disable iff (!rst_n) choice_valid |-> !rsqrt_open[choice_buffer]);
   ilm_qr_core_rsqrt_room :
   assert property (@(posedge clk) disable iff (!rst_n) choice_valid |-> rsqrt_push_ready);
   ilm_qr_core_choice_idle_scaler :

@@ -2,36 +2,40 @@ module ilm_qr_load
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    parameter type BeatT = ilm_ce_beat_t,
+    parameter type CeBeatT,
+    parameter int unsigned JobW = 1,
+    parameter int unsigned WriteW = 8,
+    parameter int unsigned NormW = 53,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned Banks = Cfg.qr_lane_macs,
     localparam int unsigned Rows = Ports + Layers,
     localparam int unsigned RowW = $clog2(Rows),
     localparam int unsigned ColumnW = (Layers > 1) ? $clog2(Layers) : 1,
-    localparam int unsigned NormW = 53
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic ce_valid,
-    output logic ce_ready,
+    input  logic   ce_valid,
+    output logic   ce_ready,
     // the lane field has already steered the beat here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  BeatT ce_beat,
+    input  CeBeatT ce_beat,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input logic buffer_free,
     output logic start,
     input logic [Rows-1:0][Layers-1:0][2*QrW-1:0] entries,
 
-    output logic                               write_valid,
-    output logic [     ColumnW-1:0]            write_column,
-    output logic [        RowW-1:0]            write_row,
-    output logic [PortsPerBeat-1:0]            write_mask,
-    output logic [PortsPerBeat-1:0][2*QrW-1:0] write_data,
+    output logic                          write_valid,
+    output logic [ColumnW-1:0]            write_column,
+    output logic [   RowW-1:0]            write_row,
+    output logic [ WriteW-1:0]            write_mask,
+    output logic [ WriteW-1:0][2*QrW-1:0] write_data,
 
     output logic                        done,
-    output ilm_job_t                    done_job,
+    output logic        [     JobW-1:0] done_job,
     output logic        [LayerCntW-1:0] done_layers,
     output logic signed [     ExpW-1:0] done_exponent,
     output logic        [      QrW-1:0] done_sigma,
@@ -39,7 +43,8 @@ module ilm_qr_load
     output logic        [    NormW-1:0] done_norm
 );
 
-  localparam int unsigned Slots = Rows / Layers;
+  localparam int unsigned BeatPorts = ports_per_beat(Cfg);
+  localparam int unsigned Slots = Rows / Banks;
   localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
   localparam int unsigned AccFraction = 5;
   localparam int unsigned WorkFraction = 21;
@@ -47,7 +52,7 @@ module ilm_qr_load
   localparam int unsigned ShiftW = 5;
   localparam int unsigned BitW = 5;
   localparam int unsigned ScaleW = 10;
-  localparam int unsigned SumW = 2 * QrW + 3;
+  localparam int unsigned SumW = 2 * QrW + max2(3, $clog2(Banks));
   localparam logic signed [CeExpW:0] EmptyExp = -(CeExpW + 1)'(32);
   localparam int unsigned ProductW = SampleW + 21;
   localparam int unsigned ProductShift = 14;
@@ -100,8 +105,11 @@ module ilm_qr_load
   endfunction
 
   load_state_e state;
-  ilm_job_t job;
+  logic [JobW-1:0] job;
   logic [LayerCntW-1:0] layers;
+  logic [2:0] prb_count;
+  logic [SlotMantW-1:0] sigma_mant;
+  logic [5:0] sigma_exp_code;
   logic [1:0] average_shift;
   logic signed [CeExpW:0] acc_exp;
   logic [2:0] prbs_seen;
@@ -167,6 +175,9 @@ module ilm_qr_load
       state <= LOAD_IDLE;
       job <= '0;
       layers <= '0;
+      prb_count <= '0;
+      sigma_mant <= '0;
+      sigma_exp_code <= '0;
       average_shift <= '0;
       acc_exp <= EmptyExp;
       prbs_seen <= '0;
@@ -180,8 +191,11 @@ module ilm_qr_load
         LOAD_IDLE: begin
           if (accept) begin
             state <= LOAD_DATA;
-            job <= ce_beat.job;
+            job <= JobW'(ce_beat.job);
             layers <= ce_beat.job.layers;
+            prb_count <= ce_beat.job.prb_count;
+            sigma_mant <= ce_beat.job.sigma_mant;
+            sigma_exp_code <= ce_beat.job.sigma_exp;
             average_shift <= (ce_beat.job.prb_count >= 3'd3) ? 2'd2 :
                              (ce_beat.job.prb_count == 3'd2) ? 2'd1 : 2'd0;
             acc_exp <= EmptyExp;
@@ -233,9 +247,9 @@ module ilm_qr_load
   logic [ShiftW-1:0] s0_shift;
   logic [ColumnW-1:0] s0_column;
   logic [RowW-1:0] s0_row;
-  logic [PortsPerBeat-1:0][1:0][SampleW:0] s0_value;
+  logic [BeatPorts-1:0][1:0][SampleW:0] s0_value;
 
-  assign three = (job.prb_count == 3'd3);
+  assign three = (prb_count == 3'd3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,8 +266,8 @@ module ilm_qr_load
     s0_shift <= now_shift;
     s0_prb_start <= first_of_prb;
     s0_column <= ColumnW'(ce_beat.column);
-    s0_row <= RowW'(ce_beat.beat * PortsPerBeat);
-    for (int port = 0; port < PortsPerBeat; port++) begin
+    s0_row <= RowW'(int'(ce_beat.beat) * BeatPorts);
+    for (int port = 0; port < BeatPorts; port++) begin
       logic signed [SampleW:0] re;
       logic signed [SampleW:0] im;
       re = (SampleW + 1)'($signed(ce_beat.data[port][SampleW-1:0]));
@@ -276,7 +290,7 @@ module ilm_qr_load
   logic [ShiftW-1:0] p_shift;
   logic [ColumnW-1:0] p_column;
   logic [RowW-1:0] p_row;
-  logic [PortsPerBeat-1:0][1:0][ProductW-1:0] p_product;
+  logic [BeatPorts-1:0][1:0][ProductW-1:0] p_product;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,7 +308,7 @@ module ilm_qr_load
     p_prb_start <= s0_prb_start;
     p_column <= s0_column;
     p_row <= s0_row;
-    for (int port = 0; port < PortsPerBeat; port++) begin
+    for (int port = 0; port < BeatPorts; port++) begin
       for (int part = 0; part < 2; part++) begin
         logic signed [ProductW-1:0] value;
         value = ProductW'($signed(s0_value[port][part]));
@@ -313,7 +327,7 @@ module ilm_qr_load
   logic [ShiftW-1:0] s1_shift;
   logic [ColumnW-1:0] s1_column;
   logic [RowW-1:0] s1_row;
-  logic [PortsPerBeat-1:0][1:0][NewW-1:0] s1_new;
+  logic [BeatPorts-1:0][1:0][NewW-1:0] s1_new;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -331,7 +345,7 @@ module ilm_qr_load
     s1_prb_start <= p_prb_start;
     s1_column <= p_column;
     s1_row <= p_row;
-    for (int port = 0; port < PortsPerBeat; port++) begin
+    for (int port = 0; port < BeatPorts; port++) begin
       for (int part = 0; part < 2; part++) begin
         new_t scaled;
         scaled = new_t'(round_product(p_product[port][part]));
@@ -340,13 +354,13 @@ module ilm_qr_load
     end
   end
 
-  logic [PortsPerBeat-1:0][2*QrW-1:0] sum_data;
+  logic [BeatPorts-1:0][2*QrW-1:0] sum_data;
   logic [QrW-1:0] sum_magnitude;
   logic [QrW-1:0] magnitude_or;
 
   always_comb begin
     sum_magnitude = '0;
-    for (int port = 0; port < PortsPerBeat; port++) begin
+    for (int port = 0; port < BeatPorts; port++) begin
       for (int part = 0; part < 2; part++) begin
         part_t old;
         part_t aligned;
@@ -380,14 +394,14 @@ module ilm_qr_load
   logic [QrW-1:0] sigma_work;
   logic signed [ScaleW-1:0] sigma_exp;
 
-  assign sigma_exp = ScaleW'($signed(job.sigma_exp));
+  assign sigma_exp = ScaleW'($signed(sigma_exp_code));
 
   always_ff @(posedge clk) begin
     if (state == LOAD_SETUP) begin
       unique case (setup_count)
         3'd3: begin
           h_bits <= bit_length(magnitude_or);
-          sigma_bits <= bit_length(QrW'(job.sigma_mant));
+          sigma_bits <= bit_length(QrW'(sigma_mant));
         end
         3'd4: begin
           h_top <= ScaleW'(acc_exp) - ScaleW'(AccFraction) - ScaleW'(average_shift) + ScaleW'(h_bits);
@@ -403,7 +417,7 @@ module ilm_qr_load
           h_shift <= top - ScaleW'(acc_exp) + ScaleW'(AccFraction) + ScaleW'(average_shift)
                    - ScaleW'(WorkFraction);
           sigma_shift = top - sigma_exp - ScaleW'(WorkFraction);
-          sigma_work <= scale_part(part_t'({1'b0, job.sigma_mant}), sigma_shift);
+          sigma_work <= scale_part(part_t'({1'b0, sigma_mant}), sigma_shift);
         end
         default: ;
       endcase
@@ -443,7 +457,7 @@ module ilm_qr_load
   logic b_last_column;
   logic [ColumnW-1:0] b_column;
   logic [SlotW-1:0] b_slot;
-  logic [Layers-1:0][2*QrW-1:0] b_work;
+  logic [Banks-1:0][2*QrW-1:0] b_work;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,9 +473,9 @@ module ilm_qr_load
     b_last_column <= pass_issue_done;
     b_column <= pass_column;
     b_slot <= pass_slot;
-    for (int bank = 0; bank < Layers; bank++) begin
+    for (int bank = 0; bank < Banks; bank++) begin
       int row;
-      row = int'(pass_slot) * Layers + bank;
+      row = int'(pass_slot) * Banks + bank;
       if (row < Ports) begin
         for (int part = 0; part < 2; part++) begin
           b_work[bank][part*QrW+:QrW] <=
@@ -481,31 +495,35 @@ module ilm_qr_load
     write_valid = 1'b0;
     write_column = s1_column;
     write_row = s1_row;
-    write_mask = '1;
-    write_data = sum_data;
+    write_mask = '0;
+    write_data = '0;
+    for (int port = 0; port < BeatPorts; port++) begin
+      write_mask[port] = 1'b1;
+      write_data[port] = sum_data[port];
+    end
     if (s1_valid) begin
       write_valid = s1_write;
     end else if (b_valid) begin
       write_valid = 1'b1;
       write_column = b_column;
-      write_row = RowW'(int'(b_slot) * Layers);
-      for (int offset = 0; offset < PortsPerBeat; offset++) begin
-        write_mask[offset] = (offset < Layers);
-        write_data[offset] = (offset < Layers) ? b_work[offset%Layers] : '0;
+      write_row = RowW'(int'(b_slot) * Banks);
+      for (int offset = 0; offset < WriteW; offset++) begin
+        write_mask[offset] = (offset < Banks);
+        write_data[offset] = (offset < Banks) ? b_work[offset%Banks] : '0;
       end
     end
   end
 
   // column norms
 
-  logic [Layers-1:0][2*QrW-1:0] bank_norm;
+  logic [Banks-1:0][2*QrW-1:0] bank_norm;
   logic [3:0] norm_valid;
   logic [2:0] norm_first_slot;
   logic [3:0] norm_last_slot;
   logic [3:0] norm_last_column;
   logic [3:0][ColumnW-1:0] norm_column;
 
-  for (genvar bank = 0; bank < Layers; bank++) begin : g_norm
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_norm
     ilm_qr_norm2 u_norm2 (
         .clk  (clk),
         .value(b_work[bank]),
@@ -537,7 +555,7 @@ module ilm_qr_load
   always_ff @(posedge clk) begin
     logic [SumW-1:0] total;
     total = '0;
-    for (int bank = 0; bank < Layers; bank++) total += SumW'(bank_norm[bank]);
+    for (int bank = 0; bank < Banks; bank++) total += SumW'(bank_norm[bank]);
     slot_sum <= total;
     if (norm_valid[2]) begin
       column_norm <= (norm_first_slot[2] ? '0 : column_norm) + NormW'(slot_sum);
@@ -583,7 +601,9 @@ module ilm_qr_load
       start |-> ce_beat.job.layers >= 1 && int'(ce_beat.job.layers) <= Layers);
   ilm_qr_load_beat_range :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == LOAD_DATA
-      |-> int'(ce_beat.column) < int'(layers) && int'(ce_beat.beat) < Ports / PortsPerBeat);
+      |-> int'(ce_beat.column) < int'(layers) && int'(ce_beat.beat) < beats_per_vector(
+      Cfg
+  ));
   ilm_qr_load_prb_order :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == LOAD_DATA && first_of_prb
       |-> ce_beat.prb == prbs_seen[1:0]);
@@ -591,7 +611,7 @@ module ilm_qr_load
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s1_write |-> sum_magnitude <= QrW'(AccLimit));
   ilm_qr_load_prb_count :
   assert property (@(posedge clk) disable iff (!rst_n) accept && state == LOAD_DATA && ce_beat.last
-      |-> prbs_seen + (first_of_prb ? 3'd1 : 3'd0) == ((job.prb_count == '0) ? 3'd1 : job.prb_count));
+      |-> prbs_seen + (first_of_prb ? 3'd1 : 3'd0) == ((prb_count == '0) ? 3'd1 : prb_count));
 `endif
 
 endmodule

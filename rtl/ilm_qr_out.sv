@@ -2,11 +2,13 @@ module ilm_qr_out
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    parameter type WordT = ilm_qr_word_t,
+    parameter type QrWordT,
+    parameter int unsigned JobW = 1,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned Rows = Ports + Layers,
-    localparam int unsigned ColumnW = (Layers > 1) ? $clog2(Layers) : 1
+    localparam int unsigned ColumnW = (Layers > 1) ? $clog2(Layers) : 1,
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,23 +16,25 @@ module ilm_qr_out
     input  logic [1:0] ready,
     output logic [1:0] release_buffer,
 
-    input ilm_job_t [1:0]                                        job,
-    input logic     [1:0][LayerCntW-1:0]                         layers,
-    input logic     [1:0][     ExpW-1:0]                         exponent,
-    input logic     [1:0][      QrW-1:0]                         sigma,
-    input logic     [1:0][   Layers-1:0][ColumnW-1:0]            perm,
-    input logic     [1:0][   Layers-1:0][    QrW-1:0]            inv_mant,
-    input logic     [1:0][   Layers-1:0][   ExpW-1:0]            inv_exp,
-    input logic     [1:0][   Layers-1:0][ Layers-1:0][2*QrW-1:0] r_entries,
-    input logic     [1:0]                                        saturated,
-    input logic     [1:0][     Rows-1:0][ Layers-1:0][2*QrW-1:0] entries,
+    input logic [1:0][     JobW-1:0]                         job,
+    input logic [1:0][LayerCntW-1:0]                         layers,
+    input logic [1:0][     ExpW-1:0]                         exponent,
+    input logic [1:0][      QrW-1:0]                         sigma,
+    input logic [1:0][   Layers-1:0][ColumnW-1:0]            perm,
+    input logic [1:0][   Layers-1:0][    QrW-1:0]            inv_mant,
+    input logic [1:0][   Layers-1:0][   ExpW-1:0]            inv_exp,
+    input logic [1:0][   Layers-1:0][ Layers-1:0][2*QrW-1:0] r_entries,
+    input logic [1:0]                                        saturated,
+    input logic [1:0][     Rows-1:0][ Layers-1:0][2*QrW-1:0] entries,
 
-    output logic result_valid,
-    input  logic result_ready,
-    output WordT result
+    output logic   result_valid,
+    input  logic   result_ready,
+    output QrWordT result
 );
 
   localparam int unsigned IndexW = $clog2(Rows + 2);
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam int unsigned RowFieldW = qr_row_w(Cfg);
 
   logic buffer;
   logic [IndexW-1:0] index;
@@ -38,7 +42,7 @@ module ilm_qr_out
   logic push;
   logic push_ready;
   logic last_word;
-  WordT word;
+  QrWordT word;
 
   assign count = layers[buffer];
   assign last_word = (index == IndexW'(int'(count) + Ports));
@@ -86,7 +90,7 @@ module ilm_qr_out
     end else if (int'(index) <= int'(count)) begin
       row = int'(index) - 1;
       word.kind = ILM_QRW_R;
-      word.row = 6'(row);
+      word.row = RowFieldW'(row);
       for (int position = 0; position < Layers; position++) begin
         if (position >= int'(row) && position < int'(count)) begin
           word.data[position] = r_entries[buffer][row][perm[buffer][position]];
@@ -95,7 +99,7 @@ module ilm_qr_out
     end else begin
       row = int'(index) - int'(count) - 1;
       word.kind = ILM_QRW_Q;
-      word.row = 6'(row);
+      word.row = RowFieldW'(row);
       for (int position = 0; position < Layers; position++) begin
         if (position < int'(count)) begin
           word.data[position] = entries[buffer][row][perm[buffer][position]];
@@ -107,7 +111,7 @@ module ilm_qr_out
   // the occupancy output is not needed here
   /* verilator lint_off PINCONNECTEMPTY */
   ilm_fifo #(
-      .T    (WordT),
+      .T    (QrWordT),
       .Depth(2)
   ) u_fifo (
       .clk       (clk),

@@ -2,8 +2,9 @@ module ilm_qr_route
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
-    parameter type WordT = ilm_qr_word_t,
-    localparam int unsigned Lanes = Cfg.qr_lanes
+    parameter type QrWordT,
+    localparam int unsigned Lanes = Cfg.qr_lanes,
+    localparam int unsigned LaneW = qr_lane_w(Cfg)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -11,27 +12,23 @@ module ilm_qr_route
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic [Lanes-1:0] lane_valid,
-    output logic [Lanes-1:0] lane_ready,
-    input  WordT [Lanes-1:0] lane_word,
+    input  logic   [Lanes-1:0] lane_valid,
+    output logic   [Lanes-1:0] lane_ready,
+    input  QrWordT [Lanes-1:0] lane_word,
 
-    output logic ul_valid,
-    input  logic ul_ready,
-    output WordT ul_word,
+    output logic   ul_valid,
+    input  logic   ul_ready,
+    output QrWordT ul_word,
 
-    output logic dl_valid,
-    input  logic dl_ready,
-    output WordT dl_word
+    output logic   dl_valid,
+    input  logic   dl_ready,
+    output QrWordT dl_word
 );
 
-  // the lane turn is one bit, the same as the lane field of an estimate beat
-  if (Lanes != 2) begin : g_lanes_check
-    $error("ilm_qr_route serves exactly two lanes");
-  end
-
-  logic [QrLaneW-1:0] turn;
+  logic [LaneW-1:0] turn;
+  logic [LaneW-1:0] next_turn;
   logic job_dir;
-  WordT head;
+  QrWordT head;
   logic head_valid;
   logic head_dir;
   logic take;
@@ -54,19 +51,28 @@ module ilm_qr_route
     lane_ready[turn] = take;
   end
 
-  // a job's words follow its header, then the turn passes to the other lane
+  // lanes take jobs in turn from reset, so results leave in the same turn
+  if (Lanes == 1) begin : g_single
+    assign next_turn = '0;
+  end else if ((Lanes & (Lanes - 1)) == 0) begin : g_wrap
+    assign next_turn = turn + 1'b1;
+  end else begin : g_count
+    assign next_turn = (turn == LaneW'(Lanes - 1)) ? '0 : turn + 1'b1;
+  end
+
+  // a job's words follow its header, then the turn passes to the next lane
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       turn <= '0;
       job_dir <= ILM_DIR_UL;
     end else if (take) begin
       if (head.kind == ILM_QRW_HEADER) job_dir <= head.header.job.dir;
-      if (head.last) turn <= turn + 1'b1;
+      if (head.last) turn <= next_turn;
     end
   end
 
   ilm_skid #(
-      .T(WordT)
+      .T(QrWordT)
   ) u_ul (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -79,7 +85,7 @@ module ilm_qr_route
   );
 
   ilm_skid #(
-      .T(WordT)
+      .T(QrWordT)
   ) u_dl (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -147,6 +153,9 @@ module ilm_qr_route
   ilm_qr_route_ul_dir :
   assert property (@(posedge clk) disable iff (!rst_n)
       ul_valid && ul_word.kind == ILM_QRW_HEADER |-> ul_word.header.job.dir == ILM_DIR_UL);
+  ilm_qr_route_full_turn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && head.last && turn == LaneW'(Lanes - 1));
   ilm_qr_route_dl_dir :
   assert property (@(posedge clk) disable iff (!rst_n)
       dl_valid && dl_word.kind == ILM_QRW_HEADER |-> dl_word.header.job.dir == ILM_DIR_DL);

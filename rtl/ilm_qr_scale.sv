@@ -2,11 +2,11 @@ module ilm_qr_scale
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned NormW = 53,
+    parameter int unsigned DotW = 54,
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned ColumnW = (Layers > 1) ? $clog2(Layers) : 1,
     localparam int unsigned StepW = ColumnW,
-    localparam int unsigned NormW = 53,
-    localparam int unsigned DotW = 54,
     localparam int unsigned ShiftW = 6
 ) (
     input logic clk,
@@ -52,8 +52,9 @@ module ilm_qr_scale
   localparam int unsigned HalfW = QrW / 2;
   localparam int unsigned PartW = DotW + HalfW + 1;
   localparam int unsigned BitW = $clog2(WideW + 1);
-  localparam int unsigned CountW = 4;
-  localparam int unsigned FifoDepth = 8;
+  // a step queues at most one diagonal and a dot product per remaining column
+  localparam int unsigned CountW = max2(4, $clog2(2 * Layers));
+  localparam int unsigned FifoDepth = max2(8, Layers);
   localparam logic signed [ExpW-1:0] ZeroPivotExp = 8'sd127;
   localparam int unsigned RShift = 25;
   localparam int unsigned CBits = 22;

@@ -1,11 +1,21 @@
+`include "ilm_typedef.svh"
+
 module ilm_qr_tb
   import ilm_pkg::*;
 #(
-`ifdef ILM_QR_TB_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl
+`ifdef ILM_QR_TB_WIDE
+    parameter ilm_cfg_t Cfg = IlmCfgWide,
+`elsif ILM_QR_TB_IMPL
+    parameter ilm_cfg_t Cfg = IlmCfgImpl,
 `else
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
 `endif
+    localparam int unsigned Lanes = Cfg.qr_lanes,
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned LaneW = qr_lane_w(Cfg),
+    localparam int unsigned LayerW = layer_w(Cfg),
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg),
+    localparam int unsigned BeatPorts = ports_per_beat(Cfg)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -13,25 +23,25 @@ module ilm_qr_tb
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                              ce_valid,
-    output logic                              ce_ready,
-    input  logic                              ce_lane,
-    input  logic                              ce_header,
-    input  logic [                  SeqW-1:0] ce_seq,
-    input  logic [                  TagW-1:0] ce_tag,
-    input  logic                              ce_dir,
-    input  logic [                GroupW-1:0] ce_group,
-    input  logic [                       2:0] ce_prb_count,
-    input  logic [             LayerCntW-1:0] ce_layers,
-    input  logic [                      15:0] ce_sigma_mant,
-    input  logic [                       5:0] ce_sigma_exp,
-    input  logic [                       1:0] ce_prb,
-    input  logic [                LayerW-1:0] ce_column,
-    input  logic [                       1:0] ce_beat_index,
-    input  logic                              ce_zero,
-    input  logic [                CeExpW-1:0] ce_exponent,
-    input  logic [PortsPerBeat*2*SampleW-1:0] ce_data,
-    input  logic                              ce_last,
+    input  logic                           ce_valid,
+    output logic                           ce_ready,
+    input  logic [              LaneW-1:0] ce_lane,
+    input  logic                           ce_header,
+    input  logic [               SeqW-1:0] ce_seq,
+    input  logic [               TagW-1:0] ce_tag,
+    input  logic                           ce_dir,
+    input  logic [             GroupW-1:0] ce_group,
+    input  logic [                    2:0] ce_prb_count,
+    input  logic [          LayerCntW-1:0] ce_layers,
+    input  logic [                   15:0] ce_sigma_mant,
+    input  logic [                    5:0] ce_sigma_exp,
+    input  logic [                    1:0] ce_prb,
+    input  logic [             LayerW-1:0] ce_column,
+    input  logic [                    1:0] ce_beat_index,
+    input  logic                           ce_zero,
+    input  logic [             CeExpW-1:0] ce_exponent,
+    input  logic [BeatPorts*2*SampleW-1:0] ce_data,
+    input  logic                           ce_last,
 
     input  logic                 probe_valid,
     output logic                 probe_ready,
@@ -43,35 +53,35 @@ module ilm_qr_tb
     output logic [     ExpW-1:0] rsp_exponent,
     output logic [RsqrtTagW-1:0] rsp_tag,
 
-    output logic [                 1:0] lane_header,
-    output logic                        ul_valid,
-    input  logic                        ul_ready,
-    output logic                        dl_valid,
-    input  logic                        dl_ready,
-    input  logic                        result_dl,
-    output logic [                 1:0] result_kind,
-    output logic [                 5:0] result_row,
-    output logic [ MaxLayers*2*QrW-1:0] result_data,
-    output logic                        result_last,
-    output logic                        result_dir,
-    output logic [            SeqW-1:0] result_seq,
-    output logic [            TagW-1:0] result_tag,
-    output logic [          GroupW-1:0] result_group,
-    output logic [       LayerCntW-1:0] result_layers,
-    output logic [                 2:0] result_prb_count,
-    output logic [                15:0] result_sigma_mant,
-    output logic [                 5:0] result_sigma_exp,
-    output logic [            ExpW-1:0] result_exponent,
-    output logic [MaxLayers*LayerW-1:0] result_perm,
-    output logic [             QrW-1:0] result_sigma,
-    output logic [   MaxLayers*QrW-1:0] result_inv_mant,
-    output logic [  MaxLayers*ExpW-1:0] result_inv_exp,
-    output logic                        result_saturated,
+    output logic [        Lanes-1:0] lane_header,
+    output logic                     ul_valid,
+    input  logic                     ul_ready,
+    output logic                     dl_valid,
+    input  logic                     dl_ready,
+    input  logic                     result_dl,
+    output logic [              1:0] result_kind,
+    output logic [qr_row_w(Cfg)-1:0] result_row,
+    output logic [ Layers*2*QrW-1:0] result_data,
+    output logic                     result_last,
+    output logic                     result_dir,
+    output logic [         SeqW-1:0] result_seq,
+    output logic [         TagW-1:0] result_tag,
+    output logic [       GroupW-1:0] result_group,
+    output logic [    LayerCntW-1:0] result_layers,
+    output logic [              2:0] result_prb_count,
+    output logic [             15:0] result_sigma_mant,
+    output logic [              5:0] result_sigma_exp,
+    output logic [         ExpW-1:0] result_exponent,
+    output logic [Layers*LayerW-1:0] result_perm,
+    output logic [          QrW-1:0] result_sigma,
+    output logic [   Layers*QrW-1:0] result_inv_mant,
+    output logic [  Layers*ExpW-1:0] result_inv_exp,
+    output logic                     result_saturated,
 
-    output logic [IncW-1:0] sat_inc
+    output logic [IncW+LaneW-1:0] sat_inc
 );
 
-  localparam int unsigned Lanes = Cfg.qr_lanes;
+  `ILM_TYPEDEF_ALL(Cfg)
 
   ilm_ce_beat_t beat;
   ilm_qr_word_t word;
@@ -112,12 +122,14 @@ module ilm_qr_tb
 
   // lanes and route wired as in ilm_top
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    assign lane_ce_valid[lane] = ce_valid && (ce_lane == 1'(lane));
+    assign lane_ce_valid[lane] = ce_valid && (ce_lane == LaneW'(lane));
     assign lane_header[lane] = lane_valid[lane] && lane_ready[lane]
         && lane_word[lane].kind == ILM_QRW_HEADER;
 
     ilm_qr #(
-        .Cfg(Cfg)
+        .Cfg    (Cfg),
+        .CeBeatT(ilm_ce_beat_t),
+        .QrWordT(ilm_qr_word_t)
     ) u_qr (
         .clk            (clk),
         .rst_n          (rst_n),
@@ -137,10 +149,15 @@ module ilm_qr_tb
   end
 
   assign ce_ready = lane_ce_ready[ce_lane];
-  assign sat_inc  = lane_sat_inc[0] + lane_sat_inc[1];
+
+  always_comb begin
+    sat_inc = '0;
+    for (int lane = 0; lane < Lanes; lane++) sat_inc += (IncW + LaneW)'(lane_sat_inc[lane]);
+  end
 
   ilm_qr_route #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .QrWordT(ilm_qr_word_t)
   ) u_route (
       .clk       (clk),
       .rst_n     (rst_n),

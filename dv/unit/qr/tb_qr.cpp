@@ -10,6 +10,7 @@
 #include <fstream>
 #include <memory>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vilm_qr_tb.h"
@@ -22,18 +23,42 @@ using ilm::cint;
 
 namespace {
 
-#ifdef ILM_QR_TB_IMPL
+#if defined(ILM_QR_TB_WIDE)
+}  // namespace
+
+namespace ilm {
+Config cfg_wide();
+}  // namespace ilm
+
+namespace {
+
+constexpr int kPorts = 64;
+constexpr int kLayers = 16;
+constexpr int kLanes = 4;
+constexpr int kJobCycleLimit = 800;
+const char* const kConfigName = "wide";
+ilm::Config bench_cfg() { return ilm::cfg_wide(); }
+#elif defined(ILM_QR_TB_IMPL)
 constexpr int kPorts = 8;
 constexpr int kLayers = 4;
+constexpr int kLanes = 2;
+constexpr int kJobCycleLimit = 400;
 const char* const kConfigName = "impl";
+ilm::Config bench_cfg() { return ilm::cfg_impl(); }
 #else
 constexpr int kPorts = 32;
 constexpr int kLayers = 8;
+constexpr int kLanes = 2;
+constexpr int kJobCycleLimit = 400;
 const char* const kConfigName = "ref";
+ilm::Config bench_cfg() { return ilm::cfg_ref(); }
 #endif
 
+// widths of the bench ports, as the package functions ports_per_beat and layer_w
+constexpr int kBeatPorts = kPorts / 4 > 8 ? kPorts / 4 : 8;
+constexpr int kLayerBits = kLayers > 8 ? 4 : 3;
+
 constexpr int kRsqrtLatency = 10;
-constexpr int kJobCycleLimit = 400;
 constexpr int kJobIntervalBudget = 200;
 constexpr int kTimingJobs = 24;
 
@@ -68,7 +93,7 @@ void fail(const std::string& text) {
 
 // bits of wide Verilator ports
 
-template <typename W>
+template <typename W, typename std::enable_if<!std::is_integral<W>::value, int>::type = 0>
 uint64_t field(const W& words, int lsb, int width) {
   uint64_t value = 0;
   for (int bit = 0; bit < width; ++bit) {
@@ -76,6 +101,13 @@ uint64_t field(const W& words, int lsb, int width) {
     if ((words[position / 32] >> (position % 32)) & 1u) value |= uint64_t(1) << bit;
   }
   return value;
+}
+
+// a port of 64 bits or fewer is a plain integer
+template <typename W, typename std::enable_if<std::is_integral<W>::value, int>::type = 0>
+uint64_t field(W word, int lsb, int width) {
+  uint64_t mask = width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1;
+  return (uint64_t(word) >> lsb) & mask;
 }
 
 int64_t signed_field(uint64_t value, int width) {
@@ -123,7 +155,7 @@ void set_sigma(ilm::QrJobIn& in, double ratio) {
 TbJob make_job(int layers, int group_size, const std::vector<cdouble>& h, double ratio,
                ilm::Rng& rng, const std::string& label, bool vary_prbs = true) {
   TbJob job;
-  job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+  job.in.cfg = bench_cfg();
   job.in.layers = layers;
   for (int p = 0; p < group_size; ++p) {
     std::vector<cdouble> hp = vary_prbs ? perturbed(h, 0.05, rng) : h;
@@ -198,7 +230,7 @@ void make_equivalent(TbJob& job) {
 TbJob short_group_job(int layers, const std::vector<cdouble>& h, double ratio, int dir,
                       ilm::Rng& rng) {
   TbJob job;
-  job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+  job.in.cfg = bench_cfg();
   job.in.layers = layers;
   job.dir = dir;
   ilm::QrPrb first = quantized_prb(h, 1);
@@ -226,7 +258,7 @@ TbJob short_group_job(int layers, const std::vector<cdouble>& h, double ratio, i
 // step, otherwise the pair holds the two least norms and meets in the load path.
 TbJob one_apart_job(int low, int odd, int even, bool first, const std::string& label) {
   TbJob job;
-  job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+  job.in.cfg = bench_cfg();
   job.in.layers = kLayers;
   ilm::QrPrb prb;
   prb.zero = false;
@@ -311,7 +343,7 @@ std::vector<TbJob> directed_jobs(ilm::Rng& rng) {
   // full-scale estimates, random signs, one pair identical
   for (int rep = 0; rep < 3; ++rep) {
     TbJob job;
-    job.in.cfg = kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+    job.in.cfg = bench_cfg();
     job.in.layers = kLayers;
     for (int p = 0; p < groups[rep]; ++p) {
       ilm::QrPrb prb;
@@ -418,7 +450,7 @@ std::vector<TbJob> random_jobs(int count, ilm::Rng& rng) {
 // bench
 
 struct Timing {
-  std::vector<long> lane[2];  // header cycles at each lane's result port
+  std::vector<long> lane[kLanes];  // header cycles at each lane's result port
   std::vector<long> route;    // header cycles at the route's outputs
 };
 
@@ -430,7 +462,7 @@ struct Beat {
   int beat = 0;
   bool zero = false;
   int exponent = 0;
-  cint data[8];
+  cint data[kBeatPorts];
   bool last = false;
   const TbJob* job = nullptr;
 };
@@ -442,7 +474,7 @@ std::vector<Beat> beats_of(const TbJob& job, int lane) {
   header.header = true;
   header.job = &job;
   beats.push_back(header);
-  int per_column = kPorts / 8;
+  int per_column = kPorts / kBeatPorts;
   for (size_t p = 0; p < job.in.prbs.size(); ++p) {
     const ilm::QrPrb& prb = job.in.prbs[p];
     for (int c = 0; c < job.in.layers; ++c)
@@ -454,8 +486,8 @@ std::vector<Beat> beats_of(const TbJob& job, int lane) {
         beat.beat = b;
         beat.zero = prb.zero;
         beat.exponent = prb.exponent;
-        for (int i = 0; i < 8; ++i) {
-          size_t n = size_t(c) * kPorts + size_t(b) * 8 + i;
+        for (int i = 0; i < kBeatPorts; ++i) {
+          size_t n = size_t(c) * kPorts + size_t(b) * kBeatPorts + i;
           beat.data[i] = n < prb.h.size() ? prb.h[n] : cint(0, 0);
         }
         beat.job = &job;
@@ -470,14 +502,14 @@ struct Received {
   int kind;
   int row;
   bool last;
-  cint data[8];
+  cint data[kLayers];
   int dir;
   int seq, tag, group, layers, prb_count, sigma_mant, sigma_exp;
   int exponent;
-  int perm[8];
+  int perm[kLayers];
   uint32_t sigma;
-  uint32_t inv_mant[8];
-  int inv_exp[8];
+  uint32_t inv_mant[kLayers];
+  int inv_exp[kLayers];
   bool saturated;
 };
 
@@ -529,12 +561,12 @@ class Bench {
   }
 
   // runs jobs through the lane, then checks every result
-  // jobs alternate between the lanes from reset, as ilm_io assigns them
+  // jobs go to the lanes in turn from reset, as ilm_io assigns them
   void run(const std::vector<TbJob>& jobs, double gap, double stall, bool probe,
            Timing* timing = nullptr, long abort_after = -1) {
     for (const TbJob& job : jobs) {
       std::vector<Beat> beats = beats_of(job, next_lane_);
-      next_lane_ ^= 1;
+      next_lane_ = (next_lane_ + 1) % kLanes;
       stream_.insert(stream_.end(), beats.begin(), beats.end());
       expected_[job.dir].push_back(&job);
     }
@@ -589,7 +621,7 @@ class Bench {
     top_->ce_beat_index = beat.beat;
     top_->ce_zero = beat.zero;
     top_->ce_exponent = beat.exponent & 0x3f;
-    for (int i = 0; i < 8; ++i) {
+    for (int i = 0; i < kBeatPorts; ++i) {
       uint32_t re = uint32_t(beat.header ? 0 : beat.data[i].real()) & 0xffff;
       uint32_t im = uint32_t(beat.header ? 0 : beat.data[i].imag()) & 0xffff;
       top_->ce_data[i] = re | (im << 16);
@@ -633,7 +665,7 @@ class Bench {
     bool probe_fire = top_->probe_valid && top_->probe_ready;
     if (top_->probe_rsp_valid) check_probe();
     if (timing) {
-      for (int lane = 0; lane < 2; ++lane)
+      for (int lane = 0; lane < kLanes; ++lane)
         if ((top_->lane_header >> lane) & 1) timing->lane[lane].push_back(cycle_);
     }
     for (int port = 0; port < 2; ++port) {
@@ -691,12 +723,12 @@ class Bench {
     word.kind = top_->result_kind;
     word.row = top_->result_row;
     word.last = top_->result_last;
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLayers; ++m) {
       word.data[m] = cint(int32_t(signed_field(field(top_->result_data, 48 * m, 24), 24)),
                           int32_t(signed_field(field(top_->result_data, 48 * m + 24, 24), 24)));
-      word.perm[m] = int(field(&top_->result_perm, 3 * m, 3));
+      word.perm[m] = int(field(top_->result_perm, kLayerBits * m, kLayerBits));
       word.inv_mant[m] = uint32_t(field(top_->result_inv_mant, 24 * m, 24));
-      word.inv_exp[m] = int(signed_field((top_->result_inv_exp >> (8 * m)) & 0xff, 8));
+      word.inv_exp[m] = int(signed_field(field(top_->result_inv_exp, 8 * m, 8), 8));
     }
     word.dir = top_->result_dir;
     word.seq = top_->result_seq;
@@ -756,7 +788,7 @@ class Bench {
     if (head.sigma != model.sigma)
       fail(name + ": sigma " + std::to_string(head.sigma) + ", model " + std::to_string(model.sigma));
     if (head.saturated != model.saturated) fail(name + ": saturated flag");
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kLayers; ++m) {
       bool used = m < layers;
       int perm = used ? model.perm[m] : 0;
       uint32_t mant = used ? model.inv_r_mant[m] : 0;
@@ -777,7 +809,7 @@ class Bench {
         fail(name + ": word " + std::to_string(n) + " kind/row");
         continue;
       }
-      for (int m = 0; m < 8; ++m) {
+      for (int m = 0; m < kLayers; ++m) {
         cint want_value(0, 0);
         if (m < layers) {
           if (is_r && m >= row) want_value = model.r[row][m];
@@ -935,11 +967,11 @@ int main(int argc, char** argv) {
   Timing measured;
   bench.run(timing, 0.0, 0.0, false, &measured);
   bench.finish_counts();
-  for (int lane = 0; lane < 2; ++lane) {
+  for (int lane = 0; lane < kLanes; ++lane) {
     Interval lane_interval = intervals(measured.lane[lane], 1);
     std::printf("lane %d cycles per job at L=%d: mean %.1f, worst %ld (%d intervals)\n", lane,
                 kLayers, lane_interval.mean, lane_interval.worst, lane_interval.count);
-    if (lane_interval.count < kTimingJobs / 2 - 3) fail("too few results to measure a lane");
+    if (lane_interval.count < kTimingJobs / kLanes - 3) fail("too few results to measure a lane");
 #ifndef ILM_QR_TB_IMPL
     if (lane_interval.worst > kJobCycleLimit)
       fail("cycles per job " + std::to_string(lane_interval.worst) +
@@ -947,12 +979,12 @@ int main(int argc, char** argv) {
 #endif
   }
   Interval sustained = intervals(measured.route, 3);
-  std::printf("two-lane job interval at L=%d: mean %.1f, worst %ld (%d intervals)\n", kLayers,
-              sustained.mean, sustained.worst, sustained.count);
-  if (sustained.count < kTimingJobs - 5) fail("too few results to measure the two lanes");
+  std::printf("%d-lane job interval at L=%d: mean %.1f, worst %ld (%d intervals)\n", kLanes,
+              kLayers, sustained.mean, sustained.worst, sustained.count);
+  if (sustained.count < kTimingJobs - 5) fail("too few results to measure the lanes");
 #ifndef ILM_QR_TB_IMPL
   if (sustained.mean > kJobIntervalBudget)
-    fail("two-lane job interval above the budget of " + std::to_string(kJobIntervalBudget));
+    fail("job interval above the budget of " + std::to_string(kJobIntervalBudget));
 #endif
 
   std::printf("jobs checked against the model: %ld (%ld downlink), rsqrt probes checked: %ld, "

@@ -1,0 +1,20 @@
+# the same proof with four lanes, each holding one job so that job numbers stay distinct
+[options]
+mode prove
+# k-induction, so a pass holds at every depth
+depth 4
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFORMAL -G Lanes=4 --top ilm_formal_route ilm_pkg.sv ilm_skid.sv ilm_qr_route.sv ilm_formal_pkg.sv ilm_formal_route.sv
+prep -top ilm_formal_route
+
+[files]
+../rtl/ilm_pkg.sv
+../rtl/ilm_skid.sv
+../rtl/ilm_qr_route.sv
+ilm_formal_pkg.sv
+ilm_formal_route.sv
