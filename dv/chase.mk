@@ -27,7 +27,14 @@ $(CHASE_BUILD)/impl/Vilm_chase_tb: $(CHASE_DEPS)
 		--Mdir $(CHASE_BUILD)/impl/obj -o ../Vilm_chase_tb >$(CHASE_BUILD)/impl/build.log 2>&1 \
 		|| { tail -n 40 $(CHASE_BUILD)/impl/build.log; exit 1; }
 
-test-chase: $(if $(FIRST_FAIL),,$(CHASE_BUILD)/ref/Vilm_chase_tb $(CHASE_BUILD)/impl/Vilm_chase_tb)
+$(CHASE_BUILD)/wide/Vilm_chase_tb: $(CHASE_DEPS)
+	@mkdir -p $(CHASE_BUILD)/wide
+	$(VERILATOR) $(call CHASE_VERILATOR_FLAGS,-DILM_CFG_WIDE) -f rtl/ilm_wide.f $(CHASE_TB) $(CHASE_CPP) \
+		--Mdir $(CHASE_BUILD)/wide/obj -o ../Vilm_chase_tb >$(CHASE_BUILD)/wide/build.log 2>&1 \
+		|| { tail -n 40 $(CHASE_BUILD)/wide/build.log; exit 1; }
+
+test-chase: $(if $(FIRST_FAIL),,$(CHASE_BUILD)/ref/Vilm_chase_tb $(CHASE_BUILD)/impl/Vilm_chase_tb \
+		$(CHASE_BUILD)/wide/Vilm_chase_tb)
 	dv/unit/chase/run.sh $(CHASE_BUILD) $(CHASE_CASES)
 
 # equivalence of ilm_chase with the copy in MUTANT_GOLD, for mutant rows

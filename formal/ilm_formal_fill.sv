@@ -3,7 +3,9 @@
 module ilm_formal_fill
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
-(
+#(
+    parameter type WsRspT
+) (
     input logic                  clk,
     input logic                  rst_n,
     input ilm_formal_fill_stim_t stim,
@@ -16,7 +18,7 @@ module ilm_formal_fill
     output logic        ws_req_ready,
     input  ilm_ws_req_t ws_req,
     output logic        ws_rsp_valid,
-    output ilm_ws_rsp_t ws_rsp,
+    output WsRspT       ws_rsp,
 
     output logic              arrive,
     output logic [GroupW-1:0] arrive_group,

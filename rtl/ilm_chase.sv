@@ -1,7 +1,13 @@
 module ilm_chase
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type LayerVecT,
+    parameter type WsRspT,
+    parameter type CandT,
+    parameter type DetVecT,
+    parameter type DetRecT,
+    parameter type GroupRecT
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -17,48 +23,84 @@ module ilm_chase
     input  logic        ws_req_ready,
     output ilm_ws_req_t ws_req,
     input  logic        ws_rsp_valid,
-    input  ilm_ws_rsp_t ws_rsp,
+    input  WsRspT       ws_rsp,
 
-    input logic           in_valid,
-    input ilm_layer_vec_t in_vec,
+    input logic     in_valid,
+    input LayerVecT in_vec,
 
-    output logic                         out_valid,
-    output logic         [          1:0] out_pair,
-    output ilm_det_vec_t                 out_vec,
-    output ilm_cand_t    [CandLanes-1:0] out_cand,
-    output logic         [     IncW-1:0] sat_inc
+    output logic                   out_valid,
+    output logic   [          1:0] out_pair,
+    output DetVecT                 out_vec,
+    output CandT   [CandLanes-1:0] out_cand,
+    output logic   [     IncW-1:0] sat_inc
 );
 
   localparam int unsigned Layers = Cfg.layers;
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
   localparam int unsigned Lanes = CandLanes;
   localparam int unsigned XW = 2 * LevelW;
   localparam int unsigned ZW = 2 * ZPartW;
   localparam int unsigned TagBits = $bits(ilm_vec_tag_t);
-  localparam int unsigned HoldW = Layers * ZW + TagBits + 1;
   localparam int unsigned Stages = Layers;
+  localparam int unsigned RowWords = ws_row_words(Cfg);
+  localparam int unsigned FeedbackWords = ws_feedback_words(Cfg);
+  localparam int unsigned RecordWords = ws_record_words(Cfg);
+  localparam int unsigned GroupWord = ws_group_record_word(Cfg);
+  localparam int unsigned WordIndexW = 7;
+  localparam int unsigned RecW = 2 * CoefW;
   localparam int unsigned ListLatency = 10;
   localparam int unsigned StageLatency = 4;
   localparam int unsigned TailLag = 10;
   localparam int unsigned OutFront = ListLatency + StageLatency * (Stages - 1);
-  localparam int unsigned RecordTap = OutFront + TailLag - 2;
-  localparam int unsigned PublishDepth = RecordTap;
 
-  if (Layers == 0 || Layers > MaxLayers) begin : g_bad_layers
-    $error("ilm_chase: 1 to 8 layers");
+  // A slot's terms are last read TailLag cycles after the last stage, when the record joins the
+  // vector at the output. With a group change every PrbCycles and a fill of at most FillCycles,
+  // this many slots let every fill start in time (3 at 4 and 8 layers, 4 at 16).
+  localparam int unsigned SlotHold = OutFront + TailLag;
+  localparam int unsigned PrbCycles = ScPerPrb * VectorPeriod;
+  localparam int unsigned FillCycles = 40;
+  localparam int unsigned SlotLate = SlotHold + FillCycles - VectorPeriod;
+  localparam int unsigned Slots = 1 + (SlotLate + PrbCycles - 1) / PrbCycles;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned HoldW = Layers * ZW + TagBits + SlotW;
+
+  if (Layers < 2 || Layers > 16) begin : g_bad_layers
+    $error("ilm_chase: 2 to 16 layers");
   end
 
-  // group terms
+  // record of one layer, empty for a detection order entry past the layers
+  function automatic ilm_layer_rec_t layer_of(ilm_layer_rec_t [Layers-1:0] layer,
+                                              logic [LayerW-1:0] select);
+    ilm_layer_rec_t result;
+    result = '0;
+    for (int n = 0; n < Layers; n++) begin
+      if (select == LayerW'(n)) begin
+        result = layer[n];
+      end
+    end
+    return result;
+  endfunction
 
-  logic [1:0]                               busy;
-  logic [1:0]                               pending;
-  logic                                     arrive_entry;
-  logic [1:0][       Layers-1:0][WordW-1:0] feedback;
-  logic [1:0][WsRecordWords-1:0][WordW-1:0] record;
-  logic                                     publish;
-  logic                                     publish_entry;
+  // fill and slots
+
+  logic                             arrive_entry;
+  logic [           1:0]            hold;
+  logic                             start;
+  logic                             start_entry;
+  logic                             word_valid;
+  logic                             word_entry;
+  logic                             word_record;
+  logic [WordIndexW-1:0]            word_index;
+  logic [     WordW-1:0]            word_data;
+  logic [     SlotW-1:0]            arrive_slot;
+  logic [           1:0][SlotW-1:0] entry_slot;
+  logic [     SlotW-1:0]            word_slot;
 
   ilm_chase_fill #(
-      .FeedbackWords(Layers)
+      .FeedbackWords(FeedbackWords),
+      .RecordWords  (RecordWords),
+      .WsRspT       (WsRspT)
   ) u_fill (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -75,63 +117,99 @@ module ilm_chase
       .arrive_next_valid(in_vec.tag.next_valid),
       .arrive_next_group(in_vec.tag.next_group),
       .arrive_entry     (arrive_entry),
-      .hold             (busy | pending),
-      .feedback         (feedback),
-      .record           (record),
-      .publish          (publish),
-      .publish_entry    (publish_entry)
+      .hold             (hold),
+      .start            (start),
+      .start_entry      (start_entry),
+      .word_valid       (word_valid),
+      .word_entry       (word_entry),
+      .word_record      (word_record),
+      .word_index       (word_index),
+      .word_data        (word_data)
   );
 
-  // each stage copies its terms a fixed time after they arrive, which is after the last vector
-  // of the group they replace has passed it and before the first vector of their own group;
-  // publish_line[k] is the publish pulse k + 1 cycles late
+  ilm_chase_slots #(
+      .Slots   (Slots),
+      .SlotHold(SlotHold)
+  ) u_slots (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .swap        (swap),
+      .start       (start),
+      .start_entry (start_entry),
+      .arrive      (in_valid),
+      .arrive_entry(arrive_entry),
+      .word_valid  (word_valid),
+      .word_entry  (word_entry),
+      .hold        (hold),
+      .arrive_slot (arrive_slot),
+      .entry_slot  (entry_slot)
+  );
 
-  logic [PublishDepth-1:0] publish_line;
-  logic [PublishDepth-1:0] publish_entry_line;
+  assign word_slot = entry_slot[word_entry];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      publish_line <= '0;
-      publish_entry_line <= '0;
-    end else begin
-      publish_line <= {publish_line[PublishDepth-2:0], publish};
-      publish_entry_line <= {publish_entry_line[PublishDepth-2:0], publish_entry};
-    end
-  end
+  // group records of each slot
 
-  always_comb begin
-    pending = '0;
-    if (publish) begin
-      pending[publish_entry] = 1'b1;
-    end
-    for (int k = 0; k < PublishDepth; k++) begin
-      if (publish_line[k]) begin
-        pending[publish_entry_line[k]] = 1'b1;
+  logic                            feedback_write;
+  logic                            record_write;
+  // a record keeps only the fields that the stages and ilm_llr read
+  /* verilator lint_off UNUSEDSIGNAL */
+  GroupRecT                        group_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  DetRecT                          rec_store           [Slots];
+  logic        [              3:0] list_size_store     [Slots];
+  logic signed [         ExpW-1:0] feedback_shift_store[Slots];
+  logic        [EnergyWeightW-1:0] list_energy_store   [Slots];
+
+  assign feedback_write = word_valid && !word_record;
+  assign record_write = word_valid && word_record;
+  assign group_word = GroupRecT'(word_data);
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < RowWords; p++) begin
+      if (record_write && word_index == WordIndexW'(p)) begin
+        for (int j = 0; j < WordEntries; j++) begin
+          if (p * WordEntries + j < Layers) begin
+            rec_store[word_slot].layer[p*WordEntries+j] <= word_data[j*RecW+:RecW];
+          end
+        end
       end
+    end
+    if (record_write && word_index == WordIndexW'(GroupWord)) begin
+      rec_store[word_slot].mode <= group_word.mode;
+      rec_store[word_slot].layers <=
+          (32'(group_word.layers) > Layers) ? LayerCntW'(Layers) : group_word.layers;
+      rec_store[word_slot].perm <= group_word.perm;
+      list_size_store[word_slot] <= group_word.list_size;
+      feedback_shift_store[word_slot] <= group_word.feedback_shift;
+    end
+    // each stage's energy weight sits in its own field of its feedback row
+    if (feedback_write && word_index == '0) begin
+      list_energy_store[word_slot] <= word_data[EnergyWeightW-1:0];
     end
   end
 
   // stage 0: the list
 
-  logic [Stages-1:0]                                        front_valid;
-  logic [Stages-1:0][              1:0]                     front_pair;
-  // the last stage's marker goes unused, as the vector holder carries it to the output
+  logic           [Stages-1:0]                                front_valid;
+  logic           [Stages-1:0][      1:0]                     front_pair;
+  // the last stage's slot goes unused, as the vector holder carries it to the output
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [Stages-1:0]                                        front_entry;
+  logic           [Stages-1:0][SlotW-1:0]                     front_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [Stages-1:0][        Lanes-1:0]                     front_active;
-  logic [Stages-1:0][        Lanes-1:0][Layers-1:0][XW-1:0] front_x;
-  logic [Stages-1:0][        Lanes-1:0][ CostW-1:0]         tail_cost;
-  logic [Stages-1:0][        Lanes-1:0]                     tail_sat;
-  logic [Stages-1:0][        Lanes-1:0][Layers-1:0][ZW-1:0] tail_u;
-  logic [Stages-1:0][        HoldW-1:0]                     hold;
+  logic           [Stages-1:0][Lanes-1:0]                     front_active;
+  logic           [Stages-1:0][Lanes-1:0][Layers-1:0][XW-1:0] front_x;
+  logic           [Stages-1:0][Lanes-1:0][ CostW-1:0]         tail_cost;
+  logic           [Stages-1:0][Lanes-1:0]                     tail_sat;
+  logic           [Stages-1:0][Lanes-1:0][Layers-1:0][ZW-1:0] tail_u;
+  logic           [Stages-1:0][HoldW-1:0]                     hold_line;
 
-  logic [ HoldW-1:0]                                        in_hold;
-  logic [       1:0][EnergyWeightW-1:0]                     list_energy;
-
-  // each stage's energy weight sits in its own field of its feedback word
-  assign list_energy[0] = feedback[0][0][EnergyWeightW-1:0];
-  assign list_energy[1] = feedback[1][0][EnergyWeightW-1:0];
+  logic           [ HoldW-1:0]                                in_hold;
+  logic           [ SlotW-1:0]                                list_slot;
+  // the list reads only the list layer's record
+  /* verilator lint_off UNUSEDSIGNAL */
+  DetRecT                                                     list_rec;
+  ilm_layer_rec_t                                             list_layer_rec;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     in_hold = '0;
@@ -139,92 +217,100 @@ module ilm_chase
       in_hold[n*ZW+:ZW] = in_vec.z[n];
     end
     in_hold[Layers*ZW+:TagBits] = in_vec.tag;
-    in_hold[HoldW-1] = arrive_entry;
+    in_hold[HoldW-1-:SlotW] = arrive_slot;
   end
 
+  assign list_rec = rec_store[list_slot];
+  assign list_layer_rec = layer_of(list_rec.layer, list_rec.perm[0]);
+
   ilm_chase_list #(
-      .Layers(Layers),
-      .HoldW (HoldW)
+      .Cfg  (Cfg),
+      .HoldW(HoldW),
+      .SlotW(SlotW)
   ) u_list (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (in_valid),
-      .in_entry  (arrive_entry),
-      .in_erased (in_vec.tag.erased),
-      .in_hold   (in_hold),
-      .record    (record),
-      .energy    (list_energy),
-      .busy      (busy),
-      .out_valid (front_valid[0]),
-      .out_pair  (front_pair[0]),
-      .out_entry (front_entry[0]),
-      .out_active(front_active[0]),
-      .out_x     (front_x[0]),
-      .tail_cost (tail_cost[0]),
-      .tail_sat  (tail_sat[0]),
-      .tail_u    (tail_u[0]),
-      .hold_out  (hold[0])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (in_valid),
+      .in_slot     (arrive_slot),
+      .in_erased   (in_vec.tag.erased),
+      .in_hold     (in_hold),
+      .terms_slot  (list_slot),
+      .terms_mode  (list_rec.mode),
+      .terms_layers(list_rec.layers),
+      .terms_layer (list_rec.perm[0]),
+      .terms_size  (list_size_store[list_slot]),
+      .terms_code  (list_layer_rec.mod_code),
+      .terms_mant  (list_layer_rec.weight_mant),
+      .terms_shift (list_layer_rec.weight_shift),
+      .terms_energy(list_energy_store[list_slot]),
+      .out_valid   (front_valid[0]),
+      .out_pair    (front_pair[0]),
+      .out_slot    (front_slot[0]),
+      .out_active  (front_active[0]),
+      .out_x       (front_x[0]),
+      .tail_cost   (tail_cost[0]),
+      .tail_sat    (tail_sat[0]),
+      .tail_u      (tail_u[0]),
+      .hold_out    (hold_line[0])
   );
 
   // stages 1 and up: cancel, slice and weigh
 
   for (genvar s = 1; s < Stages; s++) begin : g_stage
-    localparam int unsigned Tap = ListLatency + StageLatency * (s - 1) - 2;
-
-    logic                           copy_entry;
-    // a stage uses only a few fields of the group record
+    logic           [RowWords-1:0] row_write;
+    // a stage reads only its own layer's record
     /* verilator lint_off UNUSEDSIGNAL */
-    ilm_group_rec_t                 copy_group;
+    DetRecT                        rec;
+    ilm_layer_rec_t                layer;
     /* verilator lint_on UNUSEDSIGNAL */
-    ilm_layer_rec_t [MaxLayers-1:0] copy_layers;
-    logic           [   LayerW-1:0] copy_select;
-    logic           [LayerCntW-1:0] copy_count;
-    logic                           copy_live;
+    logic           [  LayerW-1:0] select;
+    logic                          live;
 
-    assign copy_entry = publish_entry_line[Tap];
-    assign copy_group = ilm_group_rec_t'(record[copy_entry][1]);
-    assign copy_layers = record[copy_entry][0];
-    assign copy_select = copy_group.perm[s];
-    assign copy_count = copy_group.layers;
-    assign copy_live = (copy_group.mode == ILM_MODE_DF || copy_group.mode == ILM_MODE_CHASE) &&
-        32'(copy_count) > s && 32'(copy_select) < Layers;
+    for (genvar p = 0; p < RowWords; p++) begin : g_part
+      assign row_write[p] = feedback_write && word_index == WordIndexW'(s * RowWords + p);
+    end
+
+    assign rec = rec_store[front_slot[s-1]];
+    assign select = rec.perm[s];
+    assign layer = layer_of(rec.layer, select);
+    assign live = (rec.mode == ILM_MODE_DF || rec.mode == ILM_MODE_CHASE) &&
+        32'(rec.layers) > s && 32'(select) < Layers;
 
     ilm_chase_stage #(
-        .Stage (s),
-        .Layers(Layers),
-        .HoldW (HoldW)
+        .Cfg  (Cfg),
+        .Stage(s),
+        .Slots(Slots),
+        .HoldW(HoldW)
     ) u_stage (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .copy_valid         (publish_line[Tap]),
-        .copy_entry         (copy_entry),
-        .copy_feedback      (feedback[copy_entry][s][Layers*2*CoefW-1:0]),
-        .copy_code          (copy_layers[copy_select].mod_code),
-        .copy_mant          (copy_layers[copy_select].weight_mant),
-        .copy_shift         (copy_layers[copy_select].weight_shift),
-        .copy_energy_mant   (feedback[copy_entry][s][s*2*CoefW+:WeightMantW]),
-        .copy_energy_shift  (feedback[copy_entry][s][s*2*CoefW+WeightMantW+:WeightShiftW]),
-        .copy_select        (copy_select),
-        .copy_feedback_shift(copy_group.feedback_shift),
-        .copy_live          (copy_live),
-        .in_valid           (front_valid[s-1]),
-        .in_pair            (front_pair[s-1]),
-        .in_entry           (front_entry[s-1]),
-        .in_active          (front_active[s-1]),
-        .in_x               (front_x[s-1]),
-        .out_valid          (front_valid[s]),
-        .out_pair           (front_pair[s]),
-        .out_entry          (front_entry[s]),
-        .out_active         (front_active[s]),
-        .out_x              (front_x[s]),
-        .tail_cost_in       (tail_cost[s-1]),
-        .tail_sat_in        (tail_sat[s-1]),
-        .tail_u_in          (tail_u[s-1]),
-        .tail_cost_out      (tail_cost[s]),
-        .tail_sat_out       (tail_sat[s]),
-        .tail_u_out         (tail_u[s]),
-        .hold_in            (hold[s-1]),
-        .hold_out           (hold[s])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .row_write        (row_write),
+        .row_slot         (word_slot),
+        .row_data         (word_data),
+        .in_valid         (front_valid[s-1]),
+        .in_pair          (front_pair[s-1]),
+        .in_slot          (front_slot[s-1]),
+        .in_active        (front_active[s-1]),
+        .in_x             (front_x[s-1]),
+        .in_code          (layer.mod_code),
+        .in_mant          (layer.weight_mant),
+        .in_shift         (layer.weight_shift),
+        .in_select        (select),
+        .in_feedback_shift(feedback_shift_store[front_slot[s-1]]),
+        .in_live          (live),
+        .out_valid        (front_valid[s]),
+        .out_pair         (front_pair[s]),
+        .out_slot         (front_slot[s]),
+        .out_active       (front_active[s]),
+        .out_x            (front_x[s]),
+        .tail_cost_in     (tail_cost[s-1]),
+        .tail_sat_in      (tail_sat[s-1]),
+        .tail_u_in        (tail_u[s-1]),
+        .tail_cost_out    (tail_cost[s]),
+        .tail_sat_out     (tail_sat[s]),
+        .tail_u_out       (tail_u[s]),
+        .hold_in          (hold_line[s-1]),
+        .hold_out         (hold_line[s])
     );
   end
 
@@ -261,40 +347,20 @@ module ilm_chase
 
   always_ff @(posedge clk) begin
     if (first_line[0]) begin
-      hold_x <= hold[Last];
+      hold_x <= hold_line[Last];
     end
     if (first_line[4]) begin
       hold_y <= hold_x;
     end
   end
 
-  // record terms for ilm_llr
-
-  ilm_det_rec_t rec_buffer[2];
-
-  always_ff @(posedge clk) begin
-    if (publish_line[RecordTap-1]) begin
-      // ilm_llr takes the mode, layer count and detection order of the group record
-      /* verilator lint_off UNUSEDSIGNAL */
-      ilm_group_rec_t group;
-      /* verilator lint_on UNUSEDSIGNAL */
-      group = ilm_group_rec_t'(record[publish_entry_line[RecordTap-1]][1]);
-      rec_buffer[publish_entry_line[RecordTap-1]].mode <= group.mode;
-      rec_buffer[publish_entry_line[RecordTap-1]].layers <=
-          (32'(group.layers) > Layers) ? LayerCntW'(Layers) : group.layers;
-      rec_buffer[publish_entry_line[RecordTap-1]].perm <= group.perm;
-      rec_buffer[publish_entry_line[RecordTap-1]].layer <= record[publish_entry_line[RecordTap-1]][0];
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (first_line[8]) begin
       out_vec.tag <= hold_y[Layers*ZW+:TagBits];
-      out_vec.z   <= '0;
       for (int n = 0; n < Layers; n++) begin
         out_vec.z[n] <= hold_y[n*ZW+:ZW];
       end
-      out_vec.rec <= rec_buffer[hold_y[HoldW-1]];
+      out_vec.rec <= rec_store[hold_y[HoldW-1-:SlotW]];
     end
   end
 
@@ -354,6 +420,9 @@ module ilm_chase
       out_valid && out_pair == 2'd0 |-> first_line[TailLag-1]);
   ilm_chase_sat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) sat_inc <= IncW'(Lanes));
+  ilm_chase_record_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_valid |-> word_index < WordIndexW'(word_record ? RecordWords : FeedbackWords));
 `endif
 
 endmodule

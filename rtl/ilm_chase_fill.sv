@@ -1,7 +1,9 @@
 module ilm_chase_fill
   import ilm_pkg::*;
 #(
-    parameter int unsigned FeedbackWords = MaxLayers,
+    parameter int unsigned FeedbackWords = 8,
+    parameter int unsigned RecordWords = 2,
+    parameter type WsRspT,
     localparam int unsigned Entries = 2,
     localparam int unsigned WordIndexW = 7
 ) (
@@ -19,7 +21,10 @@ module ilm_chase_fill
     input  logic        ws_req_ready,
     output ilm_ws_req_t ws_req,
     input  logic        ws_rsp_valid,
-    input  ilm_ws_rsp_t ws_rsp,
+    // the detector store's words sit in the low WordW bits of a wider combiner-store word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  WsRspT       ws_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic               arrive,
     input  logic [ GroupW-1:0] arrive_group,
@@ -28,10 +33,14 @@ module ilm_chase_fill
     output logic               arrive_entry,
     input  logic [Entries-1:0] hold,
 
-    output logic [Entries-1:0][FeedbackWords-1:0][WordW-1:0] feedback,
-    output logic [Entries-1:0][WsRecordWords-1:0][WordW-1:0] record,
-    output logic                                             publish,
-    output logic                                             publish_entry
+    output logic start,
+    output logic start_entry,
+
+    output logic                  word_valid,
+    output logic                  word_entry,
+    output logic                  word_record,
+    output logic [WordIndexW-1:0] word_index,
+    output logic [     WordW-1:0] word_data
 );
 
   // the record region is asked for as soon as the feedback region is granted, so the two streams
@@ -49,17 +58,19 @@ module ilm_chase_fill
   logic                         fill_entry;
   logic        [    GroupW-1:0] fill_group;
   logic                         fill_record;
+  logic                         fill_record_step;
   logic                         fill_record_next;
   logic                         fill_discard;
   logic        [WordIndexW-1:0] fill_count;
 
   logic        [WordIndexW-1:0] region_words;
   logic                         region_done;
-  logic                         start;
-  logic                         start_entry;
+  // a completed fill needs no further action here, as its words were written as they came
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                         done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign region_words = fill_record ? WordIndexW'(WsRecordWords) : WordIndexW'(FeedbackWords);
+  assign region_words = fill_record ? WordIndexW'(RecordWords) : WordIndexW'(FeedbackWords);
   assign region_done  = ws_rsp_valid && ws_rsp.last;
 
   ilm_coef_entries u_entries (
@@ -93,7 +104,7 @@ module ilm_chase_fill
 
   always_comb begin
     fill_state_step  = fill_state;
-    fill_record_next = fill_record;
+    fill_record_step = fill_record;
 
     case (fill_state)
       FillFeedback: begin
@@ -111,13 +122,17 @@ module ilm_chase_fill
 
     if (region_done) begin
       if (!fill_record) begin
-        fill_record_next = 1'b1;
+        fill_record_step = 1'b1;
       end else begin
         fill_state_step = FillIdle;
       end
     end
+  end
 
-    fill_state_next = fill_state_step;
+  // kept apart from the step above, which the entries read before they decide on a start
+  always_comb begin
+    fill_state_next  = fill_state_step;
+    fill_record_next = fill_record_step;
     if (start) begin
       fill_state_next  = FillFeedback;
       fill_record_next = 1'b0;
@@ -126,43 +141,26 @@ module ilm_chase_fill
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_state <= FillIdle;
+      fill_state  <= FillIdle;
       fill_record <= 1'b0;
-      publish <= 1'b0;
-      publish_entry <= 1'b0;
     end else begin
-      fill_state <= fill_state_next;
+      fill_state  <= fill_state_next;
       fill_record <= fill_record_next;
-      publish <= done;
-      publish_entry <= fill_entry;
     end
   end
 
-  // entry contents
+  // words for the slot of the fill's entry
 
-  logic write_valid;
+  assign word_valid = ws_rsp_valid && !fill_discard;
+  assign word_entry = fill_entry;
+  assign word_record = fill_record;
+  assign word_index = ws_rsp.word;
+  assign word_data = ws_rsp.data[WordW-1:0];
 
-  assign write_valid = ws_rsp_valid && !fill_discard;
+  // requests
 
-  always_ff @(posedge clk) begin
-    if (write_valid) begin
-      for (int w = 0; w < FeedbackWords; w++) begin
-        if (!fill_record && ws_rsp.word == WordIndexW'(w)) begin
-          feedback[fill_entry][w] <= ws_rsp.data;
-        end
-      end
-      for (int w = 0; w < WsRecordWords; w++) begin
-        if (fill_record && ws_rsp.word == WordIndexW'(w)) begin
-          record[fill_entry][w] <= ws_rsp.data;
-        end
-      end
-    end
-  end
-
-  // outputs
-
-  assign ws_req_valid  = fill_state == FillFeedback || fill_state == FillRecord;
-  assign ws_req.group  = fill_group;
+  assign ws_req_valid = fill_state == FillFeedback || fill_state == FillRecord;
+  assign ws_req.group = fill_group;
   assign ws_req.region = (fill_state == FillRecord) ? ILM_WS_RECORD : ILM_WS_FEEDBACK;
 
 `ifndef SYNTHESIS
@@ -201,8 +199,6 @@ module ilm_chase_fill
       ws_req_valid && !ws_req_ready |=> ws_req_valid && $stable(
       ws_req
   ));
-  ilm_chase_fill_no_held_write :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid |-> !hold[fill_entry]);
   ilm_chase_fill_no_held_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !hold[start_entry]);
 `endif

@@ -1,8 +1,12 @@
 module ilm_chase_list
   import ilm_pkg::*;
 #(
-    parameter int unsigned Layers = MaxLayers,
-    parameter int unsigned HoldW = Layers * 2 * ZPartW,
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter int unsigned HoldW = Cfg.layers * 2 * ZPartW,
+    parameter int unsigned SlotW = 2,
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned LayerW = layer_w(Cfg),
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg),
     localparam int unsigned Lanes = CandLanes,
     localparam int unsigned XW = 2 * LevelW,
     localparam int unsigned ZW = 2 * ZPartW
@@ -14,18 +18,24 @@ module ilm_chase_list
     // verilator lint_on SYNCASYNCNET
 
     input logic             in_valid,
-    input logic             in_entry,
+    input logic [SlotW-1:0] in_slot,
     input logic             in_erased,
     input logic [HoldW-1:0] in_hold,
 
-    // record words of both group markers, read one cycle after arrival
-    input  logic [1:0][WsRecordWords-1:0][WordW-1:0] record,
-    input  logic [1:0][EnergyWeightW-1:0]            energy,
-    output logic [1:0]                               busy,
+    // group terms of the slot in terms_slot, one cycle after arrival
+    output logic [        SlotW-1:0] terms_slot,
+    input  logic [              1:0] terms_mode,
+    input  logic [    LayerCntW-1:0] terms_layers,
+    input  logic [       LayerW-1:0] terms_layer,
+    input  logic [              3:0] terms_size,
+    input  logic [              3:0] terms_code,
+    input  logic [  WeightMantW-1:0] terms_mant,
+    input  logic [ WeightShiftW-1:0] terms_shift,
+    input  logic [EnergyWeightW-1:0] terms_energy,
 
     output logic                                 out_valid,
     output logic [      1:0]                     out_pair,
-    output logic                                 out_entry,
+    output logic [SlotW-1:0]                     out_slot,
     output logic [Lanes-1:0]                     out_active,
     output logic [Lanes-1:0][Layers-1:0][XW-1:0] out_x,
 
@@ -151,7 +161,7 @@ module ilm_chase_list
   // arrival
 
   logic [8:0] arrive_d;
-  logic entry_1;
+  logic [SlotW-1:0] slot_1;
   logic [HoldW-1:0] hold_a;
   logic [HoldW-1:0] hold_b;
   logic erased_1;
@@ -159,10 +169,10 @@ module ilm_chase_list
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_d <= '0;
-      entry_1  <= 1'b0;
+      slot_1   <= '0;
     end else begin
       arrive_d <= {arrive_d[7:0], in_valid};
-      entry_1  <= in_entry;
+      slot_1   <= in_slot;
     end
   end
 
@@ -180,41 +190,26 @@ module ilm_chase_list
     end
   end
 
-  always_comb begin
-    busy = '0;
-    if (in_valid) begin
-      busy[in_entry] = 1'b1;
-    end
-    if (arrive_d[0]) begin
-      busy[entry_1] = 1'b1;
-    end
-  end
+  assign terms_slot = slot_1;
 
   // list layer terms
 
-  // the list stage uses only a few fields of the group record
-  /* verilator lint_off UNUSEDSIGNAL */
-  ilm_group_rec_t                 group_1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ilm_layer_rec_t [MaxLayers-1:0] layer_1;
-  logic           [   LayerW-1:0] list_layer_1;
-  logic           [LayerCntW-1:0] layers_1;
-  logic                           live_1;
-  logic           [          3:0] size_1;
-  logic           [          3:0] code_1;
+  logic [LayerW-1:0] list_layer_1;
+  logic [LayerCntW-1:0] layers_1;
+  logic live_1;
+  logic [3:0] size_1;
+  logic [3:0] code_1;
 
-  assign group_1 = ilm_group_rec_t'(record[entry_1][1]);
-  assign layer_1 = record[entry_1][0];
-  assign list_layer_1 = group_1.perm[0];
-  assign layers_1 = (32'(group_1.layers) > Layers) ? LayerCntW'(Layers) : group_1.layers;
-  assign live_1 = (group_1.mode == ILM_MODE_DF || group_1.mode == ILM_MODE_CHASE) &&
+  assign list_layer_1 = terms_layer;
+  assign layers_1 = terms_layers;
+  assign live_1 = (terms_mode == ILM_MODE_DF || terms_mode == ILM_MODE_CHASE) &&
       layers_1 != '0 && 32'(list_layer_1) < Layers;
-  assign code_1 = layer_1[list_layer_1].mod_code;
+  assign code_1 = terms_code;
 
   always_comb begin
     size_1 = 4'd1;
-    if (group_1.mode == ILM_MODE_CHASE) begin
-      size_1 = group_1.list_size;
+    if (terms_mode == ILM_MODE_CHASE) begin
+      size_1 = terms_size;
       if (size_1 == '0) begin
         size_1 = 4'd1;
       end else if (size_1 > 4'(MaxCands)) begin
@@ -235,7 +230,7 @@ module ilm_chase_list
   logic        [WeightShiftW-1:0] shift_2;
   logic        [             3:0] size_2;
   logic                           live_2;
-  logic                           entry_2;
+  logic        [       SlotW-1:0] slot_2;
 
   always_ff @(posedge clk) begin
     logic [ZW-1:0] z;
@@ -243,13 +238,13 @@ module ilm_chase_list
     u_re_2 <= z[ZPartW-1:0];
     u_im_2 <= z[ZW-1:ZPartW];
     top_2 <= top_level(code_1);
-    mant_2 <= layer_1[list_layer_1].weight_mant;
-    shift_2 <= layer_1[list_layer_1].weight_shift;
-    energy_mant_2 <= energy[entry_1][WeightMantW-1:0];
-    energy_shift_2 <= energy[entry_1][EnergyWeightW-1:WeightMantW];
+    mant_2 <= terms_mant;
+    shift_2 <= terms_shift;
+    energy_mant_2 <= terms_energy[WeightMantW-1:0];
+    energy_shift_2 <= terms_energy[EnergyWeightW-1:WeightMantW];
     size_2 <= size_1;
     live_2 <= live_1 && !erased_1;
-    entry_2 <= entry_1;
+    slot_2 <= slot_1;
   end
 
   // ranked levels of each dimension
@@ -371,7 +366,7 @@ module ilm_chase_list
   logic [       Ranks-1:0][DistW-1:0] list_dist;
   logic [             3:0]            list_size;
   logic                               list_live;
-  logic                               list_entry;
+  logic [       SlotW-1:0]            list_slot;
   logic [ WeightMantW-1:0]            list_mant;
   logic [WeightShiftW-1:0]            list_shift;
   logic [ WeightMantW-1:0]            list_energy_mant;
@@ -380,7 +375,7 @@ module ilm_chase_list
 
   logic [             3:0]            size_d            [6];
   logic [             5:0]            live_d;
-  logic [             5:0]            entry_d2;
+  logic [       SlotW-1:0]            slot_d            [6];
   logic [ WeightMantW-1:0]            mant_d            [6];
   logic [WeightShiftW-1:0]            shift_d           [6];
   logic [ WeightMantW-1:0]            energy_mant_d     [6];
@@ -390,7 +385,7 @@ module ilm_chase_list
   always_ff @(posedge clk) begin
     size_d[0]         <= size_2;
     live_d[0]         <= live_2;
-    entry_d2[0]       <= entry_2;
+    slot_d[0]         <= slot_2;
     mant_d[0]         <= mant_2;
     shift_d[0]        <= shift_2;
     energy_mant_d[0]  <= energy_mant_2;
@@ -399,7 +394,7 @@ module ilm_chase_list
     for (int j = 1; j < 6; j++) begin
       size_d[j]         <= size_d[j-1];
       live_d[j]         <= live_d[j-1];
-      entry_d2[j]       <= entry_d2[j-1];
+      slot_d[j]         <= slot_d[j-1];
       mant_d[j]         <= mant_d[j-1];
       shift_d[j]        <= shift_d[j-1];
       energy_mant_d[j]  <= energy_mant_d[j-1];
@@ -425,7 +420,7 @@ module ilm_chase_list
       end
       list_size         <= size_d[5];
       list_live         <= live_d[5];
-      list_entry        <= entry_d2[5];
+      list_slot         <= slot_d[5];
       list_mant         <= mant_d[5];
       list_shift        <= shift_d[5];
       list_energy_mant  <= energy_mant_d[5];
@@ -473,7 +468,7 @@ module ilm_chase_list
   logic        [WeightShiftW-1:0] energy_shift_0;
 
   always_ff @(posedge clk) begin
-    out_entry <= list_entry;
+    out_slot <= list_slot;
     live_e <= list_live;
     u_e <= list_u;
     mant_0 <= list_mant;

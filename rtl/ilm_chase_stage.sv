@@ -1,9 +1,14 @@
 module ilm_chase_stage
   import ilm_pkg::*;
 #(
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
     parameter int unsigned Stage = 1,
-    parameter int unsigned Layers = MaxLayers,
-    parameter int unsigned HoldW = Layers * 2 * ZPartW,
+    parameter int unsigned Slots = 3,
+    parameter int unsigned HoldW = Cfg.layers * 2 * ZPartW,
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned LayerW = layer_w(Cfg),
+    localparam int unsigned RowWords = ws_row_words(Cfg),
+    localparam int unsigned SlotW = $clog2(Slots),
     localparam int unsigned Lanes = CandLanes,
     localparam int unsigned XW = 2 * LevelW,
     localparam int unsigned ZW = 2 * ZPartW
@@ -14,30 +19,31 @@ module ilm_chase_stage
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    // terms of this stage, copied into the buffer of one group marker
-    input logic                                        copy_valid,
-    input logic                                        copy_entry,
-    input logic        [      Layers-1:0][2*CoefW-1:0] copy_feedback,
-    input logic        [             3:0]              copy_code,
-    input logic        [ WeightMantW-1:0]              copy_mant,
-    input logic        [ WeightMantW-1:0]              copy_energy_mant,
-    input logic        [WeightShiftW-1:0]              copy_energy_shift,
-    input logic        [WeightShiftW-1:0]              copy_shift,
-    input logic        [      LayerW-1:0]              copy_select,
-    input logic signed [        ExpW-1:0]              copy_feedback_shift,
-    input logic                                        copy_live,
+    // words of this stage's feedback row, written into the slot of their group
+    input logic [RowWords-1:0] row_write,
+    input logic [   SlotW-1:0] row_slot,
+    // a stage keeps the terms before its own layer and its energy weight
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [   WordW-1:0] row_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    // decisions, one pair of candidates per cycle
-    input  logic                                 in_valid,
-    input  logic [      1:0]                     in_pair,
-    input  logic                                 in_entry,
-    input  logic [Lanes-1:0]                     in_active,
-    input  logic [Lanes-1:0][Layers-1:0][XW-1:0] in_x,
-    output logic                                 out_valid,
-    output logic [      1:0]                     out_pair,
-    output logic                                 out_entry,
-    output logic [Lanes-1:0]                     out_active,
-    output logic [Lanes-1:0][Layers-1:0][XW-1:0] out_x,
+    // decisions, one pair of candidates per cycle, with the group terms of their slot
+    input  logic                                               in_valid,
+    input  logic        [             1:0]                     in_pair,
+    input  logic        [       SlotW-1:0]                     in_slot,
+    input  logic        [       Lanes-1:0]                     in_active,
+    input  logic        [       Lanes-1:0][Layers-1:0][XW-1:0] in_x,
+    input  logic        [             3:0]                     in_code,
+    input  logic        [ WeightMantW-1:0]                     in_mant,
+    input  logic        [WeightShiftW-1:0]                     in_shift,
+    input  logic        [      LayerW-1:0]                     in_select,
+    input  logic signed [        ExpW-1:0]                     in_feedback_shift,
+    input  logic                                               in_live,
+    output logic                                               out_valid,
+    output logic        [             1:0]                     out_pair,
+    output logic        [       SlotW-1:0]                     out_slot,
+    output logic        [       Lanes-1:0]                     out_active,
+    output logic        [       Lanes-1:0][Layers-1:0][XW-1:0] out_x,
 
     // costs, ten cycles behind the decisions
     input  logic [Lanes-1:0][ CostW-1:0]         tail_cost_in,
@@ -54,7 +60,7 @@ module ilm_chase_stage
 
   localparam int unsigned ProdW = CoefW + LevelW;
   localparam int unsigned TermW = ProdW + 1;
-  localparam int unsigned SumW = TermW + $clog2(MaxLayers) + 1;
+  localparam int unsigned SumW = TermW + $clog2(Layers) + 1;
   localparam int unsigned RightMax = SumW - 1;
   localparam int unsigned LeftMax = ZPartW + 1;
   localparam int unsigned CancelW = ZPartW + 3;
@@ -69,24 +75,15 @@ module ilm_chase_stage
   localparam int unsigned UDelay = 6;
   localparam int unsigned LiveDelay = 7;
   localparam int unsigned Terms = (Stage == 0) ? 1 : Stage;
+  // partial sums of at most four products each, and never fewer than two
+  localparam int unsigned Parts = (Terms > 8) ? (Terms + 3) / 4 : 2;
+  localparam int unsigned RecW = 2 * CoefW;
   localparam logic signed [TotalW-1:0] CostHigh = TotalW'(2 ** (CostW - 1) - 1);
   localparam logic signed [TotalW-1:0] CostLow = -TotalW'(2 ** (CostW - 1));
 
   if (Stage == 0 || Stage >= Layers) begin : g_bad_stage
     $error("ilm_chase_stage: stage must be 1 to Layers - 1");
   end
-
-  typedef struct packed {
-    logic [Layers-1:0][2*CoefW-1:0] feedback;
-    logic [3:0]                     code;
-    logic [WeightMantW-1:0]         mant;
-    logic [WeightShiftW-1:0]        shift;
-    logic [WeightMantW-1:0]         energy_mant;
-    logic [WeightShiftW-1:0]        energy_shift;
-    logic [LayerW-1:0]              select;
-    logic signed [ExpW-1:0]         feedback_shift;
-    logic                           live;
-  } row_t;
 
   function automatic logic [LevelW-1:0] top_level(logic [3:0] code);
     case (code)
@@ -112,33 +109,33 @@ module ilm_chase_stage
     return LevelW'(level);
   endfunction
 
-  // group buffers
+  // feedback terms and energy weight of each slot
 
-  row_t row[2];
+  logic [Terms-1:0][RecW-1:0] feedback[Slots];
+  logic [EnergyWeightW-1:0] energy[Slots];
 
   always_ff @(posedge clk) begin
-    if (copy_valid) begin
-      row[copy_entry].feedback <= copy_feedback;
-      row[copy_entry].code <= copy_code;
-      row[copy_entry].mant <= copy_mant;
-      row[copy_entry].shift <= copy_shift;
-      row[copy_entry].energy_mant <= copy_energy_mant;
-      row[copy_entry].energy_shift <= copy_energy_shift;
-      row[copy_entry].select <= copy_select;
-      row[copy_entry].feedback_shift <= copy_feedback_shift;
-      row[copy_entry].live <= copy_live;
+    for (int t = 0; t < Terms; t++) begin
+      if (row_write[t/WordEntries]) begin
+        feedback[row_slot][t] <= row_data[(t%WordEntries)*RecW+:RecW];
+      end
+    end
+    if (row_write[Stage/WordEntries]) begin
+      energy[row_slot] <= row_data[(Stage%WordEntries)*RecW+:EnergyWeightW];
     end
   end
 
-  row_t use_row;
+  logic [Terms-1:0][RecW-1:0] use_feedback;
+  logic [EnergyWeightW-1:0] use_energy;
 
-  assign use_row = row[in_entry];
+  assign use_feedback = feedback[in_slot];
+  assign use_energy   = energy[in_slot];
 
   // products of the feedback terms and the earlier decisions
 
   logic                                               valid_1;
   logic        [             1:0]                     pair_1;
-  logic                                               entry_1;
+  logic        [       SlotW-1:0]                     slot_1;
   logic        [       Lanes-1:0]                     active_1;
   logic        [       Lanes-1:0][Layers-1:0][XW-1:0] x_1;
   logic signed [       TermW-1:0]                     prod_re        [Lanes][Terms];
@@ -165,7 +162,7 @@ module ilm_chase_stage
   always_ff @(posedge clk) begin
     logic signed [ExpW:0] amount;
     pair_1   <= in_pair;
-    entry_1  <= in_entry;
+    slot_1   <= in_slot;
     active_1 <= in_active;
     x_1      <= in_x;
     for (int m = 0; m < Lanes; m++) begin
@@ -174,8 +171,8 @@ module ilm_chase_stage
         logic signed [TermW-1:0] fb_im;
         logic signed [TermW-1:0] x_re;
         logic signed [TermW-1:0] x_im;
-        fb_re = TermW'($signed(use_row.feedback[t][CoefW-1:0]));
-        fb_im = TermW'($signed(use_row.feedback[t][2*CoefW-1:CoefW]));
+        fb_re = TermW'($signed(use_feedback[t][CoefW-1:0]));
+        fb_im = TermW'($signed(use_feedback[t][2*CoefW-1:CoefW]));
         x_re  = TermW'($signed(in_x[m][t][LevelW-1:0]));
         x_im  = TermW'($signed(in_x[m][t][XW-1:LevelW]));
         prod_re[m][t] <= fb_re * x_re - fb_im * x_im;
@@ -184,7 +181,7 @@ module ilm_chase_stage
     end
 
     // the cancellation is rnd(P, 4 - s_B), a left shift when that is negative
-    amount = (ExpW + 1)'(FeedbackFracW - ZFracW) - (ExpW + 1)'(use_row.feedback_shift);
+    amount = (ExpW + 1)'(FeedbackFracW - ZFracW) - (ExpW + 1)'(in_feedback_shift);
     half_1  <= '0;
     right_1 <= '0;
     left_1  <= '0;
@@ -200,24 +197,24 @@ module ilm_chase_stage
     end else begin
       left_1 <= (-amount > (ExpW + 1)'(LeftMax)) ? AmountW'(LeftMax) : AmountW'(-amount);
     end
-    select_1 <= use_row.select;
-    top_1    <= top_level(use_row.code);
-    mant_1   <= use_row.mant;
-    energy_mant_1 <= use_row.energy_mant;
-    energy_shift_1 <= use_row.energy_shift;
-    shift_1  <= use_row.shift;
-    live_1   <= use_row.live;
+    select_1 <= in_select;
+    top_1    <= top_level(in_code);
+    mant_1   <= in_mant;
+    energy_mant_1 <= use_energy[WeightMantW-1:0];
+    energy_shift_1 <= use_energy[EnergyWeightW-1:WeightMantW];
+    shift_1  <= in_shift;
+    live_1   <= in_live;
   end
 
-  // two partial sums, one of them with the rounding half
+  // partial sums, the first with the rounding half
 
   logic                                               valid_2;
   logic        [             1:0]                     pair_2;
-  logic                                               entry_2;
+  logic        [       SlotW-1:0]                     slot_2;
   logic        [       Lanes-1:0]                     active_2;
   logic        [       Lanes-1:0][Layers-1:0][XW-1:0] x_2;
-  logic signed [        SumW-1:0]                     part_re_2      [Lanes][2];
-  logic signed [        SumW-1:0]                     part_im_2      [Lanes][2];
+  logic signed [        SumW-1:0]                     part_re_2      [Lanes][Parts];
+  logic signed [        SumW-1:0]                     part_im_2      [Lanes][Parts];
   logic        [     AmountW-1:0]                     right_2;
   logic        [     AmountW-1:0]                     left_2;
   logic        [      LayerW-1:0]                     select_2;
@@ -238,16 +235,16 @@ module ilm_chase_stage
 
   always_ff @(posedge clk) begin
     pair_2   <= pair_1;
-    entry_2  <= entry_1;
+    slot_2   <= slot_1;
     active_2 <= active_1;
     x_2      <= x_1;
     for (int m = 0; m < Lanes; m++) begin
-      for (int h = 0; h < 2; h++) begin
+      for (int h = 0; h < Parts; h++) begin
         logic signed [SumW-1:0] acc_re;
         logic signed [SumW-1:0] acc_im;
         acc_re = (h == 0) ? half_1 : '0;
         acc_im = (h == 0) ? half_1 : '0;
-        for (int t = h; t < Terms; t += 2) begin
+        for (int t = h; t < Terms; t += Parts) begin
           acc_re = acc_re + SumW'(prod_re[m][t]);
           acc_im = acc_im + SumW'(prod_im[m][t]);
         end
@@ -305,7 +302,7 @@ module ilm_chase_stage
 
   logic                                               valid_3;
   logic        [             1:0]                     pair_3;
-  logic                                               entry_3;
+  logic        [       SlotW-1:0]                     slot_3;
   logic        [       Lanes-1:0]                     active_3;
   logic        [       Lanes-1:0][Layers-1:0][XW-1:0] x_3;
   logic signed [     CancelW-1:0]                     cancel_re_3    [Lanes];
@@ -328,12 +325,20 @@ module ilm_chase_stage
 
   always_ff @(posedge clk) begin
     pair_3   <= pair_2;
-    entry_3  <= entry_2;
+    slot_3   <= slot_2;
     active_3 <= active_2;
     x_3      <= x_2;
     for (int m = 0; m < Lanes; m++) begin
-      cancel_re_3[m] <= align(part_re_2[m][0] + part_re_2[m][1], right_2, left_2);
-      cancel_im_3[m] <= align(part_im_2[m][0] + part_im_2[m][1], right_2, left_2);
+      logic signed [SumW-1:0] sum_re;
+      logic signed [SumW-1:0] sum_im;
+      sum_re = '0;
+      sum_im = '0;
+      for (int h = 0; h < Parts; h++) begin
+        sum_re = sum_re + part_re_2[m][h];
+        sum_im = sum_im + part_im_2[m][h];
+      end
+      cancel_re_3[m] <= align(sum_re, right_2, left_2);
+      cancel_im_3[m] <= align(sum_im, right_2, left_2);
     end
     z_3 <= (32'(select_2) < Layers) ? hold_out[select_2*ZW+:ZW] : '0;
     top_3 <= top_2;
@@ -362,7 +367,7 @@ module ilm_chase_stage
 
   always_ff @(posedge clk) begin
     out_pair   <= pair_3;
-    out_entry  <= entry_3;
+    out_slot   <= slot_3;
     out_active <= active_3;
     for (int m = 0; m < Lanes; m++) begin
       logic [ZPartW:0] u_re;
@@ -527,10 +532,10 @@ module ilm_chase_stage
   ));
   ilm_chase_stage_pair_whole :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_pair != 2'd3 |=> in_valid);
-  ilm_chase_stage_entry_steady :
+  ilm_chase_stage_slot_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_pair != 2'd0 |-> in_entry == $past(
-      in_entry
+      in_valid && in_pair != 2'd0 |-> in_slot == $past(
+      in_slot
   ));
 `endif
 

@@ -2,6 +2,10 @@ module ilm_llr
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type CandT,
+    parameter type DetVecT,
+    parameter type DetRecT,
+    parameter type LlrVecT,
     localparam int unsigned ScaleW = LlrScaleW
 ) (
     input logic clk,
@@ -12,30 +16,27 @@ module ilm_llr
 
     input logic [ScaleW-1:0] llr_scale,
 
-    input logic                         in_valid,
-    input logic         [          1:0] in_pair,
-    input ilm_det_vec_t                 in_vec,
-    input ilm_cand_t    [CandLanes-1:0] in_cand,
+    input logic                   in_valid,
+    input logic   [          1:0] in_pair,
+    input DetVecT                 in_vec,
+    input CandT   [CandLanes-1:0] in_cand,
 
-    output logic                    out_valid,
-    output ilm_llr_vec_t            out,
-    output logic         [IncW-1:0] clip_inc
+    output logic              out_valid,
+    output LlrVecT            out,
+    output logic   [IncW-1:0] clip_inc
 );
 
   localparam int unsigned Layers = Cfg.layers;
   localparam int unsigned Lanes = (Layers + VectorPeriod - 1) / VectorPeriod;
   localparam int unsigned Cands = MaxCands;
   localparam int unsigned PhaseW = $clog2(VectorPeriod);
-  localparam int unsigned LayerIndexW = $clog2(MaxLayers + 1);
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
+  localparam int unsigned LayerIndexW = $clog2(Layers + 1);
+  localparam int unsigned LaneIndexW = $clog2(Layers);
   localparam int unsigned RankW = $clog2(Cands);
   localparam int unsigned Folds = MaxBitsPerSymbol / 2;
   localparam int unsigned DimBitsW = $clog2(Folds + 1);
-  localparam int unsigned MantW = WeightMantW;
-  localparam int unsigned WeightW = MantW + ScaleW;
-  localparam int unsigned AmountW = 6;
-  localparam int unsigned RecordShift = ZFracW + 5;
-  localparam int unsigned AmountMax = 63;
-  localparam int unsigned CostShift = 17;
   localparam int unsigned TermW = CostW;
   localparam int unsigned XW = 2 * LevelW;
   localparam int unsigned ZW = 2 * ZPartW;
@@ -43,8 +44,8 @@ module ilm_llr
   localparam int unsigned InfoDepth = 6;
   localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
 
-  if (Layers == 0 || Layers > MaxLayers) begin : g_bad_layers
-    $error("ilm_llr: 1 to 8 layers");
+  if (Layers == 0 || Layers > 16) begin : g_bad_layers
+    $error("ilm_llr: 1 to 16 layers");
   end
 
   function automatic logic [DimBitsW-1:0] dim_bits(logic [3:0] code);
@@ -72,6 +73,19 @@ module ilm_llr
       return -top;
     end
     return LevelW'(level);
+  endfunction
+
+  // record of the layer detected at stage s, empty for a stage past the layers
+  function automatic ilm_layer_rec_t stage_layer(ilm_layer_rec_t [Layers-1:0] layer,
+                                                 logic [LayerW-1:0] select);
+    ilm_layer_rec_t result;
+    result = '0;
+    for (int n = 0; n < Layers; n++) begin
+      if (select == LayerW'(n)) begin
+        result = layer[n];
+      end
+    end
+    return result;
   endfunction
 
   // bit values of one dimension's level, bit j at position j
@@ -108,20 +122,20 @@ module ilm_llr
 
   // gather the four pairs, keeping the u of the best candidate so far
 
-  ilm_det_vec_t                                  gather_vec;
-  logic         [ Cands-1:0][ CostW-1:0]         gather_cost;
-  logic         [ Cands-1:0]                     gather_active;
-  logic         [ Cands-1:0][Layers-1:0][XW-1:0] gather_x;
-  logic                                          best_found;
-  logic         [ CostW-1:0]                     best_cost;
-  logic         [Layers-1:0][    ZW-1:0]         best_u;
-  logic         [    XW-1:0]                     best_x0;
+  DetVecT                                  gather_vec;
+  logic   [ Cands-1:0][ CostW-1:0]         gather_cost;
+  logic   [ Cands-1:0]                     gather_active;
+  logic   [ Cands-1:0][Layers-1:0][XW-1:0] gather_x;
+  logic                                    best_found;
+  logic   [ CostW-1:0]                     best_cost;
+  logic   [Layers-1:0][    ZW-1:0]         best_u;
+  logic   [    XW-1:0]                     best_x0;
 
-  ilm_det_vec_t                                  pair_vec;
-  logic                                          pair_found    [CandLanes+1];
-  logic         [ CostW-1:0]                     pair_cost     [CandLanes+1];
-  logic         [Layers-1:0][    ZW-1:0]         pair_u        [CandLanes+1];
-  logic         [    XW-1:0]                     pair_x0       [CandLanes+1];
+  DetVecT                                  pair_vec;
+  logic                                    pair_found    [CandLanes+1];
+  logic   [ CostW-1:0]                     pair_cost     [CandLanes+1];
+  logic   [Layers-1:0][    ZW-1:0]         pair_u        [CandLanes+1];
+  logic   [    XW-1:0]                     pair_x0       [CandLanes+1];
 
   always_comb begin
     pair_vec = (in_pair == 2'd0) ? in_vec : gather_vec;
@@ -168,15 +182,15 @@ module ilm_llr
 
   // the whole list, one cycle after its last pair
 
-  logic                                          held_valid;
-  ilm_det_rec_t                                  held_rec;
-  logic         [Layers-1:0][    ZW-1:0]         held_z;
-  logic         [ Cands-1:0][ CostW-1:0]         held_cost;
-  logic         [ Cands-1:0]                     held_active;
-  logic         [ Cands-1:0][Layers-1:0][XW-1:0] held_x;
-  logic         [Layers-1:0][    ZW-1:0]         held_u;
-  logic         [    XW-1:0]                     held_x0;
-  logic                                          complete;
+  logic                                    held_valid;
+  DetRecT                                  held_rec;
+  logic   [Layers-1:0][    ZW-1:0]         held_z;
+  logic   [ Cands-1:0][ CostW-1:0]         held_cost;
+  logic   [ Cands-1:0]                     held_active;
+  logic   [ Cands-1:0][Layers-1:0][XW-1:0] held_x;
+  logic   [Layers-1:0][    ZW-1:0]         held_u;
+  logic   [    XW-1:0]                     held_x0;
+  logic                                    complete;
 
   assign complete = in_valid && in_pair == 2'd3;
 
@@ -211,15 +225,15 @@ module ilm_llr
 
   // order by cost, ties to the earlier candidate, inactive ones last; bit values; list-layer term
 
-  logic                                                        ranked_valid;
-  ilm_det_rec_t                                                ranked_rec;
-  logic         [Layers-1:0][    ZW-1:0]                       ranked_z;
-  logic         [ Cands-1:0][ Cands-1:0]                       ranked_before;
-  logic         [ Cands-1:0][ CostW-1:0]                       ranked_cost;
-  logic         [ Cands-1:0]                                   ranked_active;
-  logic         [ Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] ranked_bits;
-  logic         [Layers-1:0][    ZW-1:0]                       ranked_u;
-  logic         [       1:0][ TermW-1:0]                       ranked_offset;
+  logic                                                  ranked_valid;
+  DetRecT                                                ranked_rec;
+  logic   [Layers-1:0][    ZW-1:0]                       ranked_z;
+  logic   [ Cands-1:0][ Cands-1:0]                       ranked_before;
+  logic   [ Cands-1:0][ CostW-1:0]                       ranked_cost;
+  logic   [ Cands-1:0]                                   ranked_active;
+  logic   [ Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] ranked_bits;
+  logic   [Layers-1:0][    ZW-1:0]                       ranked_u;
+  logic   [       1:0][ TermW-1:0]                       ranked_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,7 +265,8 @@ module ilm_llr
         end
       end
       for (int s = 0; s < Layers; s++) begin
-        ranked_bits[k][s] <= symbol_bits(held_x[k][s], held_rec.layer[held_rec.perm[s]].mod_code);
+        ranked_bits[k][s] <=
+            symbol_bits(held_x[k][s], stage_layer(held_rec.layer, held_rec.perm[s]).mod_code);
       end
     end
 
@@ -266,7 +281,7 @@ module ilm_llr
       logic signed [ TermW-1:0] product;
       value = held_u[0][d*ZPartW+:ZPartW];
       decision = held_x0[d*LevelW+:LevelW];
-      nearest = slice(value, top_level(held_rec.layer[held_rec.perm[0]].mod_code));
+      nearest = slice(value, top_level(stage_layer(held_rec.layer, held_rec.perm[0]).mod_code));
       half_gap = ((LevelW + 1)'(nearest) - (LevelW + 1)'(decision)) >>> 1;
       middle = (ZPartW + 2)'(value) - (((ZPartW + 2)'(nearest) + (ZPartW + 2)'(decision)) <<< (ZFracW - 1));
       product = TermW'(half_gap) * TermW'(middle);
@@ -276,17 +291,17 @@ module ilm_llr
 
   // candidates in rank order, and the terms of each natural layer
 
-  logic                                                             issue_load;
-  ilm_layer_rec_t [MaxLayers-1:0]                                   issue_layer;
-  logic           [          1:0]                                   issue_mode;
-  logic           [    Cands-1:0][ CostW-1:0]                       issue_cost;
-  logic           [    Cands-1:0]                                   issue_active;
-  logic           [    Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] issue_bits;
-  logic           [   Layers-1:0][    ZW-1:0]                       issue_value;
-  logic           [   Layers-1:0][LayerW-1:0]                       issue_stage;
-  logic           [MaxLayers-1:0]                                   issue_carry;
-  logic           [          1:0][ TermW-1:0]                       issue_offset;
-  logic                                                             issue_list;
+  logic                                                          issue_load;
+  ilm_layer_rec_t [Layers-1:0]                                   issue_layer;
+  logic           [       1:0]                                   issue_mode;
+  logic           [ Cands-1:0][ CostW-1:0]                       issue_cost;
+  logic           [ Cands-1:0]                                   issue_active;
+  logic           [ Cands-1:0][Layers-1:0][MaxBitsPerSymbol-1:0] issue_bits;
+  logic           [Layers-1:0][    ZW-1:0]                       issue_value;
+  logic           [Layers-1:0][LayerW-1:0]                       issue_stage;
+  logic           [Layers-1:0]                                   issue_carry;
+  logic           [       1:0][ TermW-1:0]                       issue_offset;
+  logic                                                          issue_list;
 
   assign issue_load = ranked_valid;
 
@@ -420,174 +435,48 @@ module ilm_llr
   assign write_phase = ctl_valid[Delay-1];
   assign write_phase_index = ctl_phase[Delay-1];
 
-  logic signed [ LlrW-1:0]                     lane_llr    [Lanes][MaxBitsPerSymbol];
-  logic                                        lane_clip   [Lanes][MaxBitsPerSymbol];
-  logic        [Delay-1:0][Lanes-1:0][    3:0] lane_bits_d;
-  logic        [Delay-1:0][Lanes-1:0][UeW-1:0] lane_ue_d;
+  logic signed [ LlrW-1:0]          lane_llr  [Lanes][MaxBitsPerSymbol];
+  logic                             lane_clip [Lanes][MaxBitsPerSymbol];
+  logic        [Lanes-1:0][    3:0] lane_bits;
+  logic        [Lanes-1:0][UeW-1:0] lane_ue;
 
   for (genvar m = 0; m < Lanes; m++) begin : g_lane
-    logic           [     LayerIndexW-1:0]                                   layer;
-    logic           [          LayerW-1:0]                                   index;
-    logic                                                                    present;
-    // the reserved bits of the layer record go unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    ilm_layer_rec_t                                                          rec;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic           [           MantW-1:0]                                   mant;
-    logic           [         AmountW-1:0]                                   shift;
-    logic           [        2*ZPartW-1:0]                                   z;
-    logic           [        DimBitsW-1:0]                                   bits;
-    logic           [         WeightW-1:0]                                   weight_1;
-    logic           [         WeightW-1:0]                                   weight_2;
-    logic           [         AmountW-1:0]                                   amount_1;
-    logic           [         AmountW-1:0]                                   amount_2;
-
-    logic           [                 1:0][           Folds-1:0][ Folds-1:0] mag;
-    logic           [                 1:0][           Folds-1:0][ZPartW-1:0] distance;
-    logic           [                 1:0][           Folds-1:0]             negative;
-    logic           [                 1:0]                                   fold_valid;
-
-    // counter-hypothesis of each bit: the first candidate in rank order whose bit differs
-    logic           [MaxBitsPerSymbol-1:0]                                   counter_found;
-    logic           [MaxBitsPerSymbol-1:0][           TermW-1:0]             counter_term;
-    logic           [MaxBitsPerSymbol-1:0]                                   best_bit;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0]             direct_d;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0][ TermW-1:0] term_d;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0]             sign_d;
-    logic           [                 1:0][MaxBitsPerSymbol-1:0]             list_d;
-    logic           [                 1:0][                 1:0][ TermW-1:0] offset_d;
+    logic [LayerIndexW-1:0] layer;
+    logic [LaneIndexW-1:0] index;
+    logic [Cands-1:0][MaxBitsPerSymbol-1:0] cand_bits;
 
     assign layer = LayerIndexW'(issue_phase) * LayerIndexW'(Lanes) + LayerIndexW'(m);
-    assign index = layer[LayerW-1:0];
-    assign present = 32'(layer) < Layers;
-    assign rec = issue_layer[index];
+    assign index = layer[LaneIndexW-1:0];
 
     always_comb begin
-      mant = '0;
-      shift = '0;
-      z = '0;
-      bits = '0;
-      if (present) begin
-        mant = rec.weight_mant;
-        shift = rec.weight_shift;
-        z = issue_value[index];
-        bits = dim_bits(rec.mod_code);
+      for (int r = 0; r < Cands; r++) begin
+        cand_bits[r] = issue_bits[r][issue_stage[index]];
       end
     end
 
-    always_comb begin
-      for (int i = 0; i < MaxBitsPerSymbol; i++) begin
-        logic [LayerW-1:0] stage;
-        stage = issue_stage[index];
-        best_bit[i] = issue_bits[0][stage][i];
-        counter_found[i] = 1'b0;
-        counter_term[i] = '0;
-        for (int r = Cands - 1; r >= 1; r--) begin
-          if (issue_active[r] && issue_bits[r][stage][i] != best_bit[i]) begin
-            counter_found[i] = 1'b1;
-            counter_term[i]  = issue_cost[r] - issue_cost[0];
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      weight_1 <= WeightW'(mant) * WeightW'(llr_scale);
-      amount_1 <= (32'(shift) + RecordShift > AmountMax) ? AmountW'(AmountMax) :
-          shift + AmountW'(RecordShift);
-      weight_2 <= weight_1;
-      amount_2 <= amount_1;
-      direct_d[0] <= issue_list ? counter_found : '0;
-      term_d[0] <= counter_term;
-      sign_d[0] <= best_bit;
-      for (int i = 0; i < MaxBitsPerSymbol; i++) begin
-        list_d[0][i] <= present && issue_carry[index] && issue_active[0] &&
-            issue_stage[index] == '0 &&
-            issue_mode == ILM_MODE_CHASE &&
-            !counter_found[i] && i / 2 < 32'(bits);
-      end
-      offset_d[0] <= issue_offset;
-      direct_d[1] <= direct_d[0];
-      term_d[1]   <= term_d[0];
-      sign_d[1]   <= sign_d[0];
-      list_d[1]   <= list_d[0];
-      offset_d[1] <= offset_d[0];
-    end
-
-    // issue_list is steady over the four phases of a vector
-    logic list_2;
-
-    always_ff @(posedge clk) begin
-      list_2 <= issue_list;
-    end
-
-    logic list_3;
-
-    always_ff @(posedge clk) begin
-      list_3 <= list_2;
-    end
-
-    for (genvar d = 0; d < 2; d++) begin : g_dim
-      ilm_llr_pam u_pam (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .valid_in (issue_valid),
-          .value    (z[d*ZPartW+:ZPartW]),
-          .dim_bits (bits),
-          .mag      (mag[d]),
-          .distance (distance[d]),
-          .negative (negative[d]),
-          .valid_out(fold_valid[d])
-      );
-
-      for (genvar i = 0; i < Folds; i++) begin : g_fold
-        localparam int unsigned Bit = 2 * i + d;
-
-        logic direct;
-        logic sign;
-
-        assign direct = direct_d[1][Bit];
-        assign sign   = list_3 ? sign_d[1][Bit] : negative[d][i];
-
-        ilm_llr_scale u_scale (
-            .clk        (clk),
-            .rst_n      (rst_n),
-            .valid_in   (fold_valid[d]),
-            .mag        (mag[d][i]),
-            .distance   (distance[d][i]),
-            .offset     (list_d[1][Bit] ? offset_d[1][d] : '0),
-            .direct     (direct),
-            .direct_term(term_d[1][Bit]),
-            .negative   (sign),
-            .weight     (direct ? WeightW'(llr_scale) : weight_2),
-            .amount     (direct ? AmountW'(CostShift) : amount_2),
-            .llr        (lane_llr[m][Bit]),
-            .clip       (lane_clip[m][Bit])
-        );
-      end
-    end
-
-    // bit count and UE of the lane's layer, in step with the results
-    logic [3:0] lane_bits;
-    logic [UeW-1:0] lane_ue;
-
-    always_comb begin
-      lane_bits = '0;
-      lane_ue   = '0;
-      if (present && issue_carry[index]) begin
-        lane_bits = 4'(mod_bits(rec.mod_code));
-        lane_ue   = rec.ue;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      lane_bits_d[0][m] <= lane_bits;
-      lane_ue_d[0][m]   <= lane_ue;
-      for (int j = 1; j < Delay; j++) begin
-        lane_bits_d[j][m] <= lane_bits_d[j-1][m];
-        lane_ue_d[j][m]   <= lane_ue_d[j-1][m];
-      end
-    end
+    ilm_llr_lane #(
+        .Delay(Delay)
+    ) u_lane (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .llr_scale   (llr_scale),
+        .issue_valid (issue_valid),
+        .issue_list  (issue_list),
+        .issue_mode  (issue_mode),
+        .issue_offset(issue_offset),
+        .issue_active(issue_active),
+        .issue_cost  (issue_cost),
+        .present     (32'(layer) < Layers),
+        .carry       (issue_carry[index]),
+        .first_stage (issue_stage[index] == '0),
+        .rec         (issue_layer[index]),
+        .value       (issue_value[index]),
+        .cand_bits   (cand_bits),
+        .llr         (lane_llr[m]),
+        .clip        (lane_clip[m]),
+        .out_bits    (lane_bits[m]),
+        .out_ue      (lane_ue[m])
+    );
   end
 
   // output assembly, one phase per cycle
@@ -608,8 +497,8 @@ module ilm_llr
     clip_flags = '0;
     for (int m = 0; m < Lanes; m++) begin
       write_layer[m] = LayerIndexW'(write_phase_index) * LayerIndexW'(Lanes) + LayerIndexW'(m);
-      write_bits[m] = lane_bits_d[Delay-1][m];
-      write_ue[m] = lane_ue_d[Delay-1][m];
+      write_bits[m] = lane_bits[m];
+      write_ue[m] = lane_ue[m];
       for (int j = 0; j < MaxBitsPerSymbol; j++) begin
         write_keep[m][j] = !info.erased && !ctl_silent[Delay-1] && 4'(j) < write_bits[m];
         clip_flags[m][j] = write_phase && write_keep[m][j] && lane_clip[m][j];

@@ -1,8 +1,12 @@
+`include "ilm_typedef.svh"
+
 module ilm_chase_tb
   import ilm_pkg::*;
 #(
 `ifdef ILM_CFG_IMPL
     parameter ilm_cfg_t Cfg = IlmCfgImpl
+`elsif ILM_CFG_WIDE
+    parameter ilm_cfg_t Cfg = IlmCfgWide
 `else
     parameter ilm_cfg_t Cfg = IlmCfgRef
 `endif
@@ -30,24 +34,26 @@ module ilm_chase_tb
 
     input logic [11:0] llr_scale,
 
-    input logic                          in_valid,
-    input logic [            GroupW-1:0] in_group,
-    input logic                          in_next_valid,
-    input logic [            GroupW-1:0] in_next_group,
-    input logic                          in_first,
-    input logic                          in_erased,
-    input logic [               ScW-1:0] in_sc,
-    input logic [MaxLayers*2*ZPartW-1:0] in_z,
+    input logic                           in_valid,
+    input logic [             GroupW-1:0] in_group,
+    input logic                           in_next_valid,
+    input logic [             GroupW-1:0] in_next_group,
+    input logic                           in_first,
+    input logic                           in_erased,
+    input logic [                ScW-1:0] in_sc,
+    input logic [Cfg.layers*2*ZPartW-1:0] in_z,
 
-    output logic                                       out_valid,
-    output logic [                            ScW-1:0] out_sc,
-    output logic [                         GroupW-1:0] out_group,
-    output logic [MaxLayers*MaxBitsPerSymbol*LlrW-1:0] out_llr,
-    output logic [                    MaxLayers*4-1:0] out_bits,
-    output logic [                  MaxLayers*UeW-1:0] out_ue,
-    output logic [                           IncW-1:0] clip_inc,
-    output logic [                           IncW-1:0] sat_inc
+    output logic                                        out_valid,
+    output logic [                             ScW-1:0] out_sc,
+    output logic [                          GroupW-1:0] out_group,
+    output logic [Cfg.layers*MaxBitsPerSymbol*LlrW-1:0] out_llr,
+    output logic [                    Cfg.layers*4-1:0] out_bits,
+    output logic [                  Cfg.layers*UeW-1:0] out_ue,
+    output logic [                            IncW-1:0] clip_inc,
+    output logic [                            IncW-1:0] sat_inc
 );
+
+  `ILM_TYPEDEF_ALL(Cfg)
 
   ilm_prefetch_t    prefetch;
   ilm_cache_state_t cache_state;
@@ -60,7 +66,7 @@ module ilm_chase_tb
     prefetch.group = prefetch_group;
     ws_rsp.group = ws_rsp_group;
     ws_rsp.word = ws_rsp_word;
-    ws_rsp.data = ws_rsp_data;
+    ws_rsp.data = $bits(ws_rsp.data)'(ws_rsp_data);
     ws_rsp.last = ws_rsp_last;
     in_vec = '0;
     in_vec.tag.dir = ILM_DIR_UL;
@@ -86,7 +92,13 @@ module ilm_chase_tb
   ilm_llr_vec_t                 llr_vec;
 
   ilm_chase #(
-      .Cfg(Cfg)
+      .Cfg      (Cfg),
+      .LayerVecT(ilm_layer_vec_t),
+      .WsRspT   (ilm_ws_rsp_t),
+      .CandT    (ilm_cand_t),
+      .DetVecT  (ilm_det_vec_t),
+      .DetRecT  (ilm_det_rec_t),
+      .GroupRecT(ilm_group_rec_t)
   ) u_chase (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -108,7 +120,11 @@ module ilm_chase_tb
   );
 
   ilm_llr #(
-      .Cfg(Cfg)
+      .Cfg    (Cfg),
+      .CandT  (ilm_cand_t),
+      .DetVecT(ilm_det_vec_t),
+      .DetRecT(ilm_det_rec_t),
+      .LlrVecT(ilm_llr_vec_t)
   ) u_llr (
       .clk      (clk),
       .rst_n    (rst_n),

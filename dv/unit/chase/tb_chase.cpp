@@ -19,18 +19,48 @@ using ilm::cint;
 
 namespace {
 
-#ifdef ILM_CFG_IMPL
+#if defined(ILM_CFG_IMPL)
 constexpr int kLayers = 4;
 constexpr int kPorts = 8;
 const char* const kConfigName = "impl";
+#elif defined(ILM_CFG_WIDE)
+constexpr int kLayers = 16;
+constexpr int kPorts = 64;
+const char* const kConfigName = "wide";
 #else
 constexpr int kLayers = 8;
 constexpr int kPorts = 32;
 const char* const kConfigName = "ref";
 #endif
 
+// array sizes of the widest configuration
+constexpr int kMax = 16;
+
+constexpr int bits_for(int count) {
+  int width = 0;
+  while ((1 << width) < count) ++width;
+  return width;
+}
+
+// detector-store layout: a feedback row takes kRowWords words of eight entries, then the layer
+// records take kRowWords words and the group record one
+constexpr int kRowWords = (kLayers + 7) / 8;
+constexpr int kFeedbackWords = kLayers * kRowWords;
+constexpr int kRecordWords = kRowWords + 1;
+constexpr int kLayerW = bits_for(kLayers) > 3 ? bits_for(kLayers) : 3;
+constexpr int kLayerCntW = bits_for(kLayers + 1) > 4 ? bits_for(kLayers + 1) : 4;
+
 // the combiner's reads of one group on the shared port: filter and record words
 constexpr int kCombinerWords = kLayers * kPorts / 8 + 2;
+
+// At 16 layers the detector's own words take 35 of the 48 cycles of a group, so the line-rate case
+// gives it a port of its own without a grant wait, as the weight store does, instead of the shared
+// port of the smaller configurations.
+constexpr bool kSharedPort = kLayers <= 8;
+
+// draws per group and vector; eight at the reference and implementation configurations, so their
+// seeds keep their stimulus
+constexpr int kDraw = kLayers > 8 ? kLayers : 8;
 
 // combiner output parts: 19 bits with 12 fraction bits, so a level step is 2 * 4096
 constexpr int kZPart = 19;
@@ -77,47 +107,63 @@ struct Terms {
   int mode = 0;
   int layers = 1;
   int list_size = 1;
-  int perm[8] = {};
+  int perm[kMax] = {};
   int feedback_shift = 0;
-  cint feedback[8][8] = {};
-  uint16_t w_m[8] = {};
-  int w_s[8] = {};
-  uint16_t v_m[8] = {};  // energy weight of stage s, stored in field s of feedback word s
-  int v_sh[8] = {};
-  int code[8] = {};
-  int ue[8] = {};
+  cint feedback[kMax][kMax] = {};
+  uint16_t w_m[kMax] = {};
+  int w_s[kMax] = {};
+  uint16_t v_m[kMax] = {};  // energy weight of stage s, stored in field s of feedback row s
+  int v_sh[kMax] = {};
+  int code[kMax] = {};
+  int ue[kMax] = {};
 };
 
-Word288 feedback_word(const Terms& terms, int stage) {
+// word w of the feedback region: part w % kRowWords of row w / kRowWords, entry j of the row in
+// entry j % 8 of its part
+Word288 feedback_word(const Terms& terms, int index) {
   Word288 word{};
-  for (int t = 0; t < 8; ++t) {
-    put_bits(word.data(), 36 * t, 18, uint64_t(terms.feedback[stage][t].real()) & 0x3ffff);
-    put_bits(word.data(), 36 * t + 18, 18, uint64_t(terms.feedback[stage][t].imag()) & 0x3ffff);
+  int stage = index / kRowWords;
+  int part = index % kRowWords;
+  for (int e = 0; e < 8; ++e) {
+    int t = part * 8 + e;
+    if (t >= kDraw) break;
+    if (t == stage) {
+      put_bits(word.data(), 36 * e, 16, terms.v_m[stage]);
+      put_bits(word.data(), 36 * e + 16, 6, uint64_t(terms.v_sh[stage]));
+      continue;
+    }
+    put_bits(word.data(), 36 * e, 18, uint64_t(terms.feedback[stage][t].real()) & 0x3ffff);
+    put_bits(word.data(), 36 * e + 18, 18, uint64_t(terms.feedback[stage][t].imag()) & 0x3ffff);
   }
-  put_bits(word.data(), 36 * stage, 36, 0);
-  put_bits(word.data(), 36 * stage, 16, terms.v_m[stage]);
-  put_bits(word.data(), 36 * stage + 16, 6, uint64_t(terms.v_sh[stage]));
   return word;
 }
 
+// layer records, eight to a word, then the group record in the field order of ilm_group_rec_t
 Word288 record_word(const Terms& terms, int index) {
   Word288 word{};
-  if (index == 0) {
-    for (int n = 0; n < kLayers; ++n) {
-      int lsb = 36 * n;
+  if (index < kRowWords) {
+    for (int e = 0; e < 8 && index * 8 + e < kLayers; ++e) {
+      int n = index * 8 + e;
+      int lsb = 36 * e;
       put_bits(word.data(), lsb + 6, 4, uint64_t(terms.code[n]));
       put_bits(word.data(), lsb + 10, 4, uint64_t(terms.ue[n]));
       put_bits(word.data(), lsb + 14, 6, uint64_t(terms.w_s[n]));
       put_bits(word.data(), lsb + 20, 16, terms.w_m[n]);
     }
   } else {
-    put_bits(word.data(), 0, 1, 1);
-    put_bits(word.data(), 9, 2, uint64_t(terms.mode));
-    put_bits(word.data(), 11, 4, uint64_t(terms.layers));
-    put_bits(word.data(), 15, 4, uint64_t(terms.list_size));
-    put_bits(word.data(), 19, 3, uint64_t(terms.perm[0]));
-    for (int s = 0; s < 8; ++s) put_bits(word.data(), 22 + 3 * s, 3, uint64_t(terms.perm[s]));
-    put_bits(word.data(), 46, 8, uint64_t(terms.feedback_shift) & 0xff);
+    int lsb = 0;
+    auto field = [&](int width, uint64_t value) {
+      put_bits(word.data(), lsb, width, value & ((uint64_t(1) << width) - 1));
+      lsb += width;
+    };
+    field(1, 1);
+    field(8, 0);
+    field(2, uint64_t(terms.mode));
+    field(kLayerCntW, uint64_t(terms.layers));
+    field(4, uint64_t(terms.list_size));
+    field(kLayerW, uint64_t(terms.perm[0]));
+    for (int s = 0; s < kLayers; ++s) field(kLayerW, uint64_t(terms.perm[s]));
+    field(8, uint64_t(terms.feedback_shift));
   }
   return word;
 }
@@ -128,9 +174,9 @@ struct Expected {
   int sc = 0;
   int group = 0;
   int mode = 0;
-  int8_t llr[8][8] = {};
-  int bits[8] = {};
-  int ue[8] = {};
+  int8_t llr[kMax][8] = {};
+  int bits[kMax] = {};
+  int ue[kMax] = {};
   int clips = 0;
   int sats = 0;
 };
@@ -148,6 +194,7 @@ struct Coverage {
   long cost_clamped = 0;
   long lists[9] = {};
   long model_vectors = 0;
+  long every_stage = 0;
   long spec_only = 0;
   long model_differs = 0;
 };
@@ -180,7 +227,7 @@ int bit_of_level(int a, int p, int j) {
   return 0;
 }
 
-void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr[8][8], int* clips,
+void spec_detect(const Terms& terms, const cint z[kMax], uint16_t scale, int8_t llr[kMax][8], int* clips,
                  int* sats) {
   int count = std::min(terms.layers, kLayers);
   auto pbits = [&](int n) { int c = terms.code[n]; return (c >= 1 && c <= 4) ? c : 1; };
@@ -222,7 +269,7 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
       if (k + 1 == q) coverage.cut_ties++;
       break;
     }
-  struct Cand { int xr[8], xi[8]; int64_t ur[8], ui[8]; int64_t cost; bool sat; };
+  struct Cand { int xr[kMax], xi[kMax]; int64_t ur[kMax], ui[kMax]; int64_t cost; bool sat; };
   std::vector<Cand> cands(static_cast<size_t>(q));
   auto metric = [&](int n, int64_t e2) {
     __int128 m = rnd128(__int128(terms.w_m[n]) * e2, terms.w_s[n] + 14);
@@ -335,7 +382,7 @@ void spec_detect(const Terms& terms, const cint z[8], uint16_t scale, int8_t llr
   }
 }
 
-Expected expect(const Terms& terms, const cint z[8], bool erased, uint16_t llr_scale) {
+Expected expect(const Terms& terms, const cint z[kMax], bool erased, uint16_t llr_scale) {
   Expected result;
   result.mode = terms.mode;
   int count = std::min(terms.layers, kLayers);
@@ -361,40 +408,37 @@ Expected expect(const Terms& terms, const cint z[8], bool erased, uint16_t llr_s
     }
     return result;
   }
-  if (terms.layers > kLayers && kLayers < 8) {
-    // the model takes a layer count above 8 as 8, where the specification takes the configured
-    // layer count, so these come from the specification's own reading in this bench
-    spec_detect(terms, z, llr_scale, result.llr, &result.clips, &result.sats);
-    ++coverage.spec_only;
-    return result;
-  }
+  // the specification takes a layer count above the configuration's as the configuration's
+  if (terms.layers > kLayers) ++coverage.spec_only;
   ilm::OrderResult weights{};
   weights.mode = terms.mode;
-  weights.layers = terms.layers;
+  weights.layers = count;
+  weights.lmax = kLayers;
   weights.list_size = terms.list_size;
   weights.list_layer = terms.perm[0];
   weights.feedback_shift = terms.feedback_shift;
-  for (int s = 0; s < 8; ++s) {
+  for (int s = 0; s < kMax; ++s) {
     weights.perm[s] = terms.perm[s];
-    for (int t = 0; t < 8; ++t) weights.feedback[s][t] = t < s ? terms.feedback[s][t] : cint(0, 0);
+    for (int t = 0; t < kMax; ++t) weights.feedback[s][t] = t < s ? terms.feedback[s][t] : cint(0, 0);
   }
-  for (int n = 0; n < 8; ++n) {
+  for (int n = 0; n < kMax; ++n) {
     weights.w_m[n] = terms.w_m[n];
     weights.w_s[n] = terms.w_s[n];
   }
-  for (int st = 0; st < 8; ++st) {
+  for (int st = 0; st < kMax; ++st) {
     weights.v_m[st] = terms.v_m[st];
     weights.v_sh[st] = terms.v_sh[st];
   }
   ilm::detect_llrs(weights, terms.code, z, false, llr_scale, result.llr, &result.clips,
                    &result.sats);
   ++coverage.model_vectors;
+  if (count == kLayers) ++coverage.every_stage;
 
   // the specification's own reading, kept as a cross-check of the model
   Expected check;
   spec_detect(terms, z, llr_scale, check.llr, &check.clips, &check.sats);
   bool same = check.clips == result.clips && check.sats == result.sats;
-  for (int n = 0; n < 8; ++n)
+  for (int n = 0; n < kMax; ++n)
     for (int i = 0; i < 8; ++i) same = same && check.llr[n][i] == result.llr[n][i];
   if (!same) ++coverage.model_differs;
   return result;
@@ -418,22 +462,23 @@ Terms random_terms(Random& random, int forced_mode, bool energy) {
   if (forced_mode < 0 && random.chance(0.03)) terms.mode = 3;
   if (const char* mode = std::getenv("CHASE_MODE")) terms.mode = std::atoi(mode);
   terms.layers = random.range(1, kLayers);
-  if (energy && random.chance(0.05)) terms.layers = random.range(kLayers, 15);
+  if (energy && random.chance(0.05)) terms.layers = random.range(kLayers, (1 << kLayerCntW) - 1);
   terms.list_size = random.chance(0.1) ? random.range(0, 15) : random.range(1, 8);
   std::vector<int> order(kLayers);
   for (int n = 0; n < kLayers; ++n) order[n] = n;
   std::shuffle(order.begin(), order.end(), random.engine);
   int live = std::min(terms.layers, kLayers);
-  for (int s = 0; s < 8; ++s) terms.perm[s] = s < live ? order[s] : random.range(0, 7);
+  for (int s = 0; s < kDraw; ++s)
+    terms.perm[s] = s < live ? order[s] : random.range(0, (1 << kLayerW) - 1);
   terms.feedback_shift = random.chance(0.05) ? random.range(-128, 127) : random.range(-3, 8);
   bool wide = random.chance(0.25);
-  for (int s = 0; s < 8; ++s) {
-    for (int t = 0; t < 8; ++t) {
+  for (int s = 0; s < kDraw; ++s) {
+    for (int t = 0; t < kDraw; ++t) {
       int limit = wide ? (1 << 17) - 1 : random.range(0, 16384);
       terms.feedback[s][t] = {random.range(-limit - 1, limit), random.range(-limit - 1, limit)};
     }
   }
-  for (int n = 0; n < 8; ++n) {
+  for (int n = 0; n < kDraw; ++n) {
     terms.code[n] = random.chance(0.04) ? 0 : random.range(1, 4);
     terms.w_m[n] = uint16_t(random.range(0, 65535));
     terms.w_s[n] = random.chance(0.05) ? random.range(0, 63) : random.range(10, 26);
@@ -556,7 +601,7 @@ class Bench {
     store_.wait_low = wait_low;
     store_.wait_high = wait_high;
     store_.gaps = !line_rate;
-    store_.shared = line_rate;
+    store_.shared = line_rate && kSharedPort;
     store_.combiner_queue.clear();
     store_.combiner_loaded.clear();
     store_.arriving.clear();
@@ -575,7 +620,7 @@ class Bench {
       int next;
       bool first;
       bool erased;
-      cint z[8];
+      cint z[kMax];
     };
     std::deque<Pending> vectors;
     for (size_t g = 0; g < slot.sequence.size(); ++g) {
@@ -585,7 +630,7 @@ class Bench {
         p.next = g + 1 < slot.sequence.size() ? slot.sequence[g + 1] : -1;
         p.first = v == 0;
         p.erased = !line_rate && random_.chance(0.03);
-        for (int n = 0; n < 8; ++n) p.z[n] = {random_part(random_), random_part(random_)};
+        for (int n = 0; n < kDraw; ++n) p.z[n] = {random_part(random_), random_part(random_)};
         vectors.push_back(p);
       }
     }
@@ -625,7 +670,7 @@ class Bench {
           top_->in_first = p.first;
           top_->in_erased = p.erased;
           top_->in_sc = uint32_t(sequence_number_ & 0xfff);
-          for (int n = 0; n < 8; ++n) {
+          for (int n = 0; n < kLayers; ++n) {
             put_bits(top_->in_z.data(), 2 * kZPart * n, kZPart, uint64_t(int64_t(p.z[n].real())));
             put_bits(top_->in_z.data(), 2 * kZPart * n + kZPart, kZPart, uint64_t(int64_t(p.z[n].imag())));
           }
@@ -634,7 +679,7 @@ class Bench {
             const Terms& t = slot.terms[p.group];
             std::printf("vector %d mode %d layers %d list %d shift %d scale %d\n", sequence_number_,
                         t.mode, t.layers, t.list_size, t.feedback_shift, llr_scale_);
-            for (int n = 0; n < 8; ++n)
+            for (int n = 0; n < kLayers; ++n)
               std::printf("  perm[%d]=%d code[%d]=%d w %d/%d z %d %d\n", n, t.perm[n], n, t.code[n],
                           t.w_m[n], t.w_s[n], p.z[n].real(), p.z[n].imag());
           }
@@ -783,7 +828,7 @@ class Bench {
       store_.group = int(top_->ws_req_group);
       store_.region = int(top_->ws_req_region);
       store_.word = 0;
-      store_.words = store_.region == kRegionFeedback ? kLayers : 2;
+      store_.words = store_.region == kRegionFeedback ? kFeedbackWords : kRecordWords;
       store_.port_left = store_.words;
       store_.port_detector = true;
       store_.detector_last = true;
@@ -846,7 +891,7 @@ class Bench {
     store_.group = int(top_->ws_req_group);
     store_.region = int(top_->ws_req_region);
     store_.word = 0;
-    store_.words = store_.region == kRegionFeedback ? kLayers : 2;
+    store_.words = store_.region == kRegionFeedback ? kFeedbackWords : kRecordWords;
     if (store_.region != kRegionFeedback && store_.region != kRegionRecord) {
       std::printf("  error: request for region %d\n", store_.region);
       failures++;
@@ -875,8 +920,8 @@ class Bench {
       ++mismatches;
     }
     for (int n = 0; n < kLayers; ++n) {
-      int bits = int((uint32_t(top_->out_bits) >> (4 * n)) & 15u);
-      int ue = int((uint32_t(top_->out_ue) >> (4 * n)) & 15u);
+      int bits = int((uint64_t(top_->out_bits) >> (4 * n)) & 15u);
+      int ue = int((uint64_t(top_->out_ue) >> (4 * n)) & 15u);
       if (bits != e.bits[n] || ue != e.ue[n]) {
         if (mismatches++ < 4)
           std::printf("  error: vector %d layer %d bits %d ue %d, expected %d and %d\n", e.sc, n,
@@ -978,7 +1023,8 @@ int main(int argc, char** argv) {
     Slot s = random_slot(bench.random_, 24, 24, 2, true);
     double interval = 0;
     long blocked = 0;
-    bench.run_slot(s, true, 30, 30, &interval, &blocked);
+    int wait = kSharedPort ? 30 : 0;
+    bench.run_slot(s, true, wait, wait, &interval, &blocked);
     bench.swap();
     std::printf("figure %s vector interval %.3f cycles, %ld cycles of admission wait, group change "
                 "every %d cycles\n",
@@ -1002,8 +1048,13 @@ int main(int argc, char** argv) {
               coverage.u_saturated, coverage.cost_clamped);
   std::printf("coverage: %ld list vectors checked against the model's detect_llrs, %ld of them "
               "read differently by the specification's own reading in this bench, %ld with a "
-              "layer count above the configuration's checked against that reading only\n",
+              "layer count above the configuration's, taken as the configuration's\n",
               coverage.model_vectors, coverage.model_differs, coverage.spec_only);
+  std::printf("coverage: %ld list vectors with all %d stages live\n", coverage.every_stage, kLayers);
+  if (coverage.every_stage == 0) {
+    std::printf("FAIL %s every stage: no list vector used all %d stages\n", kConfigName, kLayers);
+    ++failed;
+  }
   std::printf("coverage: list sizes");
   for (int q = 1; q <= 8; ++q) std::printf(" %d:%ld", q, coverage.lists[q]);
   std::printf("\n");
