@@ -1,61 +1,81 @@
 module ilm_prec
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type QrWordT,
+    parameter type WsWriteT,
+    parameter type PrecJobT,
+    parameter type DlRecT,
+    localparam int unsigned SatIncW = max2(IncW, $clog2(prec_sat_flags(Cfg) + 1))
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic         qr_valid,
-    output logic         qr_ready,
-    input  ilm_qr_word_t qr_word,
+    input  logic   qr_valid,
+    output logic   qr_ready,
+    input  QrWordT qr_word,
 
     input logic [PowerLimitW-1:0] power_limit,
 
-    output logic          ws_write_valid,
-    input  logic          ws_write_ready,
-    output ilm_ws_write_t ws_write,
+    output logic    ws_write_valid,
+    input  logic    ws_write_ready,
+    output WsWriteT ws_write,
 
-    output logic [IncW-1:0] sat_inc
+    output logic [SatIncW-1:0] sat_inc
 );
 
   localparam int unsigned Ports = Cfg.ports;
   localparam int unsigned Layers = Cfg.layers;
   localparam int unsigned ColW = (Layers > 1) ? $clog2(Layers) : 1;
   localparam int unsigned Lanes = Cfg.prec_macs;
-  localparam int unsigned Blocks = Ports / PortsPerBeat;
+  localparam int unsigned Entries = ws_entries(Cfg);
+  localparam int unsigned Blocks = Ports / Entries;
   localparam int unsigned PortW = $clog2(Ports);
   localparam int unsigned BlockW = (Blocks > 1) ? $clog2(Blocks) : 1;
   localparam int unsigned EntryW = 64;
+  // A lone group of solver lanes runs two jobs at once, and the scaling section holds a third.
+  localparam int unsigned Ways = (Ports / Lanes > 1) ? 1 : 2;
+  localparam int unsigned Slots = Ways + 1;
+  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
 
-  logic                                         row_write;
-  logic                                         row_bank;
-  logic          [       PortW-1:0]             row_port;
-  logic          [      Layers-1:0][EntryW-1:0] row_data;
-  logic                                         lane_write;
-  logic                                         lane_bank;
-  logic          [       Lanes-1:0][ PortW-1:0] lane_port;
-  logic          [        ColW-1:0]             lane_column;
-  logic          [       Lanes-1:0][EntryW-1:0] lane_data;
-  logic                                         solve_bank;
-  logic          [       Lanes-1:0][ PortW-1:0] solve_port;
-  logic          [        ColW-1:0]             solve_x_column;
-  logic          [        ColW-1:0]             solve_kappa_column;
-  logic          [       Lanes-1:0][EntryW-1:0] solve_x;
-  logic          [       Lanes-1:0][EntryW-1:0] solve_kappa;
-  logic                                         scale_bank;
-  logic          [        ColW-1:0]             scale_column;
-  logic          [      BlockW-1:0]             scale_block;
-  logic          [PortsPerBeat-1:0][EntryW-1:0] scale_data;
+  if (Ports % Lanes != 0 || Ports % Entries != 0) begin : g_size_check
+    $error("ilm_prec: prec_macs and the store word entries must divide the port count");
+  end
 
-  logic                                         solved_valid;
-  logic                                         solved_ready;
-  ilm_prec_job_t                                solved_job;
-  logic          [        IncW-1:0]             solve_sat_inc;
-  logic          [        IncW-1:0]             scale_sat_inc;
+  logic                              row_write;
+  logic    [  SlotW-1:0]             row_bank;
+  logic    [  PortW-1:0]             row_port;
+  logic    [ Layers-1:0][EntryW-1:0] row_data;
+  logic                              lane_write;
+  logic    [  SlotW-1:0]             lane_bank;
+  logic    [  Lanes-1:0][ PortW-1:0] lane_port;
+  logic    [   ColW-1:0]             lane_column;
+  logic    [  Lanes-1:0][EntryW-1:0] lane_data;
+  logic    [  SlotW-1:0]             solve_bank;
+  logic    [  Lanes-1:0][ PortW-1:0] solve_port;
+  logic    [   ColW-1:0]             solve_x_column;
+  logic    [   ColW-1:0]             solve_kappa_column;
+  logic    [  Lanes-1:0][EntryW-1:0] solve_x;
+  logic    [  Lanes-1:0][EntryW-1:0] solve_kappa;
+  logic    [  SlotW-1:0]             scale_bank;
+  logic    [   ColW-1:0]             scale_column;
+  logic    [ BlockW-1:0]             scale_block;
+  logic    [Entries-1:0][EntryW-1:0] scale_data;
+
+  logic                              solved_valid;
+  logic                              solved_ready;
+  PrecJobT                           solved_job;
+  logic    [  SlotW-1:0]             solved_slot;
+  logic    [SatIncW-1:0]             solve_sat_inc;
+  logic    [SatIncW-1:0]             scale_sat_inc;
 
   ilm_prec_solve #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .QrWordT (QrWordT),
+      .PrecJobT(PrecJobT),
+      .Ways    (Ways),
+      .Slots   (Slots),
+      .SatIncW (SatIncW)
   ) u_solve (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -80,11 +100,13 @@ module ilm_prec
       .done_valid       (solved_valid),
       .done_ready       (solved_ready),
       .done_job         (solved_job),
+      .done_slot        (solved_slot),
       .sat_inc          (solve_sat_inc)
   );
 
   ilm_prec_bank #(
-      .Cfg(Cfg)
+      .Cfg  (Cfg),
+      .Slots(Slots)
   ) u_bank (
       .clk               (clk),
       .row_write         (row_write),
@@ -115,13 +137,19 @@ module ilm_prec
   ilm_rsqrt_rsp_t rsqrt_rsp;
 
   ilm_prec_scale #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .WsWriteT(WsWriteT),
+      .PrecJobT(PrecJobT),
+      .DlRecT  (DlRecT),
+      .Slots   (Slots),
+      .SatIncW (SatIncW)
   ) u_scale (
       .clk            (clk),
       .rst_n          (rst_n),
       .job_valid      (solved_valid),
       .job_ready      (solved_ready),
       .job_in         (solved_job),
+      .job_slot       (solved_slot),
       .power_limit    (power_limit),
       .read_bank      (scale_bank),
       .read_column    (scale_column),

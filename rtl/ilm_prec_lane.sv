@@ -1,9 +1,10 @@
 module ilm_prec_lane
   import ilm_pkg::*;
 #(
-    parameter int unsigned Groups = 4,
+    parameter int unsigned Contexts = 4,
     parameter int unsigned ColW = 3,
-    localparam int unsigned GroupIdxW = (Groups > 1) ? $clog2(Groups) : 1,
+    parameter int unsigned SlotW = 1,
+    localparam int unsigned ContextW = (Contexts > 1) ? $clog2(Contexts) : 1,
     localparam int unsigned XW = 32,
     localparam int unsigned YW = QrW + 1,
     localparam int unsigned ProdW = XW + YW,
@@ -18,54 +19,54 @@ module ilm_prec_lane
     // verilator lint_on SYNCASYNCNET
 
 
-    input logic                        issue_valid,
-    input logic                        issue_diag,
-    input logic                        issue_first,
-    input logic                        issue_last,
-    input logic                        issue_newest,
-    input logic                        issue_slot,
-    input logic        [          4:0] issue_kappa_shift,
-    input logic        [GroupIdxW-1:0] issue_group,
-    input logic        [     ColW-1:0] issue_column,
-    input logic signed [       XW-1:0] issue_x_re,
-    input logic signed [       XW-1:0] issue_x_im,
-    input logic signed [       YW-1:0] issue_y_re,
-    input logic signed [       YW-1:0] issue_y_im,
-    input logic signed [      QrW-1:0] issue_kappa_re,
-    input logic signed [      QrW-1:0] issue_kappa_im,
-    input logic signed [   ShiftW-1:0] issue_shift,
+    input logic                       issue_valid,
+    input logic                       issue_diag,
+    input logic                       issue_first,
+    input logic                       issue_last,
+    input logic                       issue_newest,
+    input logic        [   SlotW-1:0] issue_slot,
+    input logic        [         4:0] issue_kappa_shift,
+    input logic        [ContextW-1:0] issue_context,
+    input logic        [    ColW-1:0] issue_column,
+    input logic signed [      XW-1:0] issue_x_re,
+    input logic signed [      XW-1:0] issue_x_im,
+    input logic signed [      YW-1:0] issue_y_re,
+    input logic signed [      YW-1:0] issue_y_im,
+    input logic signed [     QrW-1:0] issue_kappa_re,
+    input logic signed [     QrW-1:0] issue_kappa_im,
+    input logic signed [  ShiftW-1:0] issue_shift,
 
-    output logic                        omega_valid,
-    output logic                        omega_slot,
-    output logic        [GroupIdxW-1:0] omega_group,
-    output logic        [     ColW-1:0] omega_column,
-    output logic signed [       XW-1:0] omega_re,
-    output logic signed [       XW-1:0] omega_im,
-    output logic        [          2:0] sat_count
+    output logic                       omega_valid,
+    output logic        [   SlotW-1:0] omega_slot,
+    output logic        [ContextW-1:0] omega_context,
+    output logic        [    ColW-1:0] omega_column,
+    output logic signed [      XW-1:0] omega_re,
+    output logic signed [      XW-1:0] omega_im,
+    output logic        [         2:0] sat_count
 );
 
   typedef logic signed [AccW-1:0] acc_t;
 
   // operand stage
 
-  logic                        valid_0;
-  logic                        diag_0;
-  logic                        first_0;
-  logic                        last_0;
-  logic        [GroupIdxW-1:0] group_0;
-  logic        [     ColW-1:0] column_0;
-  logic                        slot_0;
-  logic        [          4:0] kappa_shift_0;
-  logic signed [       XW-1:0] x_re_0;
-  logic signed [       XW-1:0] x_im_0;
-  logic signed [       YW-1:0] y_re_0;
-  logic signed [       YW-1:0] y_im_0;
-  logic signed [      QrW-1:0] kappa_re_0;
-  logic signed [      QrW-1:0] kappa_im_0;
-  logic signed [   ShiftW-1:0] shift_0;
+  logic                       valid_0;
+  logic                       diag_0;
+  logic                       first_0;
+  logic                       last_0;
+  logic        [ContextW-1:0] context_0;
+  logic        [    ColW-1:0] column_0;
+  logic        [   SlotW-1:0] slot_0;
+  logic        [         4:0] kappa_shift_0;
+  logic signed [      XW-1:0] x_re_0;
+  logic signed [      XW-1:0] x_im_0;
+  logic signed [      YW-1:0] y_re_0;
+  logic signed [      YW-1:0] y_im_0;
+  logic signed [     QrW-1:0] kappa_re_0;
+  logic signed [     QrW-1:0] kappa_im_0;
+  logic signed [  ShiftW-1:0] shift_0;
 
-  logic signed [       XW-1:0] a_re          [Groups];
-  logic signed [       XW-1:0] a_im          [Groups];
+  logic signed [      XW-1:0] a_re          [Contexts];
+  logic signed [      XW-1:0] a_im          [Contexts];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,7 +80,7 @@ module ilm_prec_lane
     diag_0 <= issue_diag;
     first_0 <= issue_first;
     last_0 <= issue_last;
-    group_0 <= issue_group;
+    context_0 <= issue_context;
     column_0 <= issue_column;
     slot_0 <= issue_slot;
     kappa_shift_0 <= issue_kappa_shift;
@@ -137,16 +138,16 @@ module ilm_prec_lane
       .p  (p_ir)
   );
 
-  logic        [          2:1] valid_d;
-  logic        [          2:1] diag_d;
-  logic        [          2:1] first_d;
-  logic        [          2:1] last_d;
-  logic        [GroupIdxW-1:0] group_d   [3];
-  logic        [     ColW-1:0] column_d  [3];
-  logic        [          2:1] slot_d;
-  logic signed [     AccW-1:0] kappa_re_d[3];
-  logic signed [     AccW-1:0] kappa_im_d[3];
-  logic signed [   ShiftW-1:0] shift_d   [3];
+  logic        [         2:1] valid_d;
+  logic        [         2:1] diag_d;
+  logic        [         2:1] first_d;
+  logic        [         2:1] last_d;
+  logic        [ContextW-1:0] context_d [3];
+  logic        [    ColW-1:0] column_d  [3];
+  logic        [   SlotW-1:0] slot_d    [3];
+  logic signed [    AccW-1:0] kappa_re_d[3];
+  logic signed [    AccW-1:0] kappa_im_d[3];
+  logic signed [  ShiftW-1:0] shift_d   [3];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,8 +162,8 @@ module ilm_prec_lane
     diag_d <= {diag_d[1], diag_0};
     first_d <= {first_d[1], first_0};
     last_d <= {last_d[1], last_0};
-    group_d[1] <= group_0;
-    group_d[2] <= group_d[1];
+    context_d[1] <= context_0;
+    context_d[2] <= context_d[1];
     column_d[1] <= column_0;
     slot_d[1] <= slot_0;
     slot_d[2] <= slot_d[1];
@@ -177,18 +178,18 @@ module ilm_prec_lane
 
   // x conj(y)
 
-  logic                        valid_3;
-  logic                        diag_3;
-  logic                        first_3;
-  logic                        last_3;
-  logic        [GroupIdxW-1:0] group_3;
-  logic        [     ColW-1:0] column_3;
-  logic                        slot_3;
-  logic signed [     AccW-1:0] kappa_re_3;
-  logic signed [     AccW-1:0] kappa_im_3;
-  logic signed [   ShiftW-1:0] shift_3;
-  logic signed [    CombW-1:0] prod_re_3;
-  logic signed [    CombW-1:0] prod_im_3;
+  logic                       valid_3;
+  logic                       diag_3;
+  logic                       first_3;
+  logic                       last_3;
+  logic        [ContextW-1:0] context_3;
+  logic        [    ColW-1:0] column_3;
+  logic        [   SlotW-1:0] slot_3;
+  logic signed [    AccW-1:0] kappa_re_3;
+  logic signed [    AccW-1:0] kappa_im_3;
+  logic signed [  ShiftW-1:0] shift_3;
+  logic signed [   CombW-1:0] prod_re_3;
+  logic signed [   CombW-1:0] prod_im_3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,7 +203,7 @@ module ilm_prec_lane
     diag_3 <= diag_d[2];
     first_3 <= first_d[2];
     last_3 <= last_d[2];
-    group_3 <= group_d[2];
+    context_3 <= context_d[2];
     column_3 <= column_d[2];
     slot_3 <= slot_d[2];
     kappa_re_3 <= kappa_re_d[2];
@@ -214,18 +215,18 @@ module ilm_prec_lane
 
   // accumulate, or round the diagonal product
 
-  acc_t acc_re [Groups];
-  acc_t acc_im [Groups];
+  acc_t acc_re [Contexts];
+  acc_t acc_im [Contexts];
   acc_t sum_re;
   acc_t sum_im;
 
-  assign sum_re = (first_3 ? kappa_re_3 : acc_re[group_3]) - AccW'(prod_re_3);
-  assign sum_im = (first_3 ? kappa_im_3 : acc_im[group_3]) - AccW'(prod_im_3);
+  assign sum_re = (first_3 ? kappa_re_3 : acc_re[context_3]) - AccW'(prod_re_3);
+  assign sum_im = (first_3 ? kappa_im_3 : acc_im[context_3]) - AccW'(prod_im_3);
 
   always_ff @(posedge clk) begin
     if (valid_3 && !diag_3) begin
-      acc_re[group_3] <= sum_re;
-      acc_im[group_3] <= sum_im;
+      acc_re[context_3] <= sum_re;
+      acc_im[context_3] <= sum_im;
     end
   end
 
@@ -244,7 +245,7 @@ module ilm_prec_lane
   end
 
   always_ff @(posedge clk) begin
-    omega_group <= group_3;
+    omega_context <= context_3;
     omega_column <= column_3;
     omega_slot <= slot_3;
     // |a| <= 2^31 and u < 2^24, so the rounded product always fits
@@ -254,11 +255,11 @@ module ilm_prec_lane
 
   // a = sat_32(shr(A, 18 - f)), in two stages
 
-  logic                        shift_valid_4;
-  logic        [GroupIdxW-1:0] shift_group_4;
-  logic signed [   ShiftW-1:0] shift_4;
-  acc_t                        value_re_4;
-  acc_t                        value_im_4;
+  logic                       shift_valid_4;
+  logic        [ContextW-1:0] shift_context_4;
+  logic signed [  ShiftW-1:0] shift_4;
+  acc_t                       value_re_4;
+  acc_t                       value_im_4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,7 +270,7 @@ module ilm_prec_lane
   end
 
   always_ff @(posedge clk) begin
-    shift_group_4 <= group_3;
+    shift_context_4 <= context_3;
     shift_4 <= shift_3;
     value_re_4 <= sum_re;
     value_im_4 <= sum_im;
@@ -278,11 +279,11 @@ module ilm_prec_lane
   localparam int unsigned RoundW = AccW + 1;
   localparam int unsigned WideW = AccW + 9;
 
-  logic                        shift_valid_5;
-  logic        [GroupIdxW-1:0] shift_group_5;
-  logic signed [   ShiftW-1:0] shift_5;
-  logic signed [   RoundW-1:0] biased_re_5;
-  logic signed [   RoundW-1:0] biased_im_5;
+  logic                       shift_valid_5;
+  logic        [ContextW-1:0] shift_context_5;
+  logic signed [  ShiftW-1:0] shift_5;
+  logic signed [  RoundW-1:0] biased_re_5;
+  logic signed [  RoundW-1:0] biased_im_5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,7 +296,7 @@ module ilm_prec_lane
   always_ff @(posedge clk) begin
     logic signed [RoundW-1:0] half;
     half = (shift_4 >= 1) ? RoundW'(1) <<< (shift_4 - 1) : '0;
-    shift_group_5 <= shift_group_4;
+    shift_context_5 <= shift_context_4;
     shift_5 <= shift_4;
     biased_re_5 <= RoundW'(value_re_4) + half;
     biased_im_5 <= RoundW'(value_im_4) + half;
@@ -326,8 +327,8 @@ module ilm_prec_lane
 
   always_ff @(posedge clk) begin
     if (shift_valid_5) begin
-      a_re[shift_group_5] <= sat_wide(a_next_re);
-      a_im[shift_group_5] <= sat_wide(a_next_im);
+      a_re[shift_context_5] <= sat_wide(a_next_re);
+      a_im[shift_context_5] <= sat_wide(a_next_im);
     end
   end
 
@@ -343,13 +344,13 @@ module ilm_prec_lane
 
   // operands bypass the a registers and the job buffer while their writes are still under way
   always_ff @(posedge clk) begin
-    if (issue_diag && shift_valid_5 && shift_group_5 == issue_group) begin
+    if (issue_diag && shift_valid_5 && shift_context_5 == issue_context) begin
       x_re_0 <= sat_wide(a_next_re);
       x_im_0 <= sat_wide(a_next_im);
     end else if (issue_diag) begin
-      x_re_0 <= a_re[issue_group];
-      x_im_0 <= a_im[issue_group];
-    end else if (issue_newest && omega_valid && omega_group == issue_group) begin
+      x_re_0 <= a_re[issue_context];
+      x_im_0 <= a_im[issue_context];
+    end else if (issue_newest && omega_valid && omega_context == issue_context) begin
       x_re_0 <= omega_re;
       x_im_0 <= omega_im;
     end else begin

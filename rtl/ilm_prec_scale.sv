@@ -2,12 +2,20 @@ module ilm_prec_scale
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type WsWriteT,
+    parameter type PrecJobT,
+    parameter type DlRecT,
+    parameter int unsigned Slots = 2,
+    parameter int unsigned SatIncW = IncW,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned ColW = (Layers > 1) ? $clog2(Layers) : 1,
-    localparam int unsigned Blocks = Ports / PortsPerBeat,
+    localparam int unsigned LayerW = layer_w(Cfg),
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg),
+    localparam int unsigned Entries = ws_entries(Cfg),
+    localparam int unsigned Blocks = Ports / Entries,
     localparam int unsigned BlockW = (Blocks > 1) ? $clog2(Blocks) : 1,
-    localparam int unsigned PortW = $clog2(Ports),
+    localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1,
     localparam int unsigned EntryW = 64
 ) (
     input logic clk,
@@ -16,15 +24,16 @@ module ilm_prec_scale
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                            job_valid,
-    output logic                            job_ready,
-    input  ilm_prec_job_t                   job_in,
-    input  logic          [PowerLimitW-1:0] power_limit,
+    input  logic                      job_valid,
+    output logic                      job_ready,
+    input  PrecJobT                   job_in,
+    input  logic    [      SlotW-1:0] job_slot,
+    input  logic    [PowerLimitW-1:0] power_limit,
 
-    output logic                                read_bank,
-    output logic [        ColW-1:0]             read_column,
-    output logic [      BlockW-1:0]             read_block,
-    input  logic [PortsPerBeat-1:0][EntryW-1:0] read_data,
+    output logic [  SlotW-1:0]             read_bank,
+    output logic [   ColW-1:0]             read_column,
+    output logic [ BlockW-1:0]             read_block,
+    input  logic [Entries-1:0][EntryW-1:0] read_data,
 
     output logic           rsqrt_req_valid,
     input  logic           rsqrt_req_ready,
@@ -35,20 +44,17 @@ module ilm_prec_scale
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic          ws_write_valid,
-    input  logic          ws_write_ready,
-    output ilm_ws_write_t ws_write,
+    output logic    ws_write_valid,
+    input  logic    ws_write_ready,
+    output WsWriteT ws_write,
 
-    output logic [IncW-1:0] sat_inc
+    output logic [SatIncW-1:0] sat_inc
 );
 
   localparam int unsigned XW = 32;
-  localparam int unsigned NuW = 23;
   localparam int unsigned TW = 26;
-  localparam int unsigned MulAW = 27;
-  localparam int unsigned MulBW = 30;
-  localparam int unsigned MulPW = MulAW + MulBW;
-  localparam int unsigned PowerW = 55;
+  // exact port powers take one more bit at 16 layers
+  localparam int unsigned PowerW = max2(55, 52 + $clog2(Layers));
   localparam int unsigned RoundW = 41;
   localparam int unsigned LimitLeftMax = 56;
   localparam int unsigned LimitScaledW = PowerLimitW + LimitLeftMax;
@@ -58,11 +64,11 @@ module ilm_prec_scale
   localparam int unsigned SAW = 42;
   localparam int unsigned SBW = 26;
   localparam int unsigned SPW = SAW + SBW;
-  localparam int unsigned Parts = 2 * PortsPerBeat;
   localparam int unsigned FifoDepth = 8;
   localparam int unsigned CountW = $clog2(FifoDepth + 1);
   localparam int unsigned PipeDepth = 5;
-  localparam int unsigned WideW = MulPW + 19;
+  localparam int unsigned WsWordW = ws_word_w(Cfg);
+  localparam int unsigned SatW = $clog2(2 * Entries + 1);
 
   typedef logic signed [ExpoW-1:0] expo_t;
 
@@ -87,7 +93,11 @@ module ilm_prec_scale
 
   scale_state_e state;
   logic [PipeDepth-1:0] pipe_valid;
-  ilm_prec_job_t job;
+  // the buffer number comes on job_slot, so the job's bank field is left unread
+  // verilator lint_off UNUSEDSIGNAL
+  PrecJobT job;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [SlotW-1:0] slot;
   logic [PowerLimitW-1:0] limit;
 
   // job constants
@@ -122,6 +132,7 @@ module ilm_prec_scale
   always_ff @(posedge clk) begin
     if (job_valid && job_ready) begin
       job   <= job_in;
+      slot  <= job_slot;
       limit <= power_limit;
     end
     if (state == SC_PREP) begin
@@ -154,7 +165,6 @@ module ilm_prec_scale
   localparam int unsigned ScanW = $clog2(Blocks + 3);
 
   logic [ScanW-1:0] scan_count;
-  logic [1:0] scan_valid;
   logic [2:0] wait_count;
 
   assign pass_end = 32'(pass_layer) == Layers - 1 && 32'(pass_block) == Blocks - 1;
@@ -170,13 +180,12 @@ module ilm_prec_scale
     endcase
   end
 
-  assign read_bank   = job.bank;
+  assign read_bank   = slot;
   assign read_column = src_column[pass_layer];
   assign read_block  = pass_block;
 
   // beta, scalar steps
 
-  logic [PowerW-1:0] power[Ports];
   logic [PowerW-1:0] power_max;
   logic [TW-1:0] column_max;
   logic scaled;
@@ -451,201 +460,48 @@ module ilm_prec_scale
     end
   end
 
-  // the largest port power, eight ports a cycle through a three-stage tree
-  logic [PowerW-1:0] pair_4[4];
-  logic [PowerW-1:0] pair_2[2];
+  // power and write passes
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_valid <= '0;
-    end else begin
-      scan_valid <= {scan_valid[0], state == SC_MAX && 32'(scan_count) < Blocks};
-    end
-  end
+  logic               push_valid;
+  logic               push_ready;
+  logic               push_record;
+  logic [   ColW-1:0] push_layer;
+  logic [ BlockW-1:0] push_block;
+  logic [WsWordW-1:0] push_word;
+  logic [   SatW-1:0] push_sat;
 
-  always_ff @(posedge clk) begin
-    for (int pair = 0; pair < 4; pair++) begin
-      logic [PowerW-1:0] low;
-      logic [PowerW-1:0] high;
-      low  = power[PortW'(32'(scan_count)*PortsPerBeat+2*pair)];
-      high = power[PortW'(32'(scan_count)*PortsPerBeat+2*pair+1)];
-      pair_4[pair] <= (high > low) ? high : low;
-    end
-    for (int pair = 0; pair < 2; pair++) begin
-      pair_2[pair] <= (pair_4[2*pair+1] > pair_4[2*pair]) ? pair_4[2*pair+1] : pair_4[2*pair];
-    end
-    if (state == SC_PREP) begin
-      power_max <= '0;
-    end else if (scan_valid[1]) begin
-      logic [PowerW-1:0] best;
-      best = (pair_2[1] > pair_2[0]) ? pair_2[1] : pair_2[0];
-      if (best > power_max) power_max <= best;
-    end
-  end
+  ilm_prec_pass #(
+      .Cfg   (Cfg),
+      .PowerW(PowerW)
+  ) u_pass (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (state == SC_PREP),
+      .issue       (pass_issue),
+      .issue_write (state == SC_WRITE || state == SC_RECORD),
+      .issue_record(state == SC_RECORD),
+      .issue_live  (src_valid[pass_layer] && !job.singular),
+      .issue_layer (pass_layer),
+      .issue_block (pass_block),
+      .issue_gain  (gain[pass_layer]),
+      .issue_scale (coef_scale[pass_layer]),
+      .z_shift     (z_shift),
+      .coef_shift  (coef_shift),
+      .read_data   (read_data),
+      .scan        (state == SC_MAX && 32'(scan_count) < Blocks),
+      .scan_block  (BlockW'(scan_count)),
+      .power_max   (power_max),
+      .column_max  (column_max),
+      .pipe_valid  (pipe_valid),
+      .push_valid  (push_valid),
+      .push_record (push_record),
+      .push_layer  (push_layer),
+      .push_block  (push_block),
+      .push_word   (push_word),
+      .push_sat    (push_sat)
+  );
 
-  // pass pipeline: read, nu, operands, two product stages, sum or round, accumulate or pack
-
-  typedef struct packed {
-    logic              write;
-    logic              record;
-    logic              live;
-    logic [ColW-1:0]   layer;
-    logic [BlockW-1:0] block;
-  } pass_tag_t;
-
-  pass_tag_t tag_d[PipeDepth];
-  logic signed [NuW-1:0] nu_1[Parts];
-  logic [4:0] gain_1;
-  logic [CoefScaleW-1:0] scale_1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid <= '0;
-    end else begin
-      pipe_valid <= {pipe_valid[PipeDepth-2:0], pass_issue};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_d[0].write  <= state == SC_WRITE || state == SC_RECORD;
-    tag_d[0].record <= state == SC_RECORD;
-    tag_d[0].live   <= src_valid[pass_layer] && !job.singular;
-    tag_d[0].layer  <= pass_layer;
-    tag_d[0].block  <= pass_block;
-    for (int stage = 1; stage < PipeDepth; stage++) begin
-      tag_d[stage] <= tag_d[stage-1];
-    end
-    gain_1  <= gain[pass_layer];
-    scale_1 <= coef_scale[pass_layer];
-    for (int part = 0; part < Parts; part++) begin
-      logic signed [XW-1:0] omega;
-      omega = read_data[part/2][(part%2)*XW+:XW];
-      if (z_shift == '0) begin
-        nu_1[part] <= NuW'(omega);
-      end else begin
-        nu_1[part] <= NuW'(((XW + 1)'(omega) + ((XW + 1)'(1) <<< (z_shift - 1'b1))) >>> z_shift);
-      end
-    end
-  end
-
-  logic signed [MulAW-1:0] mul_a_2[Parts];
-  logic signed [MulBW-1:0] mul_b_2[Parts];
-  logic [TW-1:0] magnitude_2[Parts];
-
-  always_ff @(posedge clk) begin
-    for (int part = 0; part < Parts; part++) begin
-      logic [TW-1:0] t;
-      t = TW'(nu_1[part][NuW-1] ? -32'(nu_1[part]) : 32'(nu_1[part])) * TW'(gain_1);
-      if (!tag_d[0].live) begin
-        t = '0;
-      end
-      magnitude_2[part] <= t;
-      if (tag_d[0].write) begin
-        mul_a_2[part] <= MulAW'(nu_1[part]);
-        mul_b_2[part] <= tag_d[0].live ? MulBW'(scale_1) : '0;
-      end else begin
-        mul_a_2[part] <= MulAW'(t);
-        mul_b_2[part] <= MulBW'(t);
-      end
-    end
-  end
-
-  logic signed [MulPW-1:0] product_4[Parts];
-
-  for (genvar part = 0; part < Parts; part++) begin : g_mult
-    ilm_prec_mult #(
-        .AW(MulAW),
-        .BW(MulBW)
-    ) u_mult (
-        .clk(clk),
-        .a  (mul_a_2[part]),
-        .b  (mul_b_2[part]),
-        .p  (product_4[part])
-    );
-  end
-
-  // column maximum of g |nu|, over two stages
-  logic [TW-1:0] quarter_max_3[4];
-
-  always_ff @(posedge clk) begin
-    for (int quarter = 0; quarter < 4; quarter++) begin
-      logic [TW-1:0] best;
-      best = '0;
-      for (int part = quarter * Parts / 4; part < (quarter + 1) * Parts / 4; part++) begin
-        if (magnitude_2[part] > best) best = magnitude_2[part];
-      end
-      quarter_max_3[quarter] <= best;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == SC_PREP) begin
-      column_max <= '0;
-    end else if (pipe_valid[2] && !tag_d[2].write) begin
-      logic [TW-1:0] best;
-      best = column_max;
-      for (int quarter = 0; quarter < 4; quarter++) begin
-        if (quarter_max_3[quarter] > best) best = quarter_max_3[quarter];
-      end
-      column_max <= best;
-    end
-  end
-
-  logic signed [MulPW:0] sum_5[Parts];
-
-  always_ff @(posedge clk) begin
-    for (int part = 0; part < Parts; part++) begin
-      if (!tag_d[3].write) begin
-        if (part % 2 == 0) begin
-          sum_5[part] <= (MulPW + 1)'(product_4[part]) + (MulPW + 1)'(product_4[part+1]);
-        end
-      end else if (coef_shift >= 1) begin
-        sum_5[part] <= (MulPW + 1)'(product_4[part]) + ((MulPW + 1)'(1) <<< (coef_shift - 1));
-      end else begin
-        sum_5[part] <= (MulPW + 1)'(product_4[part]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state == SC_PREP) begin
-      for (int port = 0; port < Ports; port++) power[port] <= '0;
-    end else if (pipe_valid[4] && !tag_d[4].write) begin
-      for (int port = 0; port < PortsPerBeat; port++) begin
-        logic [PortW-1:0] index;
-        index = PortW'(32'(tag_d[4].block) * PortsPerBeat + port);
-        power[index] <= power[index] + PowerW'(sum_5[2*port]);
-      end
-    end
-  end
-
-  // shift, saturate and pack
-
-  logic [WordW-1:0] coef_word;
-  logic [4:0] coef_sat;
-
-  always_comb begin
-    coef_word = '0;
-    coef_sat  = '0;
-    for (int part = 0; part < Parts; part++) begin
-      logic signed [WideW-1:0] wide;
-      logic signed [CoefW-1:0] coef;
-      if (coef_shift >= 0) begin
-        wide = WideW'(sum_5[part]) >>> coef_shift;
-      end else begin
-        wide = WideW'(sum_5[part]) <<< (-coef_shift);
-      end
-      if (&wide[WideW-1:CoefW-1] || ~|wide[WideW-1:CoefW-1]) begin
-        coef = CoefW'(wide);
-      end else begin
-        coef = {wide[WideW-1], {(CoefW - 1) {!wide[WideW-1]}}};
-        coef_sat = coef_sat + 1'b1;
-      end
-      coef_word[part*CoefW+:CoefW] = coef;
-    end
-  end
-
-  ilm_dl_rec_t record;
+  DlRecT record;
 
   always_comb begin
     record = '0;
@@ -654,28 +510,23 @@ module ilm_prec_scale
     record.layers = job.job.layers;
   end
 
-  ilm_ws_write_t push_data;
-  logic push_valid;
-  logic push_ready;
-
-  assign push_valid = pipe_valid[4] && tag_d[4].write;
+  WsWriteT push_data;
 
   always_comb begin
     push_data.seq   = job.job.seq;
     push_data.group = job.job.group;
-    push_data.last  = tag_d[4].record;
-    if (tag_d[4].record) begin
+    push_data.last  = push_record;
+    if (push_record) begin
       push_data.word = 7'(ws_dl_record_word(Cfg));
-      push_data.data = WordW'(record);
+      push_data.data = WsWordW'(record);
     end else begin
-      push_data.word =
-          7'(ws_precoder_base(Cfg) + 32'(tag_d[4].layer) * Blocks + 32'(tag_d[4].block));
-      push_data.data = coef_word;
+      push_data.word = 7'(ws_precoder_base(Cfg) + 32'(push_layer) * Blocks + 32'(push_block));
+      push_data.data = push_word;
     end
   end
 
   ilm_fifo #(
-      .T    (ilm_ws_write_t),
+      .T    (WsWriteT),
       .Depth(FifoDepth)
   ) u_fifo (
       .clk       (clk),
@@ -693,8 +544,8 @@ module ilm_prec_scale
     if (!rst_n) begin
       sat_inc <= '0;
     end else begin
-      sat_inc <= ((push_valid && !tag_d[4].record) ? IncW'(coef_sat) : '0)
-          + ((state == SC_SHIFT && shift_clamp) ? IncW'(1) : '0);
+      sat_inc <= ((push_valid && !push_record) ? SatIncW'(push_sat) : '0)
+          + ((state == SC_SHIFT && shift_clamp) ? SatIncW'(1) : '0);
     end
   end
 

@@ -1,9 +1,9 @@
 module ilm_ws_merge
   import ilm_pkg::*;
 #(
-    parameter  int unsigned Inputs = 2,
-    parameter  type         T      = ilm_ws_write_t,
-    localparam int unsigned InputW = (Inputs > 1) ? $clog2(Inputs) : 1
+    parameter  int unsigned Inputs   = 2,
+    parameter  type         WsWriteT,
+    localparam int unsigned InputW   = (Inputs > 1) ? $clog2(Inputs) : 1
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -14,13 +14,13 @@ module ilm_ws_merge
     // sequence numbers restart at zero in every slot
     input logic slot_start,
 
-    input  logic [Inputs-1:0] in_valid,
+    input logic [Inputs-1:0] in_valid,
     output logic [Inputs-1:0] in_ready,
-    input  T     [Inputs-1:0] in_data,
+    input WsWriteT [Inputs-1:0] in_data,
 
     output logic out_valid,
-    input  logic out_ready,
-    output T     out_data
+    input logic out_ready,
+    output WsWriteT out_data
 );
 
   logic [  SeqW-1:0] next_seq;

@@ -1,51 +1,78 @@
+`include "ilm_typedef.svh"
+
 module ilm_prec_tb
   import ilm_pkg::*;
 #(
 `ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl
+    parameter ilm_cfg_t Cfg = IlmCfgImpl,
+`elsif ILM_CFG_WIDE
+    // IlmCfgWide with the 64 precoder lanes that a 200-cycle job needs at 64 ports and 16 layers
+    parameter ilm_cfg_t Cfg = '{
+        ports: IlmCfgWide.ports,
+        layers: IlmCfgWide.layers,
+        prbs: IlmCfgWide.prbs,
+        ues: IlmCfgWide.ues,
+        qr_lanes: IlmCfgWide.qr_lanes,
+        qr_lane_macs: IlmCfgWide.qr_lane_macs,
+        order_fill_lanes: IlmCfgWide.order_fill_lanes,
+        order_front_lanes: IlmCfgWide.order_front_lanes,
+        order_select_lanes: IlmCfgWide.order_select_lanes,
+        order_sort_lanes: IlmCfgWide.order_sort_lanes,
+        order_filter_lanes: IlmCfgWide.order_filter_lanes,
+        order_rsqrt_units: IlmCfgWide.order_rsqrt_units,
+        prec_macs: 64
+    },
 `else
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
 `endif
+    localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned LayerW = layer_w(Cfg),
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg),
+    localparam int unsigned RowW = qr_row_w(Cfg),
+    localparam int unsigned WsWordW = ws_word_w(Cfg),
+    localparam int unsigned SatIncW = max2(IncW, $clog2(prec_sat_flags(Cfg) + 1))
 ) (
     input logic clk,
     input logic rst_n,
 
-    input  logic                        qr_valid,
-    output logic                        qr_ready,
-    input  logic [                 1:0] qr_kind,
-    input  logic [                 5:0] qr_row,
-    input  logic [ MaxLayers*2*QrW-1:0] qr_data,
-    input  logic                        qr_last,
-    input  logic [            SeqW-1:0] job_seq,
-    input  logic [            TagW-1:0] job_tag,
-    input  logic                        job_dir,
-    input  logic [          GroupW-1:0] job_group,
-    input  logic [                 2:0] job_prb_count,
-    input  logic [       LayerCntW-1:0] job_layers,
-    input  logic [                 1:0] job_mode,
-    input  logic [                 3:0] job_list_size,
-    input  logic [   MaxLayers*UeW-1:0] job_layer_ue,
-    input  logic [     MaxLayers*4-1:0] job_layer_code,
-    input  logic [                15:0] job_sigma_mant,
-    input  logic [                 5:0] job_sigma_exp,
-    input  logic [            ExpW-1:0] head_exponent,
-    input  logic [MaxLayers*LayerW-1:0] head_perm,
-    input  logic [             QrW-1:0] head_sigma,
-    input  logic [   MaxLayers*QrW-1:0] head_inv_mant,
-    input  logic [  MaxLayers*ExpW-1:0] head_inv_exp,
-    input  logic                        head_saturated,
-    input  logic [                15:0] power_limit,
+    input  logic                     qr_valid,
+    output logic                     qr_ready,
+    input  logic [              1:0] qr_kind,
+    input  logic [         RowW-1:0] qr_row,
+    input  logic [ Layers*2*QrW-1:0] qr_data,
+    input  logic                     qr_last,
+    input  logic [         SeqW-1:0] job_seq,
+    input  logic [         TagW-1:0] job_tag,
+    input  logic                     job_dir,
+    input  logic [       GroupW-1:0] job_group,
+    input  logic [              2:0] job_prb_count,
+    input  logic [    LayerCntW-1:0] job_layers,
+    input  logic [              1:0] job_mode,
+    input  logic [              3:0] job_list_size,
+    input  logic [   Layers*UeW-1:0] job_layer_ue,
+    input  logic [     Layers*4-1:0] job_layer_code,
+    input  logic [             15:0] job_sigma_mant,
+    input  logic [              5:0] job_sigma_exp,
+    input  logic [         ExpW-1:0] head_exponent,
+    input  logic [Layers*LayerW-1:0] head_perm,
+    input  logic [          QrW-1:0] head_sigma,
+    input  logic [   Layers*QrW-1:0] head_inv_mant,
+    input  logic [  Layers*ExpW-1:0] head_inv_exp,
+    input  logic                     head_saturated,
+    input  logic [             15:0] power_limit,
 
-    output logic              ws_valid,
-    input  logic              ws_ready,
-    output logic [  SeqW-1:0] ws_seq,
-    output logic [GroupW-1:0] ws_group,
-    output logic [       6:0] ws_word,
-    output logic [ WordW-1:0] ws_data,
-    output logic              ws_last,
+    output logic               ws_valid,
+    input  logic               ws_ready,
+    output logic [   SeqW-1:0] ws_seq,
+    output logic [ GroupW-1:0] ws_group,
+    output logic [        6:0] ws_word,
+    output logic [WsWordW-1:0] ws_data,
+    output logic               ws_last,
 
-    output logic [IncW-1:0] sat_inc
+    output logic [SatIncW-1:0] sat_inc
 );
+
+  `ILM_TYPEDEF_ALL(Cfg)
 
   ilm_qr_word_t  word;
   ilm_ws_write_t write;
@@ -77,7 +104,11 @@ module ilm_prec_tb
   end
 
   ilm_prec #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .QrWordT (ilm_qr_word_t),
+      .WsWriteT(ilm_ws_write_t),
+      .PrecJobT(ilm_prec_job_t),
+      .DlRecT  (ilm_dl_rec_t)
   ) u_prec (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -1,5 +1,9 @@
+`include "ilm_typedef.svh"
+
 module ilm_ws_merge_tb;
   import ilm_pkg::*;
+
+  `ILM_TYPEDEF_ALL(IlmCfgRef)
 
   localparam int unsigned Slots = 40;
   localparam int unsigned MaxJobs = 12;
@@ -17,7 +21,8 @@ module ilm_ws_merge_tb;
   ilm_ws_write_t out_data;
 
   ilm_ws_merge #(
-      .Inputs(2)
+      .Inputs  (2),
+      .WsWriteT(ilm_ws_write_t)
   ) u_merge (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -77,7 +82,7 @@ module ilm_ws_merge_tb;
     end
     for (int source = 0; source < 2; source++) in_prob[source] = $urandom_range(100, 10);
     out_prob = $urandom_range(100, 10);
-    expect_job  = 0;
+    expect_job = 0;
     expect_word = 0;
   endtask
 

@@ -16,7 +16,7 @@ fi
 
 while read -r config seed rest; do
   case "$config" in ''|'#'*) continue ;; esac
-  if [[ ! "$config" =~ ^(ref|impl)$ || ! "$seed" =~ ^[0-9]+$ || -n "$rest" ]]; then
+  if [[ ! "$config" =~ ^(ref|impl|wide)$ || ! "$seed" =~ ^[0-9]+$ || -n "$rest" ]]; then
     echo "FAIL $cases: cannot parse line '$config $seed $rest'"
     failed=$((failed + 1))
     continue
@@ -58,7 +58,7 @@ while read -r config seed rest; do
   fi
 done <"$cases"
 
-for config in ref impl; do
+for config in ref impl wide; do
   if [ -z "${configs[$config]:-}" ]; then
     echo "FAIL $cases: no seed for the $config configuration"
     failed=$((failed + 1))

@@ -11,6 +11,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vilm_prec_tb.h"
@@ -23,30 +24,45 @@ using ilm::cint;
 
 namespace {
 
-#ifdef ILM_CFG_IMPL
+#if defined(ILM_CFG_IMPL)
 constexpr int kPorts = 8;
 constexpr int kLayers = 4;
 const char* const kConfigName = "impl";
+#elif defined(ILM_CFG_WIDE)
+constexpr int kPorts = 64;
+constexpr int kLayers = 16;
+const char* const kConfigName = "wide";
 #else
 constexpr int kPorts = 32;
 constexpr int kLayers = 8;
 const char* const kConfigName = "ref";
 #endif
+constexpr bool kWide = kLayers > 8;
+// per-layer fields drawn for every job, which keeps the random draws of the smaller
+// configurations what they were when their headers carried eight layers
+constexpr int kFieldSlots = std::max(8, kLayers);
+
+// field widths of the QR header and the downlink record
+constexpr int kLayerW = kWide ? 4 : 3;
+constexpr int kLayerCntW = kWide ? 5 : 4;
 
 // weight store layout of one group, as ilm_pkg defines it
-constexpr int kBeats = kPorts / 8;
+constexpr int kEntries = std::max(8, kPorts * kLayers / 32);
+constexpr int kBeats = kPorts / kEntries;
 constexpr int kCoefWords = kLayers * kBeats;
-constexpr int kPrecBase = kCoefWords + kLayers + 2;
+constexpr int kRowWords = (kLayers + 7) / 8;
+constexpr int kPrecBase = kCoefWords + kLayers * kRowWords + kRowWords + 1;
 constexpr int kJobWords = kCoefWords + 1;
-constexpr int kDataWords = 9;
+constexpr int kDataWords = kEntries * 36 / 32;
 
 constexpr int kJobCycleLimit = 200;
 constexpr int kThroughputJobs = 32;
 constexpr int kThroughputSkip = 4;
+constexpr int kRandomJobs = 120;
 constexpr int kDrainCycles = 300;
 constexpr int kMessagesPerCase = 12;
 
-using Word288 = std::array<uint32_t, kDataWords>;
+using WordData = std::array<uint32_t, kDataWords>;
 
 void put_bits(uint32_t* words, int lsb, int width, uint64_t value) {
   for (int bit = 0; bit < width; ++bit) {
@@ -79,7 +95,28 @@ int64_t sign_extend(uint64_t value, int width) {
   return int64_t(value);
 }
 
-std::string hex(const Word288& word) {
+// a Verilator port of any width
+template <typename T>
+void put_port(T& port, int lsb, int width, uint64_t value) {
+  if constexpr (std::is_integral_v<T>) {
+    uint64_t bits = uint64_t(port);
+    uint64_t mask = (width >= 64 ? ~uint64_t(0) : (uint64_t(1) << width) - 1) << lsb;
+    port = T((bits & ~mask) | ((value << lsb) & mask));
+  } else {
+    put_bits(&port[0], lsb, width, value);
+  }
+}
+
+template <typename T>
+void zero_port(T& port) {
+  if constexpr (std::is_integral_v<T>) {
+    port = 0;
+  } else {
+    for (size_t n = 0; n < sizeof(T) / sizeof(uint32_t); ++n) port[n] = 0;
+  }
+}
+
+std::string hex(const WordData& word) {
   std::string text;
   char part[12];
   for (int n = kDataWords - 1; n >= 0; --n) {
@@ -94,7 +131,7 @@ std::string hex(const Word288& word) {
 struct QrWord {
   int kind = 0;
   int row = 0;
-  cint data[8];
+  cint data[kFieldSlots];
   bool last = false;
 };
 
@@ -104,11 +141,11 @@ struct Job {
   int seq = 0;
   int group = 0;
   int tag = 0;
-  int layer_ue[8] = {};
-  int amp[8] = {};
-  int perm_sent[8] = {};
-  uint32_t inv_mant_sent[8] = {};
-  int inv_exp_sent[8] = {};
+  int layer_ue[kFieldSlots] = {};
+  int amp[kFieldSlots] = {};
+  int perm_sent[kFieldSlots] = {};
+  uint32_t inv_mant_sent[kFieldSlots] = {};
+  int inv_exp_sent[kFieldSlots] = {};
   bool saturated_sent = false;
   std::vector<QrWord> words;
 };
@@ -117,12 +154,20 @@ struct Expected {
   int seq = 0;
   int group = 0;
   int layers = 0;
-  std::vector<Word288> data;  // precoder words, then the downlink record
+  std::vector<WordData> data;  // precoder words, then the downlink record
   int saturations = 0;
   int precoder_shift = 0;
 };
 
-ilm::Config config() { return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref(); }
+ilm::Config config() {
+#if defined(ILM_CFG_IMPL)
+  return ilm::cfg_impl();
+#elif defined(ILM_CFG_WIDE)
+  return ilm::cfg_wide();
+#else
+  return ilm::cfg_ref();
+#endif
+}
 
 // words as the QR route delivers them, from the job's QR result
 void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
@@ -130,9 +175,9 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
   auto noise = [&]() {
     return cint(int32_t(sign_extend(rng.bits(24), 24)), int32_t(sign_extend(rng.bits(24), 24)));
   };
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < kFieldSlots; ++m) {
     bool used = m < layers;
-    job.perm_sent[m] = used ? job.qr.perm[m] : (fill_unused ? int(rng.bits(3)) : 0);
+    job.perm_sent[m] = used ? job.qr.perm[m] : (fill_unused ? int(rng.bits(kLayerW)) : 0);
     job.inv_mant_sent[m] = used ? job.qr.inv_r_mant[m] : (fill_unused ? rng.bits(24) : 0);
     job.inv_exp_sent[m] = used ? job.qr.inv_r_exp[m] : (fill_unused ? 127 : 0);
   }
@@ -146,7 +191,7 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
     QrWord word;
     word.kind = 1;
     word.row = k;
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kFieldSlots; ++m) {
       if (m < layers && m >= k)
         word.data[m] = job.qr.r[k][m];
       else if (fill_unused)
@@ -159,7 +204,7 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
     QrWord word;
     word.kind = 2;
     word.row = p;
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < kFieldSlots; ++m) {
       if (m < layers)
         word.data[m] = job.qr.q1[size_t(p)][size_t(m)];
       else if (fill_unused)
@@ -172,7 +217,7 @@ void build_words(Job& job, bool fill_unused, ilm::Rng& rng) {
 
 ilm::QrResult sent_result(const Job& job) {
   ilm::QrResult qr = job.qr;
-  for (int m = 0; m < 8; ++m) {
+  for (int m = 0; m < kFieldSlots; ++m) {
     qr.perm[m] = job.perm_sent[m];
     qr.inv_r_mant[m] = job.inv_mant_sent[m];
     qr.inv_r_exp[m] = job.inv_exp_sent[m];
@@ -194,10 +239,10 @@ Expected expected_of(const Job& job, uint16_t power_limit) {
 
   for (int n = 0; n < kLayers; ++n)
     for (int b = 0; b < kBeats; ++b) {
-      Word288 word{};
-      for (int i = 0; i < 8; ++i) {
+      WordData word{};
+      for (int i = 0; i < kEntries; ++i) {
         cint w(0, 0);
-        if (n < layers) w = prec.w[size_t(n) * kPorts + size_t(8 * b + i)];
+        if (n < layers) w = prec.w[size_t(n) * kPorts + size_t(kEntries * b + i)];
         put_bits(word.data(), 36 * i, 18, uint64_t(w.real()) & 0x3ffff);
         put_bits(word.data(), 36 * i + 18, 18, uint64_t(w.imag()) & 0x3ffff);
       }
@@ -205,10 +250,10 @@ Expected expected_of(const Job& job, uint16_t power_limit) {
     }
 
   // ilm_dl_rec_t: valid, precoder_shift, layers from bit 0
-  Word288 record{};
+  WordData record{};
   put_bits(record.data(), 0, 1, 1);
   put_bits(record.data(), 1, 8, uint64_t(prec.precoder_shift) & 0xff);
-  put_bits(record.data(), 9, 4, uint64_t(layers));
+  put_bits(record.data(), 9, kLayerCntW, uint64_t(layers));
   out.data.push_back(record);
   return out;
 }
@@ -271,7 +316,7 @@ Job new_job(int layers, ilm::Rng& rng) {
   job.in.cfg = config();
   job.in.layers = layers;
   job.in.dir = ilm::kDirDl;
-  for (int n = 0; n < 8; ++n) {
+  for (int n = 0; n < kFieldSlots; ++n) {
     job.layer_ue[n] = int(rng.bits(4));
     job.amp[n] = int(rng.bits(4));
   }
@@ -412,24 +457,26 @@ class Bench {
     top_->qr_kind = word.kind;
     top_->qr_row = word.row;
     top_->qr_last = word.last;
-    for (int n = 0; n < 12; ++n) top_->qr_data[n] = 0;
-    for (int m = 0; m < 8; ++m) {
-      put_bits(&top_->qr_data[0], 48 * m, 24, uint64_t(uint32_t(word.data[m].real())) & 0xffffff);
-      put_bits(&top_->qr_data[0], 48 * m + 24, 24, uint64_t(uint32_t(word.data[m].imag())) & 0xffffff);
+    zero_port(top_->qr_data);
+    for (int m = 0; m < kLayers; ++m) {
+      put_port(top_->qr_data, 48 * m, 24, uint64_t(uint32_t(word.data[m].real())) & 0xffffff);
+      put_port(top_->qr_data, 48 * m + 24, 24, uint64_t(uint32_t(word.data[m].imag())) & 0xffffff);
     }
 
     // header fields only on the header word, as the lane sends them
-    uint32_t ue = 0;
-    uint32_t code = 0;
-    uint32_t perm = 0;
-    uint64_t inv_exp = 0;
-    for (int n = 0; n < 6; ++n) top_->head_inv_mant[n] = 0;
-    for (int m = 0; m < 8; ++m) {
-      ue |= uint32_t(job.layer_ue[m] & 0xf) << (4 * m);
-      code |= uint32_t(job.amp[m] & 0xf) << (4 * m);
-      perm |= uint32_t(job.perm_sent[m] & 7) << (3 * m);
-      inv_exp |= uint64_t(job.inv_exp_sent[m] & 0xff) << (8 * m);
-      put_bits(&top_->head_inv_mant[0], 24 * m, 24, header ? job.inv_mant_sent[m] : 0);
+    zero_port(top_->job_layer_ue);
+    zero_port(top_->job_layer_code);
+    zero_port(top_->head_perm);
+    zero_port(top_->head_inv_mant);
+    zero_port(top_->head_inv_exp);
+    if (header) {
+      for (int m = 0; m < kLayers; ++m) {
+        put_port(top_->job_layer_ue, 4 * m, 4, uint64_t(job.layer_ue[m] & 0xf));
+        put_port(top_->job_layer_code, 4 * m, 4, uint64_t(job.amp[m] & 0xf));
+        put_port(top_->head_perm, kLayerW * m, kLayerW, uint64_t(job.perm_sent[m]));
+        put_port(top_->head_inv_exp, 8 * m, 8, uint64_t(job.inv_exp_sent[m] & 0xff));
+        put_port(top_->head_inv_mant, 24 * m, 24, job.inv_mant_sent[m]);
+      }
     }
     top_->job_seq = header ? job.seq & 0x1ff : 0;
     top_->job_tag = header ? job.tag & 0xff : 0;
@@ -439,14 +486,10 @@ class Bench {
     top_->job_layers = header ? job.in.layers : 0;
     top_->job_mode = 0;
     top_->job_list_size = 0;
-    top_->job_layer_ue = header ? ue : 0;
-    top_->job_layer_code = header ? code : 0;
     top_->job_sigma_mant = header ? job.in.sigma_mant : 0;
     top_->job_sigma_exp = header ? job.in.sigma_exp & 0x3f : 0;
     top_->head_exponent = header ? job.qr.exponent & 0xff : 0;
-    top_->head_perm = header ? perm : 0;
     top_->head_sigma = header ? job.qr.sigma : 0;
-    top_->head_inv_exp = header ? inv_exp : 0;
     top_->head_saturated = header ? job.saturated_sent : 0;
   }
 
@@ -476,7 +519,7 @@ class Bench {
   // a write offered and not taken must stay offered, unchanged
   void check_hold() {
     bool valid = top_->ws_valid;
-    Word288 data;
+    WordData data;
     for (int n = 0; n < kDataWords; ++n) data[size_t(n)] = top_->ws_data[n];
     if (held_valid_) {
       if (!valid)
@@ -499,7 +542,7 @@ class Bench {
     int group = top_->ws_group;
     int offset = top_->ws_word;
     bool last = top_->ws_last;
-    Word288 data;
+    WordData data;
     for (int n = 0; n < kDataWords; ++n) data[size_t(n)] = top_->ws_data[n];
 
     if (expected_.empty()) {
@@ -533,17 +576,17 @@ class Bench {
     }
   }
 
-  std::string describe(const Expected& want, int index, const Word288& seen) {
-    const Word288& model = want.data[size_t(index)];
+  std::string describe(const Expected& want, int index, const WordData& seen) {
+    const WordData& model = want.data[size_t(index)];
     if (index < kCoefWords) {
-      for (int i = 0; i < 8; ++i)
+      for (int i = 0; i < kEntries; ++i)
         for (int part = 0; part < 2; ++part) {
           int lsb = 36 * i + 18 * part;
           int64_t a = sign_extend(get_bits(seen.data(), lsb, 18), 18);
           int64_t b = sign_extend(get_bits(model.data(), lsb, 18), 18);
           if (a != b)
             return "layer " + std::to_string(index / kBeats) + " port " +
-                   std::to_string(8 * (index % kBeats) + i) + (part ? " im" : " re") + ": seen " +
+                   std::to_string(kEntries * (index % kBeats) + i) + (part ? " im" : " re") + ": seen " +
                    std::to_string(a) + ", model " + std::to_string(b) + " (precoder shift " +
                    std::to_string(want.precoder_shift) + ")";
         }
@@ -555,8 +598,8 @@ class Bench {
                     "layers %d",
                     unsigned(get_bits(seen.data(), 0, 1)),
                     (long long)sign_extend(get_bits(seen.data(), 1, 8), 8),
-                    unsigned(get_bits(seen.data(), 9, 4)),
-                    any_bits(seen.data(), 13, 288) ? "nonzero" : "0",
+                    unsigned(get_bits(seen.data(), 9, kLayerCntW)),
+                    any_bits(seen.data(), 9 + kLayerCntW, kDataWords * 32) ? "nonzero" : "0",
                     (long long)want.precoder_shift, want.layers);
       return text;
     }
@@ -580,7 +623,7 @@ class Bench {
   uint32_t held_group_ = 0;
   uint32_t held_word_ = 0;
   bool held_last_ = false;
-  Word288 held_data_{};
+  WordData held_data_{};
 };
 
 // cases
@@ -761,7 +804,7 @@ std::vector<Job> exponent_jobs(ilm::Rng& rng) {
     Job job;
     for (int attempt = 0; attempt < 64; ++attempt) {
       job = channel_job(kLayers, uncorrelated(kLayers, rng), in_range_ratio(rng), 3.0, rng);
-      for (int m = 0; m < 8; ++m) job.amp[m] = exponent == 127 ? 15 : int(rng.bits(4));
+      for (int m = 0; m < kFieldSlots; ++m) job.amp[m] = exponent == 127 ? 15 : int(rng.bits(4));
       job.qr = ilm::qr_job(job.in);
       job.qr.exponent = exponent;
       build_words(job, false, rng);
@@ -784,16 +827,16 @@ std::vector<Job> crafted_jobs(ilm::Rng& rng) {
     job.qr.sigma = 1u << 23;
     job.qr.saturated = false;
     job.qr.saturations = 0;
-    for (int m = 0; m < 8; ++m) {
+    for (int m = 0; m < ilm::kMaxLayers; ++m) {
       job.qr.perm[m] = 0;
       job.qr.inv_r_mant[m] = 0;
       job.qr.inv_r_exp[m] = 0;
-      for (int k = 0; k < 8; ++k) job.qr.r[m][k] = cint(0, 0);
+      for (int k = 0; k < ilm::kMaxLayers; ++k) job.qr.r[m][k] = cint(0, 0);
     }
     job.qr.inv_r_mant[0] = 1u << 23;
     job.qr.inv_r_exp[0] = exponent;
     job.qr.r[0][0] = cint(1 << 19, 0);
-    job.qr.q1.assign(size_t(kPorts), std::array<cint, 8>{});
+    job.qr.q1.assign(size_t(kPorts), ilm::Lanes<cint>{});
     job.qr.q1[0][0] = cint(8388600, -int32_t(rng.bits(20)));
     for (int p = 1; p < kPorts; ++p)
       job.qr.q1[size_t(p)][0] = cint(int32_t(rng.bits(22)) - (1 << 21), int32_t(rng.bits(22)) - (1 << 21));
@@ -950,7 +993,7 @@ int main(int argc, char** argv) {
   cases.push_back({"back-to-back-backpressure", 0.0, 0.8, Limit::Mixed,
                    [](ilm::Rng& rng) { return random_jobs(12, rng); }, nullptr});
   cases.push_back({"random", 0.2, 0.5, Limit::Mixed,
-                   [](ilm::Rng& rng) { return random_jobs(120, rng); }, nullptr});
+                   [](ilm::Rng& rng) { return random_jobs(kRandomJobs, rng); }, nullptr});
 
   ilm::Rng rng(seed * 7919 + 101);
   Bench bench(seed);
