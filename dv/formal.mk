@@ -9,6 +9,8 @@ FORMAL_SIMS := handover order route lanes write
 FORMAL_RTL := rtl/ilm_pkg.sv rtl/ilm_ram_sp.sv rtl/ilm_sched_commit.sv rtl/ilm_sched.sv rtl/ilm_wstore.sv \
 	rtl/ilm_skid.sv rtl/ilm_qr_route.sv rtl/ilm_fifo.sv rtl/ilm_io_ce.sv
 FORMAL_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_env.sv formal/ilm_formal_bench.sv
+# the benches form their structs with the macro of this file
+FORMAL_INCLUDE := rtl/ilm_typedef.svh
 FORMAL_ORDER_RTL := rtl/ilm_pkg.sv rtl/ilm_fifo.sv rtl/ilm_ram_1r1w.sv rtl/ilm_qr_cmul.sv \
 	$(sort $(wildcard rtl/ilm_order_*.sv)) rtl/ilm_rsqrt_table.sv rtl/ilm_rsqrt.sv rtl/ilm_order.sv
 FORMAL_ORDER_BENCH := formal/ilm_formal_pkg.sv formal/ilm_formal_step.sv formal/ilm_formal_slot.sv \
@@ -22,7 +24,7 @@ UNIT_TESTS += formal
 # which would override OPT_FAST.
 # UNUSEDPARAM is off because these builds take only two units of the package's design.
 FORMAL_VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assign unique --x-initial unique \
-	--prefix Vformal -Wall -Wno-UNUSEDPARAM -CFLAGS "-std=c++17" \
+	--prefix Vformal -Irtl -Wall -Wno-UNUSEDPARAM -CFLAGS "-std=c++17" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 .PHONY: formal formal-prove formal-sim
@@ -37,7 +39,7 @@ formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 FORMAL_BENCH_PROOFS := handover order route lanes
 
 $(addprefix formal-prove-,$(FORMAL_BENCH_PROOFS)): formal-prove-%: formal/%.sby formal/ilm_formal_%.sv \
-		$(FORMAL_RTL) $(FORMAL_BENCH) syn/models/fakeram7_64x256.sv
+		$(FORMAL_RTL) $(FORMAL_BENCH) $(FORMAL_INCLUDE) syn/models/fakeram7_64x256.sv
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 FORMAL_ORDER_PROOFS := write $(addprefix step_,$(FORMAL_ORDER_STEPS))
@@ -45,17 +47,17 @@ FORMAL_ORDER_PROOFS := write $(addprefix step_,$(FORMAL_ORDER_STEPS))
 # formal/order_sby.py writes these .sby files from the step files, and --check fails if a step
 # file was added or removed since
 $(addprefix formal-prove-,$(FORMAL_ORDER_PROOFS)): formal-prove-%: formal/%.sby $(FORMAL_ORDER_RTL) \
-		$(FORMAL_ORDER_BENCH) syn/models/fakeregfile_128x64.sv formal/order_sby.py
+		$(FORMAL_ORDER_BENCH) $(FORMAL_INCLUDE) syn/models/fakeregfile_128x64.sv formal/order_sby.py
 	python3 formal/order_sby.py --check
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 formal-prove-cache: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_coef_entries.sv \
 		rtl/ilm_refill_observer.sv rtl/ilm_coef_cache.sv rtl/ilm_chase_fill.sv formal/ilm_formal_pkg.sv \
-		formal/ilm_formal_fill.sv formal/ilm_formal_cache.sv
+		formal/ilm_formal_fill.sv formal/ilm_formal_cache.sv $(FORMAL_INCLUDE)
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
-formal-prove-frame: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv rtl/ilm_io_frame.sv \
-		formal/ilm_formal_pkg.sv formal/ilm_formal_walk.sv formal/ilm_formal_frame.sv
+formal-prove-frame: formal-prove-%: formal/%.sby rtl/ilm_pkg.sv $(wildcard rtl/ilm_io_frame*.sv) \
+		formal/ilm_formal_pkg.sv formal/ilm_formal_walk.sv formal/ilm_formal_frame.sv $(FORMAL_INCLUDE)
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 # the files of each simulation, ahead of its wrapper
@@ -63,7 +65,8 @@ FORMAL_SIM_FILES_write := $(FORMAL_ORDER_RTL) formal/ilm_formal_pkg.sv formal/il
 	formal/ilm_formal_slot.sv
 $(FORMAL_BUILD)/sim/write/Vformal: $(FORMAL_ORDER_RTL) $(FORMAL_ORDER_BENCH)
 
-$(FORMAL_BUILD)/sim/%/Vformal: formal/ilm_formal_%.sv formal/sim_main.cpp $(FORMAL_RTL) $(FORMAL_BENCH)
+$(FORMAL_BUILD)/sim/%/Vformal: formal/ilm_formal_%.sv formal/sim_main.cpp $(FORMAL_RTL) $(FORMAL_BENCH) \
+		$(FORMAL_INCLUDE)
 	@mkdir -p $(FORMAL_BUILD)/sim/$*
 	$(VERILATOR) $(FORMAL_VERILATOR_FLAGS) -CFLAGS -DILM_FORMAL_PROOF_$* --top-module ilm_formal_$* \
 		$(or $(FORMAL_SIM_FILES_$*),$(FORMAL_RTL) $(FORMAL_BENCH)) $< \

@@ -16,6 +16,7 @@ prep -top ilm_formal_cache
 
 [files]
 ../rtl/ilm_pkg.sv
+../rtl/ilm_typedef.svh
 ../rtl/ilm_coef_entries.sv
 ../rtl/ilm_refill_observer.sv
 ../rtl/ilm_coef_cache.sv

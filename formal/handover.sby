@@ -13,6 +13,7 @@ prep -top ilm_formal_handover
 
 [files]
 ../rtl/ilm_pkg.sv
+../rtl/ilm_typedef.svh
 ../rtl/ilm_ram_sp.sv
 ../syn/models/fakeram7_64x256.sv
 ../rtl/ilm_sched_commit.sv

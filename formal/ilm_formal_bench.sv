@@ -2,7 +2,10 @@ module ilm_formal_bench
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = FormalCfg
+    parameter ilm_cfg_t Cfg = FormalCfg,
+    parameter type AllocT,
+    parameter type WsWriteT,
+    parameter type WsRspT
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -18,12 +21,12 @@ module ilm_formal_bench
     output logic                             retire,
     output logic              [    SeqW-1:0] retire_seq,
 
-    output logic          write_valid,
-    output logic          write_ready,
-    output ilm_ws_write_t write,
+    output logic    write_valid,
+    output logic    write_ready,
+    output WsWriteT write,
 
-    output logic        [WsReaders-1:0] rsp_valid,
-    output ilm_ws_rsp_t [WsReaders-1:0] rsp,
+    output logic  [WsReaders-1:0] rsp_valid,
+    output WsRspT [WsReaders-1:0] rsp,
 
     output logic [WsReaders-1:0][1:0] bank_enable,
     output logic [WsReaders-1:0][1:0] bank_write,
@@ -46,8 +49,8 @@ module ilm_formal_bench
   logic           [ NumPages-1:0][TagW-1:0] page_tag;
   ilm_slot_cfg_t                            pending_cfg;
   ilm_slot_cfg_t                            active_cfg;
-  ilm_alloc_t                               pending_alloc;
-  ilm_alloc_t                               active_alloc;
+  AllocT                                    pending_alloc;
+  AllocT                                    active_alloc;
   ilm_ue_totals_t                           ue_totals;
   logic                                     ce_first_beat;
   logic           [     TagW-1:0]           sched_next_tag;
@@ -57,7 +60,8 @@ module ilm_formal_bench
   // verilator lint_on UNUSEDSIGNAL
 
   ilm_sched #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .AllocT(AllocT)
   ) u_sched (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -94,7 +98,9 @@ module ilm_formal_bench
   );
 
   ilm_wstore #(
-      .Cfg(Cfg)
+      .Cfg     (Cfg),
+      .WsWriteT(WsWriteT),
+      .WsRspT  (WsRspT)
   ) u_wstore (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -111,7 +117,10 @@ module ilm_formal_bench
       .rsp        (rsp)
   );
 
-  ilm_formal_env u_env (
+  ilm_formal_env #(
+      .WsWriteT(WsWriteT),
+      .WsRspT  (WsRspT)
+  ) u_env (
       .clk          (clk),
       .rst_n        (rst_n),
       .stim         (stim),

@@ -1,3 +1,5 @@
+`include "ilm_typedef.svh"
+
 module ilm_formal_cache
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
@@ -8,6 +10,8 @@ module ilm_formal_cache
     input logic                  sfa_dl,
     input ilm_formal_fill_stim_t chase_stim
 );
+
+  `ILM_TYPEDEF_ALL(FormalCfg)
 
   // the combiner's cache
 
@@ -37,7 +41,9 @@ module ilm_formal_cache
   logic [WordW-1:0] sfa_write_data;
   // verilator lint_on UNUSEDSIGNAL
 
-  ilm_formal_fill u_sfa_env (
+  ilm_formal_fill #(
+      .WsRspT(ilm_ws_rsp_t)
+  ) u_sfa_env (
       .clk              (clk),
       .rst_n            (rst_n),
       .stim             (sfa_stim),
@@ -60,7 +66,8 @@ module ilm_formal_cache
 
   ilm_coef_cache #(
       .FilterWords  (FormalFilterWords),
-      .PrecoderWords(FormalPrecoderWords)
+      .PrecoderWords(FormalPrecoderWords),
+      .WsRspT       (ilm_ws_rsp_t)
   ) u_sfa_cache (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -107,13 +114,18 @@ module ilm_formal_cache
   // the held terms are the detector's concern
   // verilator lint_off UNUSEDSIGNAL
   logic chase_entry;
-  logic chase_publish;
-  logic chase_publish_entry;
-  logic [1:0][FormalFeedbackWords-1:0][WordW-1:0] chase_feedback;
-  logic [1:0][WsRecordWords-1:0][WordW-1:0] chase_record;
+  logic chase_start;
+  logic chase_start_entry;
+  logic chase_word_valid;
+  logic chase_word_entry;
+  logic chase_word_record;
+  logic [6:0] chase_word_index;
+  logic [WordW-1:0] chase_word_data;
   // verilator lint_on UNUSEDSIGNAL
 
-  ilm_formal_fill u_chase_env (
+  ilm_formal_fill #(
+      .WsRspT(ilm_ws_rsp_t)
+  ) u_chase_env (
       .clk              (clk),
       .rst_n            (rst_n),
       .stim             (chase_stim),
@@ -135,7 +147,9 @@ module ilm_formal_cache
   );
 
   ilm_chase_fill #(
-      .FeedbackWords(FormalFeedbackWords)
+      .FeedbackWords(FormalFeedbackWords),
+      .RecordWords  (ws_record_words(FormalCfg)),
+      .WsRspT       (ilm_ws_rsp_t)
   ) u_chase_fill (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -153,10 +167,13 @@ module ilm_formal_cache
       .arrive_next_group(chase_next_group),
       .arrive_entry     (chase_entry),
       .hold             (chase_hold),
-      .feedback         (chase_feedback),
-      .record           (chase_record),
-      .publish          (chase_publish),
-      .publish_entry    (chase_publish_entry)
+      .start            (chase_start),
+      .start_entry      (chase_start_entry),
+      .word_valid       (chase_word_valid),
+      .word_entry       (chase_word_entry),
+      .word_record      (chase_word_record),
+      .word_index       (chase_word_index),
+      .word_data        (chase_word_data)
   );
 
   // lemmas that tie each cache's entries and fill machine to the observer of its environment

@@ -3,7 +3,10 @@
 module ilm_formal_env
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
-(
+#(
+    parameter type WsWriteT,
+    parameter type WsRspT
+) (
     input logic             clk,
     input logic             rst_n,
     input ilm_formal_stim_t stim,
@@ -20,15 +23,15 @@ module ilm_formal_env
     output logic ce_first_beat,
     output logic active_done,
 
-    output logic          write_valid,
-    input  logic          write_ready,
-    output ilm_ws_write_t write,
+    output logic    write_valid,
+    input  logic    write_ready,
+    output WsWriteT write,
 
     output logic        [WsReaders-1:0] req_valid,
     input  logic        [WsReaders-1:0] req_ready,
     output ilm_ws_req_t [WsReaders-1:0] req,
     input  logic        [WsReaders-1:0] rsp_valid,
-    input  ilm_ws_rsp_t [WsReaders-1:0] rsp
+    input  WsRspT       [WsReaders-1:0] rsp
 );
   // verilator lint_on UNUSEDSIGNAL
 
@@ -46,7 +49,7 @@ module ilm_formal_env
       desc_rd_data.w0.list_size = 4'd1 + 4'(stim.desc.w0.list_size[2:0]);
       desc_rd_data.w0.prb_start = PrbW'(stim.desc.w0.prb_start[1:0]);
       desc_rd_data.w0.prb_count = PrbW'(stim.desc.w0.prb_count[1:0]) + 1'b1;
-      for (int k = 0; k < MaxLayers; k++) begin
+      for (int k = 0; k < MaxUeLayers; k++) begin
         desc_rd_data.layer_code[k] = 4'd1 + 4'(stim.desc.layer_code[k][1:0]);
       end
     end
@@ -120,10 +123,10 @@ module ilm_formal_env
 
   // result writes of the pending slot's jobs, in sequence order
 
-  logic          [SeqW:0] emitted;
-  logic                   write_held;
-  ilm_ws_write_t          held_write;
-  ilm_ws_write_t          fresh_write;
+  logic    [SeqW:0] emitted;
+  logic             write_held;
+  WsWriteT          held_write;
+  WsWriteT          fresh_write;
 
   always_comb begin
     fresh_write.seq   = emitted[SeqW-1:0];

@@ -1,3 +1,5 @@
+`include "ilm_typedef.svh"
+
 module ilm_formal_handover
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
@@ -10,6 +12,8 @@ module ilm_formal_handover
     // verilator lint_on UNUSEDSIGNAL
     output ilm_formal_activity_t                    activity
 );
+
+  `ILM_TYPEDEF_ALL(FormalCfg)
 
   // each proof observes only part of what the bench exposes
   // verilator lint_off UNUSEDSIGNAL
@@ -36,7 +40,12 @@ module ilm_formal_handover
 
   assign stim = stim_bits[StimW-1:0];
 
-  ilm_formal_bench u_bench (
+  ilm_formal_bench #(
+      .Cfg     (FormalCfg),
+      .AllocT  (ilm_alloc_t),
+      .WsWriteT(ilm_ws_write_t),
+      .WsRspT  (ilm_ws_rsp_t)
+  ) u_bench (
       .clk           (clk),
       .rst_n         (rst_n),
       .stim          (stim),

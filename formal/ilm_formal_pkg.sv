@@ -9,11 +9,13 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 1,
+      qr_lane_macs: 2,
       order_fill_lanes: 1,
       order_front_lanes: 1,
       order_select_lanes: 1,
       order_sort_lanes: 1,
       order_filter_lanes: 1,
+      order_rsqrt_units: 1,
       prec_macs: 2
   };
 
@@ -55,11 +57,13 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 2,
+      qr_lane_macs: 2,
       order_fill_lanes: 1,
       order_front_lanes: 1,
       order_select_lanes: 1,
       order_sort_lanes: 1,
       order_filter_lanes: 1,
+      order_rsqrt_units: 1,
       prec_macs: 2
   };
 
@@ -97,19 +101,37 @@ package ilm_formal_pkg;
   localparam int unsigned RouteStimW = $bits(ilm_formal_route_stim_t);
   localparam int unsigned RouteStimWords = (RouteStimW + 31) / 32;
 
+  // Bits of the configuration-sized structs that two stimuli carry as raw bits, since this
+  // package cannot declare those structs for two configurations. The benches assign them to
+  // their own structs, so a width that differs fails their lint.
+  function automatic int unsigned formal_job_w(ilm_cfg_t cfg);
+    return SeqW + TagW + 1 + GroupW + 3 + layer_cnt_w(cfg) + 2 + 4 + cfg.layers * (UeW + 4) +
+        SlotMantW + 6;
+  endfunction
+
+  function automatic int unsigned formal_alloc_w(ilm_cfg_t cfg);
+    return 2 + 2 * PrbW + 2 * GroupW + SeqW + layer_cnt_w(cfg) + 2 + 4 + cfg.layers * (UeW + 4) +
+        llr_total_w(cfg);
+  endfunction
+
+  function automatic int unsigned formal_qr_word_w(ilm_cfg_t cfg);
+    return 2 + qr_row_w(cfg) + cfg.layers * 2 * QrW + formal_job_w(cfg) + ExpW +
+        cfg.layers * (layer_w(cfg) + QrW + ExpW) + QrW + 1 + 1;
+  endfunction
+
   // the lane proof: the estimate walk of ilm_io_ce with free ports
 
   typedef struct packed {
-    logic [1:0]         raw;
-    logic               slot_go;
-    logic               ce_valid;
-    logic [CeUserW-1:0] ce_user;
-    logic               ce_last;
-    logic [AxisW-1:0]   ce_data;
-    ilm_slot_t          slot;
-    ilm_slot_cfg_t      slot_cfg;
-    ilm_alloc_t         alloc;
-    logic [1:0]         ready;
+    logic [1:0]                                raw;
+    logic                                      slot_go;
+    logic                                      ce_valid;
+    logic [CeUserW-1:0]                        ce_user;
+    logic                                      ce_last;
+    logic [axis_w(FormalRouteCfg)-1:0]         ce_data;
+    ilm_slot_t                                 slot;
+    ilm_slot_cfg_t                             slot_cfg;
+    logic [formal_alloc_w(FormalRouteCfg)-1:0] alloc;
+    logic [1:0]                                ready;
   } ilm_formal_lanes_stim_t;
 
   localparam int unsigned LanesStimW = $bits(ilm_formal_lanes_stim_t);
@@ -123,22 +145,24 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 2,
+      qr_lane_macs: 4,
       order_fill_lanes: 1,
       order_front_lanes: 1,
       order_select_lanes: 1,
       order_sort_lanes: 1,
       order_filter_lanes: 1,
+      order_rsqrt_units: 1,
       prec_macs: 4
   };
 
   typedef struct packed {
-    logic         offer;
-    logic [1:0]   ready;
-    logic [1:0]   layers;
-    logic [1:0]   mode;
-    logic [2:0]   list_size;
-    logic [1:0]   perm;
-    ilm_qr_word_t word;
+    logic                                        offer;
+    logic [1:0]                                  ready;
+    logic [1:0]                                  layers;
+    logic [1:0]                                  mode;
+    logic [2:0]                                  list_size;
+    logic [1:0]                                  perm;
+    logic [formal_qr_word_w(FormalOrderCfg)-1:0] word;
   } ilm_formal_write_stim_t;
 
   localparam int unsigned WriteStimW = $bits(ilm_formal_write_stim_t);
@@ -188,11 +212,13 @@ package ilm_formal_pkg;
       prbs: 4,
       ues: 16,
       qr_lanes: 1,
+      qr_lane_macs: 2,
       order_fill_lanes: 1,
       order_front_lanes: 1,
       order_select_lanes: 1,
       order_sort_lanes: 1,
       order_filter_lanes: 1,
+      order_rsqrt_units: 1,
       prec_macs: 2
   };
   localparam int unsigned FormalDataDepth = 4;

@@ -3,6 +3,11 @@ module ilm_coef_cache
 #(
     parameter int unsigned FilterWords = 0,
     parameter int unsigned PrecoderWords = 0,
+    // an uplink fill is one stream of the filter words and then the group record, which ilm_sfa
+    // takes as this word of the record region
+    parameter int unsigned GroupRecordWord = 1,
+    parameter int unsigned DataW = WordW,
+    parameter type WsRspT,
     localparam int unsigned Entries = 2,
     localparam int unsigned WordIndexW = 7
 ) (
@@ -22,7 +27,7 @@ module ilm_coef_cache
     input  logic        ws_req_ready,
     output ilm_ws_req_t ws_req,
     input  logic        ws_rsp_valid,
-    input  ilm_ws_rsp_t ws_rsp,
+    input  WsRspT       ws_rsp,
 
     input  logic               arrive,
     input  logic [ GroupW-1:0] arrive_group,
@@ -35,7 +40,7 @@ module ilm_coef_cache
     output logic                  write_entry,
     output logic                  write_record,
     output logic [WordIndexW-1:0] write_word,
-    output logic [     WordW-1:0] write_data
+    output logic [     DataW-1:0] write_data
 );
 
   typedef enum logic [1:0] {
@@ -43,10 +48,6 @@ module ilm_coef_cache
     FillRequest,
     FillWait
   } fill_state_e;
-
-  // an uplink fill is one stream of the filter words and then the group record, which ilm_sfa
-  // takes as word 1 of the record region
-  localparam int unsigned GroupRecordWord = 1;
 
   fill_state_e                  fill_state;
   fill_state_e                  fill_state_step;

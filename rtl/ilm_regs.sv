@@ -1,7 +1,8 @@
 module ilm_regs
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type CountIncT
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -44,7 +45,7 @@ module ilm_regs
     // verilator lint_on UNUSEDSIGNAL
     input  ilm_sched_events_t                           sched_events,
     input  ilm_io_events_t                              io_events,
-    input  ilm_count_inc_t                              count_inc,
+    input  CountIncT                                    count_inc,
     output logic              [DeadlineW-1:0]           deadline,
     output logic              [ TimeoutW-1:0]           idle_timeout
 );
@@ -93,6 +94,15 @@ module ilm_regs
       ApbDataW'(ConfigUesW'(Cfg.ues)) << ConfigUesShift |
       ApbDataW'(ConfigQrLanesW'(Cfg.qr_lanes)) << ConfigQrLanesShift;
   localparam logic [3:0] FullStrobe = 4'b1111;
+  localparam int unsigned WeightIncW = weight_inc_w(Cfg);
+
+  // the CONFIG fields are sized for the package maxima
+  if (Cfg.ports > MaxPorts || Cfg.layers > MaxLayers || Cfg.ues > MaxUes ||
+      Cfg.qr_lanes > MaxQrLanes || Cfg.prbs >= 2 ** ConfigPrbsW || MaxPorts >= 2 ** ConfigPortsW ||
+      MaxLayers >= 2 ** ConfigLayersW || MaxUes >= 2 ** ConfigUesW ||
+      MaxQrLanes >= 2 ** ConfigQrLanesW) begin : g_bad_config
+    $error("ilm_regs: the configuration does not fit the CONFIG fields");
+  end
 
   typedef enum logic [1:0] {
     COMMIT_IDLE,
@@ -267,7 +277,7 @@ module ilm_regs
     desc_lo_word[DescValidShift] = read_desc.w0.valid;
 
     desc_hi_word = '0;
-    for (int k = 0; k < MaxLayers; k++) begin
+    for (int k = 0; k < MaxUeLayers; k++) begin
       desc_hi_word[DescCodeW*k+:DescCodeW] = read_desc.layer_code[k];
     end
   end
@@ -317,7 +327,7 @@ module ilm_regs
   always_comb begin
     write_desc = read_desc;
     if (desc_high) begin
-      for (int k = 0; k < MaxLayers; k++) begin
+      for (int k = 0; k < MaxUeLayers; k++) begin
         write_desc.layer_code[k] = pwdata[DescCodeW*k+:DescCodeW];
       end
     end else begin

@@ -1,7 +1,8 @@
 module ilm_sched
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type AllocT
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -30,9 +31,9 @@ module ilm_sched
     output ilm_slot_cfg_t        pending_cfg,
     output ilm_slot_cfg_t        active_cfg,
     input  logic           [4:0] pending_alloc_index,
-    output ilm_alloc_t           pending_alloc,
+    output AllocT                pending_alloc,
     input  logic           [4:0] active_alloc_index,
-    output ilm_alloc_t           active_alloc,
+    output AllocT                active_alloc,
     output ilm_ue_totals_t       ue_totals,
 
     input  logic            ce_first_beat,
@@ -62,8 +63,8 @@ module ilm_sched
   logic [NumPages-1:0][4:0] dl_alloc_count;
   logic [NumPages-1:0][SeqW:0] job_count;
   logic [NumPages-1:0][SeqW:0] dl_job_count;
-  ilm_alloc_t table_pending_alloc;
-  ilm_alloc_t table_active_alloc;
+  AllocT table_pending_alloc;
+  AllocT table_active_alloc;
   ilm_ue_totals_t active_totals;
 
   // page ownership
@@ -76,7 +77,8 @@ module ilm_sched
   logic [QueueDepth-1:0][PageW-1:0] queue_page;
 
   ilm_sched_commit #(
-      .Cfg(Cfg)
+      .Cfg   (Cfg),
+      .AllocT(AllocT)
   ) u_commit (
       .clk             (clk),
       .rst_n           (rst_n),

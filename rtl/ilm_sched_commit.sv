@@ -1,7 +1,8 @@
 module ilm_sched_commit
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type AllocT
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -33,22 +34,26 @@ module ilm_sched_commit
 
     input  logic           [PageW-1:0] pending_page,
     input  logic           [      4:0] pending_index,
-    output ilm_alloc_t                 pending_alloc,
+    output AllocT                      pending_alloc,
     input  logic           [PageW-1:0] active_page,
     input  logic           [      4:0] active_index,
-    output ilm_alloc_t                 active_alloc,
+    output AllocT                      active_alloc,
     output ilm_ue_totals_t             active_totals
 );
 
   localparam int unsigned IndexW = 4;
   localparam int unsigned EndW = PrbW + 1;
-  localparam int unsigned BitSumW = 7;
+  localparam int unsigned BitSumW = llr_total_w(Cfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
+  localparam int unsigned CodeIndexW = $clog2(MaxUeLayers);
   localparam int unsigned SymBitsW = 8;
   localparam int unsigned PrbSymW = PrbW + SymBitsW;
   localparam int unsigned TotalW = 24;
   localparam int unsigned Layers = Cfg.layers;
   localparam logic [EndW-1:0] PrbCount = EndW'(Cfg.prbs);
-  localparam logic [3:0] LayerMax = 4'(Cfg.layers);
+  // a UE has at most eight layers, and a group at most the configuration's
+  localparam int unsigned UeLayerMax = (Cfg.layers < MaxUeLayers) ? Cfg.layers : MaxUeLayers;
+  localparam logic [LayerCntW:0] GroupLayerMax = (LayerCntW + 1)'(Cfg.layers);
   localparam logic [3:0] ListMax = 4'd8;
   localparam logic [1:0] GroupCodeReserved = 2'd3;
   localparam logic [1:0] ModeReserved = 2'd3;
@@ -173,7 +178,7 @@ module ilm_sched_commit
   // verilator lint_on UNUSEDSIGNAL
   ilm_mal_e s1_reason;
   logic [EndW-1:0] s1_end;
-  logic [MaxLayers-1:0][3:0] s1_codes;
+  logic [MaxUeLayers-1:0][3:0] s1_codes;
   logic [BitSumW-1:0] s1_bits;
   logic [PrbW-1:0] group_mask;
 
@@ -188,8 +193,8 @@ module ilm_sched_commit
     mod_bad  = 1'b0;
     s1_bits  = '0;
     s1_codes = '0;
-    for (int k = 0; k < MaxLayers; k++) begin
-      if (k < Cfg.layers && 4'(k) < s1_w0.layers) begin
+    for (int k = 0; k < MaxUeLayers; k++) begin
+      if (k < Cfg.layers && DescLayersW'(k) < s1_w0.layers) begin
         s1_codes[k] = s1_desc.layer_code[k];
         if (uplink) begin
           s1_bits = s1_bits + BitSumW'(mod_bits(s1_desc.layer_code[k]));
@@ -201,7 +206,7 @@ module ilm_sched_commit
     end
 
     // every downlink amplitude code is legal, and a downlink descriptor carries no mode or list
-    if (s1_w0.layers == '0 || s1_w0.layers > LayerMax) begin
+    if (s1_w0.layers == '0 || s1_w0.layers > DescLayersW'(UeLayerMax)) begin
       s1_reason = ILM_MAL_LAYERS;
     end else if (mod_bad) begin
       s1_reason = ILM_MAL_MOD;
@@ -230,7 +235,7 @@ module ilm_sched_commit
   logic [3:0] s2_list;
   ilm_mal_e s2_reason;
   logic [EndW-1:0] s2_end;
-  logic [MaxLayers-1:0][3:0] s2_codes;
+  logic [MaxUeLayers-1:0][3:0] s2_codes;
   logic [BitSumW-1:0] s2_bits;
   logic [GroupW-1:0] s2_group_count;
   logic [PrbSymW-1:0] s2_prb_symbols;
@@ -252,7 +257,7 @@ module ilm_sched_commit
     s2_dir <= s1_w0.dir;
     s2_start <= s1_w0.prb_start;
     s2_count <= s1_w0.prb_count;
-    s2_layers <= s1_w0.layers;
+    s2_layers <= LayerCntW'(s1_w0.layers);
     s2_mode <= s1_w0.mode;
     s2_list <= s1_w0.list_size;
     s2_reason <= s1_reason;
@@ -297,7 +302,8 @@ module ilm_sched_commit
     end else if (match_found &&
                  (build_mode[match] != s2_mode || build_list[match] != s2_list)) begin
       s2_final = ILM_MAL_COSCHED;
-    end else if (match_found && 5'(base_layers) + 5'(s2_layers) > 5'(LayerMax)) begin
+    end else if (match_found &&
+                 (LayerCntW + 1)'(base_layers) + (LayerCntW + 1)'(s2_layers) > GroupLayerMax) begin
       s2_final = ILM_MAL_LAYER_SUM;
     end else begin
       s2_final = ILM_MAL_NONE;
@@ -312,16 +318,16 @@ module ilm_sched_commit
 
   logic [IndexW-1:0] target;
   logic [LayerCntW-1:0] target_base;
-  logic [MaxLayers-1:0] slot_fill;
-  logic [MaxLayers-1:0][3:0] slot_code;
+  logic [Layers-1:0] slot_fill;
+  logic [Layers-1:0][3:0] slot_code;
 
   assign target = s2_merge ? match : build_count[IndexW-1:0];
   assign target_base = s2_merge ? base_layers : '0;
 
   always_comb begin
-    for (int k = 0; k < MaxLayers; k++) begin
-      slot_fill[k] = 4'(k) >= target_base && 4'(k) < target_base + s2_layers;
-      slot_code[k] = s2_codes[3'(4'(k)-target_base)];
+    for (int k = 0; k < Layers; k++) begin
+      slot_fill[k] = LayerCntW'(k) >= target_base && LayerCntW'(k) < target_base + s2_layers;
+      slot_code[k] = s2_codes[CodeIndexW'(LayerCntW'(k)-target_base)];
     end
   end
 
@@ -551,8 +557,8 @@ module ilm_sched_commit
 
   // reads for the pending and active slots
 
-  function automatic ilm_alloc_t expand(entry_t entry, logic [1:0] shift);
-    ilm_alloc_t alloc;
+  function automatic AllocT expand(entry_t entry, logic [1:0] shift);
+    AllocT alloc;
     logic [PrbW-1:0] mask;
     mask = PrbW'((1 << shift) - 1);
     alloc = '0;
@@ -602,7 +608,7 @@ module ilm_sched_commit
   assert property (@(posedge clk) disable iff (!rst_n) s2_take |-> $onehot0(same_range));
   ilm_sched_commit_layers_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s2_merge |-> 5'(base_layers) + 5'(s2_layers) <= 5'(LayerMax));
+      s2_merge |-> (LayerCntW + 1)'(base_layers) + (LayerCntW + 1)'(s2_layers) <= GroupLayerMax);
   logic [NumDesc-1:0] same_key;
 
   always_comb begin

@@ -1,7 +1,12 @@
 module ilm_sfa
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type VecBeatT,
+    parameter type LayerVecT,
+    parameter type WsRspT,
+    parameter type GroupRecT,
+    parameter type DlRecT
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -19,48 +24,62 @@ module ilm_sfa
     input  logic        ws_req_ready,
     output ilm_ws_req_t ws_req,
     input  logic        ws_rsp_valid,
-    input  ilm_ws_rsp_t ws_rsp,
+    input  WsRspT       ws_rsp,
 
-    input logic          vec_valid,
-    input ilm_vec_beat_t vec_beat,
+    input logic    vec_valid,
+    input VecBeatT vec_beat,
 
-    output logic                      out_valid,
-    output ilm_layer_vec_t            out,
-    output logic           [IncW-1:0] sat_inc,
+    output logic                out_valid,
+    output LayerVecT            out,
+    output logic     [IncW-1:0] sat_inc,
 
-    output logic                     tx_valid,
-    output ilm_vec_beat_t            tx_beat,
-    output logic          [IncW-1:0] tx_clip_inc
+    output logic               tx_valid,
+    output VecBeatT            tx_beat,
+    output logic    [IncW-1:0] tx_clip_inc
 );
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
   localparam int unsigned Layers = Cfg.layers;
-  localparam int unsigned Lanes = sfa_macs(Cfg) / PortsPerBeat;
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
+  // a lane multiplies one beat of ports, or one layer symbol by the coefficients of a beat
+  localparam int unsigned Width = ports_per_beat(Cfg);
+  localparam int unsigned Lanes = sfa_macs(Cfg) / Width;
+  localparam int unsigned BeatEntries = beat_entries(Cfg);
+  localparam int unsigned BeatDataW = BeatEntries * 2 * SampleW;
   localparam int unsigned FilterWords = ws_filter_words(Cfg);
   localparam int unsigned PrecoderWords = ws_precoder_words(Cfg);
+  localparam int unsigned GroupRecordWord = ws_group_record_word(Cfg);
+  localparam int unsigned StoreW = ws_word_w(Cfg);
+  localparam int unsigned WordCoefs = ws_entries(Cfg);
   localparam int unsigned Entries = 2;
   localparam int unsigned WordIndexW = 7;
   localparam int unsigned PhaseW = $clog2(VectorPeriod);
-  localparam int unsigned CoefWords = Entries * VectorPeriod;
+  // A store word serves PhasesPerWord phases of a lane, each from a coefficient RAM of its own,
+  // so that a word is written in one cycle.
+  localparam int unsigned LaneCoefW = Width * 2 * CoefW;
+  localparam int unsigned PhasesPerWord = WordCoefs / Width;
+  localparam int unsigned PickW = (PhasesPerWord > 1) ? $clog2(PhasesPerWord) : 1;
+  localparam int unsigned SlotW = PhaseW - $clog2(PhasesPerWord);
+  localparam int unsigned CoefWords = Entries * (VectorPeriod / PhasesPerWord);
   localparam int unsigned CoefAddrW = $clog2(CoefWords);
   localparam int unsigned TermW = SampleW + CoefW + 1;
-  localparam int unsigned SumW = TermW + $clog2(PortsPerBeat);
-  localparam int unsigned AccW = SumW + $clog2(MaxPorts / PortsPerBeat);
+  localparam int unsigned SumW = TermW + $clog2(Width);
+  localparam int unsigned AccW = SumW + $clog2(VectorPeriod);
   localparam int unsigned RightMax = AccW;
   localparam int unsigned LeftMax = SampleW;
   localparam int unsigned UplinkLeftMax = ZPartW;
   localparam int unsigned WideW = AccW + 1 + UplinkLeftMax;
   localparam int unsigned FilterFracW = 9;
   // downlink products are scaled by DL_SCALE to this width before rounding
-  localparam int unsigned DlProductW = TermW + $clog2(MaxLayers) + 17;
+  localparam int unsigned DlProductW = TermW + max2(3, $clog2(Layers)) + 17;
   localparam int unsigned DlRightMax = DlProductW;
   localparam int unsigned AmountW = $clog2(DlRightMax + LeftMax + 1);
   localparam int unsigned DlExponent = 32;
-  localparam int unsigned LaneDelay = 5;
+  localparam int unsigned LaneDelay = 2 + $clog2(Width);
   localparam int unsigned InfoDepth = 4;
 
   localparam int unsigned InfoCountW = $clog2(InfoDepth + 1);
-  localparam int unsigned Parts = 2 * MaxLayers;
+  localparam int unsigned Parts = 2 * Layers;
   localparam logic signed [ExpW+1:0] ShiftMin = -(ExpW + 2)'(RightMax);
   localparam logic signed [ExpW+1:0] ShiftMax = (ExpW + 2)'(UplinkLeftMax);
 
@@ -71,14 +90,52 @@ module ilm_sfa
     logic [LayerCntW-1:0] layers;
   } vector_info_t;
 
-  if (Cfg.ports % PortsPerBeat != 0 || Beats == 0 || Beats > VectorPeriod) begin : g_bad_ports
-    $error("ilm_sfa: ports must be 8, 16, 24 or 32");
+  // coefficients of lane m in phase c: the store word and the lane-wide slice of it
+  function automatic int unsigned coef_entry_of(int unsigned m, int unsigned c);
+    int unsigned pair;
+    pair = c * Lanes + m;
+    return (pair % Layers) * Cfg.ports + (pair / Layers) * Width;
+  endfunction
+
+  function automatic int unsigned coef_word_of(int unsigned m, int unsigned c);
+    return coef_entry_of(m, c) / WordCoefs;
+  endfunction
+
+  function automatic int unsigned coef_slice_of(int unsigned m, int unsigned c);
+    return (coef_entry_of(m, c) % WordCoefs) / Width;
+  endfunction
+
+  // each store word must reach each lane's coefficient RAMs at most once
+  function automatic bit words_apart();
+    for (int m = 0; m < Lanes; m++) begin
+      for (int c = 0; c < VectorPeriod; c++) begin
+        for (int d = c + PhasesPerWord; d < VectorPeriod; d += PhasesPerWord) begin
+          if (coef_word_of(m, c) == coef_word_of(m, d)) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  localparam bit WordsApart = words_apart();
+  localparam int unsigned GroupRecW = $bits(GroupRecT);
+  localparam int unsigned DlRecW = $bits(DlRecT);
+
+  if (Beats * Width != Cfg.ports || Beats == 0 || Beats > VectorPeriod) begin : g_bad_ports
+    $error("ilm_sfa: a vector must be at most four beats of whole lanes");
   end
-  if (Layers == 0 || Layers > MaxLayers || (Beats * Layers) % VectorPeriod != 0) begin : g_bad_layers
-    $error("ilm_sfa: ports x layers must be a multiple of 32 with at most 8 layers");
+  if (Layers == 0 || Lanes * VectorPeriod != Beats * Layers) begin : g_bad_layers
+    $error("ilm_sfa: the lanes must take every beat and layer in the vector period");
   end
-  if ($bits(ilm_group_rec_t) != WordW || $bits(ilm_dl_rec_t) != WordW) begin : g_bad_records
-    $error("ilm_sfa: the group and downlink records must fill a store word");
+  if (WordCoefs % Width != 0 || (PhasesPerWord != 1 && PhasesPerWord != 2) || !WordsApart)
+  begin : g_bad_words
+    $error("ilm_sfa: a store word must fill one or two phases of a single lane");
+  end
+  if (GroupRecW != WordW || DlRecW != WordW || BeatEntries < Width || BeatEntries < Layers)
+  begin : g_bad_records
+    $error("ilm_sfa: the records must fill a detector word and a beat hold a lane or a vector");
   end
 
   // coefficient cache
@@ -91,15 +148,18 @@ module ilm_sfa
   logic                  write_entry;
   logic                  write_record;
   logic [WordIndexW-1:0] write_word;
-  logic [     WordW-1:0] write_data;
+  logic [    StoreW-1:0] write_data;
 
   assign vector_start = vec_valid && vec_beat.beat == '0;
   // a downlink vector outside every allocation reads no coefficients
   assign arrive = vector_start && !vec_beat.tag.unallocated;
 
   ilm_coef_cache #(
-      .FilterWords  (FilterWords),
-      .PrecoderWords(PrecoderWords)
+      .FilterWords    (FilterWords),
+      .PrecoderWords  (PrecoderWords),
+      .GroupRecordWord(GroupRecordWord),
+      .DataW          (StoreW),
+      .WsRspT         (WsRspT)
   ) u_cache (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -125,22 +185,23 @@ module ilm_sfa
       .write_data       (write_data)
   );
 
-  logic signed    [     ExpW-1:0] entry_shift [Entries];
-  logic           [LayerCntW-1:0] entry_layers[Entries];
+  logic signed [     ExpW-1:0] entry_shift [Entries];
+  logic        [LayerCntW-1:0] entry_layers[Entries];
   // only the shift and layer count of either record are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  ilm_group_rec_t                 write_group;
-  ilm_dl_rec_t                    write_dl;
+  GroupRecT                    write_group;
+  DlRecT                       write_dl;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign write_group = ilm_group_rec_t'(write_data);
-  assign write_dl = ilm_dl_rec_t'(write_data);
+  // either record sits in the low detector word of a store word
+  assign write_group = GroupRecT'(write_data[WordW-1:0]);
+  assign write_dl = DlRecT'(write_data[WordW-1:0]);
 
   always_ff @(posedge clk) begin
     if (write_valid && write_record && dl_mode) begin
       entry_shift[write_entry]  <= write_dl.precoder_shift;
       entry_layers[write_entry] <= write_dl.layers;
-    end else if (write_valid && write_record && write_word == WordIndexW'(1)) begin
+    end else if (write_valid && write_record && write_word == WordIndexW'(GroupRecordWord)) begin
       entry_shift[write_entry]  <= write_group.filter_shift;
       entry_layers[write_entry] <= write_group.layers;
     end
@@ -148,12 +209,12 @@ module ilm_sfa
 
   // input beats
 
-  logic                                                             in_valid;
-  ilm_vec_tag_t                                                     in_tag;
-  logic         [             1:0]                                  in_index;
-  logic         [PortsPerBeat-1:0][   2*SampleW-1:0]                in_data;
-  logic                                                             in_entry;
-  logic         [       Beats-1:0][PortsPerBeat-1:0][2*SampleW-1:0] buffer;
+  logic                                                           in_valid;
+  ilm_vec_tag_t                                                   in_tag;
+  logic         [            1:0]                                 in_index;
+  logic         [BeatEntries-1:0][  2*SampleW-1:0]                in_data;
+  logic                                                           in_entry;
+  logic         [      Beats-1:0][BeatEntries-1:0][2*SampleW-1:0] buffer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,10 +237,10 @@ module ilm_sfa
   end
 
   // layer symbols above the group's layer count are cleared on the way in
-  logic [PortsPerBeat-1:0][2*SampleW-1:0] in_symbols;
+  logic [BeatEntries-1:0][2*SampleW-1:0] in_symbols;
 
   always_comb begin
-    for (int l = 0; l < PortsPerBeat; l++) begin
+    for (int l = 0; l < BeatEntries; l++) begin
       in_symbols[l] = (LayerCntW'(l) < entry_layers[in_entry]) ? in_data[l] : '0;
     end
   end
@@ -259,52 +320,76 @@ module ilm_sfa
 
   // multiply lanes
 
-  logic signed [ SumW-1:0] lane_re[Lanes];
-  logic signed [ SumW-1:0] lane_im[Lanes];
-  logic signed [TermW-1:0] term_re[Lanes] [PortsPerBeat];
-  logic signed [TermW-1:0] term_im[Lanes] [PortsPerBeat];
+  logic signed [ SumW-1:0] lane_re    [Lanes];
+  logic signed [ SumW-1:0] lane_im    [Lanes];
+  logic signed [TermW-1:0] term_re    [Lanes] [Width];
+  logic signed [TermW-1:0] term_im    [Lanes] [Width];
+  logic        [PickW-1:0] issue_pick;
+  logic        [SlotW-1:0] issue_slot;
+  logic        [PickW-1:0] pipe_pick;
 
-  // uplink lanes take 8 ports of one beat, downlink lanes one layer symbol on every multiplier
+  if (PhasesPerWord > 1) begin : g_pick
+    assign issue_pick = issue_phase[PickW-1:0];
+    assign issue_slot = issue_phase[PhaseW-1:PickW];
+    assign pipe_pick  = pipe_phase[0][PickW-1:0];
+  end else begin : g_no_pick
+    assign issue_pick = '0;
+    assign issue_slot = issue_phase;
+    assign pipe_pick  = '0;
+  end
+
+  // uplink lanes take one beat of ports, downlink lanes one layer symbol on every multiplier
   for (genvar m = 0; m < Lanes; m++) begin : g_lane
-    logic [VectorPeriod-1:0]                                  word_match;
-    logic [VectorPeriod-1:0][PortsPerBeat-1:0][2*SampleW-1:0] phase_data;
-    logic [VectorPeriod-1:0][PortsPerBeat-1:0][2*SampleW-1:0] phase_symbol;
-    logic                                                     coef_we;
-    logic [   CoefAddrW-1:0]                                  coef_waddr;
-    logic [       WordW-1:0]                                  coef_word;
+    logic [ VectorPeriod-1:0]                               word_match;
+    logic [ VectorPeriod-1:0][    Width-1:0][2*SampleW-1:0] phase_data;
+    logic [ VectorPeriod-1:0][    Width-1:0][2*SampleW-1:0] phase_symbol;
+    logic [PhasesPerWord-1:0][LaneCoefW-1:0]                pick_word;
+    logic [    LaneCoefW-1:0]                               coef_word;
 
     for (genvar c = 0; c < VectorPeriod; c++) begin : g_phase
       localparam int unsigned Pair = c * Lanes + m;
-      localparam int unsigned Word = (Pair % Layers) * Beats + Pair / Layers;
-      assign word_match[c]   = write_word == WordIndexW'(Word);
-      assign phase_data[c]   = buffer[Pair/Layers];
-      assign phase_symbol[c] = {PortsPerBeat{buffer[0][Pair%Layers]}};
+      assign word_match[c]   = write_word == WordIndexW'(coef_word_of(m, c));
+      assign phase_data[c]   = buffer[Pair/Layers][Width-1:0];
+      assign phase_symbol[c] = {Width{buffer[0][Pair%Layers]}};
     end
 
-    always_comb begin
-      coef_we = write_valid && !write_record && |word_match;
-      coef_waddr = {write_entry, PhaseW'(0)};
-      for (int c = 0; c < VectorPeriod; c++) begin
-        if (word_match[c]) begin
-          coef_waddr = {write_entry, PhaseW'(c)};
+    for (genvar k = 0; k < PhasesPerWord; k++) begin : g_pick_ram
+      logic                 coef_we;
+      logic [CoefAddrW-1:0] coef_waddr;
+      logic [LaneCoefW-1:0] coef_wdata;
+
+      always_comb begin
+        coef_we = 1'b0;
+        coef_waddr = {write_entry, SlotW'(0)};
+        coef_wdata = write_data[coef_slice_of(m, k)*LaneCoefW+:LaneCoefW];
+        for (int c = k; c < VectorPeriod; c += PhasesPerWord) begin
+          if (word_match[c]) begin
+            coef_we = write_valid && !write_record;
+            coef_waddr = {write_entry, SlotW'(c / PhasesPerWord)};
+            coef_wdata = write_data[coef_slice_of(m, c)*LaneCoefW+:LaneCoefW];
+          end
         end
       end
+
+      ilm_ram_1r1w #(
+          .Words(CoefWords),
+          .Width(LaneCoefW)
+      ) u_coef (
+          .clk  (clk),
+          .we   (coef_we),
+          .waddr(coef_waddr),
+          .wdata(coef_wdata),
+          .re   (issue_read && issue_pick == PickW'(k)),
+          .raddr({issue_entry, issue_slot}),
+          .rdata(pick_word[k])
+      );
     end
 
-    ilm_ram_1r1w #(
-        .Words(CoefWords),
-        .Width(WordW)
-    ) u_coef (
-        .clk  (clk),
-        .we   (coef_we),
-        .waddr(coef_waddr),
-        .wdata(write_data),
-        .re   (issue_read),
-        .raddr({issue_entry, issue_phase}),
-        .rdata(coef_word)
-    );
+    assign coef_word = pick_word[pipe_pick];
 
-    ilm_sfa_lane u_lane (
+    ilm_sfa_lane #(
+        .Width(Width)
+    ) u_lane (
         .clk    (clk),
         .data   (pipe_dl[0] ? phase_symbol[pipe_phase[0]] : phase_data[pipe_phase[0]]),
         .coef   (coef_word),
@@ -490,13 +575,17 @@ module ilm_sfa
   always_ff @(posedge clk) begin
     if (round_valid) begin
       out.tag <= info.tag;
-      for (int k = 0; k < MaxLayers; k++) begin
+      for (int k = 0; k < Layers; k++) begin
         out.z[k] <= {shifted_z[2*k+1], shifted_z[2*k]};
       end
     end
   end
 
   // downlink
+
+  ilm_vec_tag_t                            tx_tag;
+  logic         [        1:0]              tx_index;
+  logic         [2*Width-1:0][SampleW-1:0] tx_data;
 
   ilm_sfa_dl #(
       .Cfg    (Cfg),
@@ -515,9 +604,19 @@ module ilm_sfa
       .info_left (info.left),
       .info_pop  (dl_info_pop),
       .tx_valid  (tx_valid),
-      .tx_beat   (tx_beat),
+      .tx_tag    (tx_tag),
+      .tx_index  (tx_index),
+      .tx_data   (tx_data),
       .clip_inc  (tx_clip_inc)
   );
+
+  always_comb begin
+    tx_beat = '0;
+    tx_beat.tag = tx_tag;
+    tx_beat.beat = tx_index;
+    tx_beat.last_beat = tx_index == 2'(Beats - 1);
+    tx_beat.data = BeatDataW'(tx_data);
+  end
 
 `ifndef SYNTHESIS
   logic [PhaseW-1:0] start_gap;
@@ -555,7 +654,7 @@ module ilm_sfa
   assert property (@(posedge clk) disable iff (!rst_n)
       vec_valid && vec_beat.tag.unallocated |-> vec_beat.tag.dir == ILM_DIR_DL && vec_beat.tag.erased);
   ilm_sfa_tx_clip_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_clip_inc <= IncW'(2 * PortsPerBeat));
+  assert property (@(posedge clk) disable iff (!rst_n) tx_clip_inc <= IncW'(2 * Width));
   ilm_sfa_info_room :
   assert property (@(posedge clk) disable iff (!rst_n) info_push |-> info_push_ready);
   ilm_sfa_info_present :

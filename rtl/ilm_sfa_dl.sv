@@ -3,7 +3,8 @@ module ilm_sfa_dl
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
     parameter int unsigned AmountW = 7,
-    localparam int unsigned Lanes = sfa_macs(Cfg) / PortsPerBeat,
+    localparam int unsigned Width = ports_per_beat(Cfg),
+    localparam int unsigned Lanes = sfa_macs(Cfg) / Width,
     localparam int unsigned PhaseW = $clog2(VectorPeriod),
     localparam int unsigned TermW = SampleW + CoefW + 1,
     localparam int unsigned ScaleW = DlScaleW
@@ -18,8 +19,8 @@ module ilm_sfa_dl
 
     input logic                     term_valid,
     input logic        [PhaseW-1:0] term_phase,
-    input logic signed [ TermW-1:0] term_re   [Lanes][PortsPerBeat],
-    input logic signed [ TermW-1:0] term_im   [Lanes][PortsPerBeat],
+    input logic signed [ TermW-1:0] term_re   [Lanes][Width],
+    input logic signed [ TermW-1:0] term_im   [Lanes][Width],
 
     input  logic                       info_valid,
     input  ilm_vec_tag_t               info_tag,
@@ -27,9 +28,11 @@ module ilm_sfa_dl
     input  logic         [AmountW-1:0] info_left,
     output logic                       info_pop,
 
-    output logic                     tx_valid,
-    output ilm_vec_beat_t            tx_beat,
-    output logic          [IncW-1:0] clip_inc
+    output logic                                    tx_valid,
+    output ilm_vec_tag_t                            tx_tag,
+    output logic         [        1:0]              tx_index,
+    output logic         [2*Width-1:0][SampleW-1:0] tx_data,
+    output logic         [   IncW-1:0]              clip_inc
 );
 
   localparam int unsigned Beats = beats_per_vector(Cfg);
@@ -37,9 +40,10 @@ module ilm_sfa_dl
   localparam int unsigned Levels = $clog2(Lanes);
   localparam int unsigned BeatCycles = Layers / Lanes;
   localparam int unsigned StepW = (BeatCycles > 1) ? $clog2(BeatCycles) : 1;
-  localparam int unsigned Parts = 2 * PortsPerBeat;
+  localparam int unsigned Parts = 2 * Width;
   localparam int unsigned StepParts = Parts / BeatCycles;
-  localparam int unsigned AccW = TermW + $clog2(MaxLayers);
+  // the sum over the layers keeps the width of eight layers at the smaller configurations
+  localparam int unsigned AccW = TermW + max2(3, $clog2(Layers));
   localparam int unsigned LowW = 19;
   localparam int unsigned HighW = AccW - LowW;
   localparam int unsigned LowProductW = LowW + ScaleW;
@@ -58,14 +62,14 @@ module ilm_sfa_dl
 
   // sum across the lanes, one level per stage
 
-  logic signed [AccW-1:0]             node_re    [Levels+1][Lanes][PortsPerBeat];
-  logic signed [AccW-1:0]             node_im    [Levels+1][Lanes][PortsPerBeat];
+  logic signed [AccW-1:0]             node_re    [Levels+1][Lanes][Width];
+  logic signed [AccW-1:0]             node_im    [Levels+1][Lanes][Width];
   logic        [Levels:0]             node_valid;
   logic        [Levels:0][PhaseW-1:0] node_phase;
 
   always_comb begin
     for (int m = 0; m < Lanes; m++) begin
-      for (int p = 0; p < PortsPerBeat; p++) begin
+      for (int p = 0; p < Width; p++) begin
         node_re[0][m][p] = AccW'(term_re[m][p]);
         node_im[0][m][p] = AccW'(term_im[m][p]);
       end
@@ -90,7 +94,7 @@ module ilm_sfa_dl
 
     always_ff @(posedge clk) begin
       for (int i = 0; i < Nodes; i++) begin
-        for (int p = 0; p < PortsPerBeat; p++) begin
+        for (int p = 0; p < Width; p++) begin
           node_re[k][i][p] <= node_re[k-1][2*i][p] + node_re[k-1][2*i+1][p];
           node_im[k][i][p] <= node_im[k-1][2*i][p] + node_im[k-1][2*i+1][p];
         end
@@ -100,7 +104,7 @@ module ilm_sfa_dl
     // upper nodes of a level are never read
     always_comb begin
       for (int i = Nodes; i < Lanes; i++) begin
-        for (int p = 0; p < PortsPerBeat; p++) begin
+        for (int p = 0; p < Width; p++) begin
           node_re[k][i][p] = '0;
           node_im[k][i][p] = '0;
         end
@@ -115,8 +119,8 @@ module ilm_sfa_dl
   logic                     sum_first;
   logic                     sum_last;
   logic                     beat_done;
-  logic signed [  AccW-1:0] acc_re    [PortsPerBeat];
-  logic signed [  AccW-1:0] acc_im    [PortsPerBeat];
+  logic signed [  AccW-1:0] acc_re    [Width];
+  logic signed [  AccW-1:0] acc_im    [Width];
 
   // The beat cycles divide the vector period, so they are a power of two and the low phase bits
   // count them.
@@ -135,7 +139,7 @@ module ilm_sfa_dl
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
-      for (int p = 0; p < PortsPerBeat; p++) begin
+      for (int p = 0; p < Width; p++) begin
         acc_re[p] <= (sum_first ? '0 : acc_re[p]) + node_re[Levels][0][p];
         acc_im[p] <= (sum_first ? '0 : acc_im[p]) + node_im[Levels][0][p];
       end
@@ -183,7 +187,7 @@ module ilm_sfa_dl
 
   always_ff @(posedge clk) begin
     if (beat_done) begin
-      for (int p = 0; p < PortsPerBeat; p++) begin
+      for (int p = 0; p < Width; p++) begin
         held[2*p]   <= acc_re[p];
         held[2*p+1] <= acc_im[p];
       end
@@ -330,12 +334,9 @@ module ilm_sfa_dl
     end
   end
 
-  always_comb begin
-    tx_beat.tag = out_tag;
-    tx_beat.beat = out_index;
-    tx_beat.last_beat = out_index == 2'(Beats - 1);
-    tx_beat.data = assembly;
-  end
+  assign tx_tag   = out_tag;
+  assign tx_index = out_index;
+  assign tx_data  = assembly;
 
 `ifndef SYNTHESIS
   ilm_sfa_dl_info_present :

@@ -1,7 +1,9 @@
 module ilm_wstore
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type WsWriteT,
+    parameter type WsRspT
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -11,9 +13,9 @@ module ilm_wstore
 
     input logic active_bank,
 
-    input  logic          write_valid,
-    output logic          write_ready,
-    input  ilm_ws_write_t write,
+    input  logic    write_valid,
+    output logic    write_ready,
+    input  WsWriteT write,
 
     output logic            retire,
     output logic [SeqW-1:0] retire_seq,
@@ -22,7 +24,7 @@ module ilm_wstore
     output logic        [WsReaders-1:0] req_ready,
     input  ilm_ws_req_t [WsReaders-1:0] req,
     output logic        [WsReaders-1:0] rsp_valid,
-    output ilm_ws_rsp_t [WsReaders-1:0] rsp
+    output WsRspT       [WsReaders-1:0] rsp
 );
 
   localparam int unsigned WordIdxW = 7;
@@ -36,11 +38,30 @@ module ilm_wstore
   localparam int unsigned RecordBase = ws_record_base(Cfg);
   localparam int unsigned PrecoderBase = ws_precoder_base(Cfg);
 
+  localparam int unsigned RecordWords = ws_record_words(Cfg);
+
   // Each reader has a store of its own. The group record word goes to both, so the combiner
-  // reads its filter and that word as one stream.
-  localparam int unsigned GroupRecordWord = 1;
+  // reads its filter and that word as one stream. Combiner words hold ws_entries coefficients
+  // in macros of WordW bits side by side, detector words are WordW bits.
+  localparam int unsigned GroupRecordWord = ws_group_record_word(Cfg);
   localparam int unsigned CombinerStride = FilterWords + 1 + PrecoderWords;
-  localparam int unsigned DetectorStride = FeedbackWords + WsRecordWords;
+  localparam int unsigned DetectorStride = FeedbackWords + RecordWords;
+  localparam int unsigned CombinerW = ws_word_w(Cfg);
+  localparam int unsigned DataW = $bits(write.data);
+
+  // a per-PRB group lasts 48 cycles, and each reader's words of one group must fit in 36
+  localparam int unsigned GroupReadMax = 36;
+
+  if (CombinerW % WordW != 0 || DataW != CombinerW) begin : g_bad_width
+    $error("ilm_wstore: combiner words must be whole detector words, as wide as the write data");
+  end
+  if (FilterWords + 1 > GroupReadMax || PrecoderWords > GroupReadMax ||
+      FeedbackWords + RecordWords > GroupReadMax) begin : g_bad_group_reads
+    $error("ilm_wstore: a group's reads do not fit the 36 cycles of a reader");
+  end
+  if (Stride > 2 ** $bits(write.word)) begin : g_bad_stride
+    $error("ilm_wstore: the write word index is too narrow for the group layout");
+  end
 
   // first and last word of each region in its store
   localparam int unsigned Regions = 2 ** $bits(ilm_ws_region_e);
@@ -52,7 +73,7 @@ module ilm_wstore
   localparam logic [Regions-1:0][WordIdxW-1:0] RegionLast = '{
       ILM_WS_FILTER: WordIdxW'(FilterWords),
       ILM_WS_FEEDBACK: WordIdxW'(FeedbackWords - 1),
-      ILM_WS_RECORD: WordIdxW'(WsRecordWords - 1),
+      ILM_WS_RECORD: WordIdxW'(RecordWords - 1),
       ILM_WS_PRECODER: WordIdxW'(PrecoderWords - 1)
   };
 
@@ -70,7 +91,7 @@ module ilm_wstore
   logic                               wr_valid;
   logic                               wr_bank;
   logic [WsReaders-1:0]               wr_store;
-  logic [    WordW-1:0]               wr_data;
+  logic [CombinerW-1:0]               wr_data;
   logic                               wr_last;
   logic [     SeqW-1:0]               wr_seq;
   logic [WsReaders-1:0]               write_store;
@@ -134,6 +155,7 @@ module ilm_wstore
     localparam int unsigned PortStride = (port == WsReadSfa) ? CombinerStride : DetectorStride;
     localparam int unsigned Words = Cfg.prbs * PortStride;
     localparam int unsigned AddrW = $clog2(Words);
+    localparam int unsigned Columns = ((port == WsReadSfa) ? CombinerW : WordW) / WordW;
 
     logic                          stream_busy;
     logic                          stream_ending;
@@ -187,27 +209,29 @@ module ilm_wstore
 
     // banks
 
-    logic [1:0]            bank_en;
-    logic [1:0]            bank_we;
-    logic [1:0][AddrW-1:0] bank_addr;
-    logic [1:0][WordW-1:0] bank_rdata;
+    logic [1:0]                         bank_en;
+    logic [1:0]                         bank_we;
+    logic [1:0][  AddrW-1:0]            bank_addr;
+    logic [1:0][Columns-1:0][WordW-1:0] bank_rdata;
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       assign bank_we[bank]   = wr_valid && wr_store[port] && wr_bank == 1'(bank);
       assign bank_en[bank]   = bank_we[bank] || (stream_busy && active_bank == 1'(bank));
       assign bank_addr[bank] = bank_we[bank] ? wr_addr : rd_addr;
 
-      ilm_ram_sp #(
-          .Words(Words),
-          .Width(WordW)
-      ) u_ram (
-          .clk  (clk),
-          .en   (bank_en[bank]),
-          .we   (bank_we[bank]),
-          .addr (bank_addr[bank]),
-          .wdata(wr_data),
-          .rdata(bank_rdata[bank])
-      );
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        ilm_ram_sp #(
+            .Words(Words),
+            .Width(WordW)
+        ) u_ram (
+            .clk  (clk),
+            .en   (bank_en[bank]),
+            .we   (bank_we[bank]),
+            .addr (bank_addr[bank]),
+            .wdata(wr_data[column*WordW+:WordW]),
+            .rdata(bank_rdata[bank][column])
+        );
+      end
     end
 
     // response
@@ -238,12 +262,14 @@ module ilm_wstore
     end
 
     assign rsp_valid[port] = out_valid;
-    assign rsp[port] = '{
-            group: out_group,
-            word: out_word,
-            data: bank_rdata[out_bank],
-            last: out_last
-        };
+
+    always_comb begin
+      rsp[port] = '0;
+      rsp[port].group = out_group;
+      rsp[port].word = out_word;
+      rsp[port].data = DataW'(bank_rdata[out_bank]);
+      rsp[port].last = out_last;
+    end
 
 `ifndef SYNTHESIS
     logic                rsp_open;
@@ -290,6 +316,36 @@ module ilm_wstore
     ilm_wstore_rsp_complete :
     assert property (@(posedge clk) disable iff (!rst_n)
         out_valid |-> out_last == (out_word == RegionLast[out_region]));
+
+    // cycles this port spends on one group, a record stream counting with its feedback
+    logic                        group_open;
+    logic           [GroupW-1:0] group_last;
+    ilm_ws_region_e              group_region;
+    logic           [       6:0] group_cycles;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_open   <= 1'b0;
+        group_last   <= '0;
+        group_region <= ILM_WS_FILTER;
+        group_cycles <= '0;
+      end else begin
+        if (take) begin
+          group_open   <= 1'b1;
+          group_last   <= req[port].group;
+          group_region <= req[port].region;
+        end
+        if (take && !(group_open && req[port].group == group_last &&
+                      group_region == ILM_WS_FEEDBACK && req[port].region == ILM_WS_RECORD)) begin
+          group_cycles <= '0;
+        end else if (stream_busy) begin
+          group_cycles <= group_cycles + 1'b1;
+        end
+      end
+    end
+
+    ilm_wstore_group_read_cycles :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(group_cycles) <= GroupReadMax);
 `endif
   end
 
@@ -349,7 +405,7 @@ module ilm_wstore
       write_valid && !write_open && seen_job |-> write.seq == last_job_seq + 1'b1 || write.seq == '0);
   ilm_wstore_write_group_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write.group < GroupW'(Cfg.prbs) && write.word < 7'(Stride));
+      write_valid |-> write.group < GroupW'(Cfg.prbs) && 32'(write.word) < Stride);
   ilm_wstore_grant_granted :
   assert property (@(posedge clk) disable iff (!rst_n) (req_ready & ~req_valid) == '0);
   ilm_wstore_write_hold :

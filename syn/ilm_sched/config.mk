@@ -1,4 +1,6 @@
-export DESIGN_NAME = ilm_sched
-export VERILOG_TOP_PARAMS = Cfg ilm_pkg::IlmCfgImpl
+export DESIGN_NAME = ilm_sched_syn
+export DESIGN_NICKNAME = ilm_sched
 
 include $(dir $(DESIGN_CONFIG))../common.mk
+
+export VERILOG_FILES += $(dir $(DESIGN_CONFIG))ilm_sched_syn.sv

@@ -1,8 +1,20 @@
+`include "ilm_typedef.svh"
+
 module ilm_coef_cache_tb;
   import ilm_pkg::*;
 
+`ifdef ILM_CFG_WIDE
+  localparam ilm_cfg_t Cfg = IlmCfgWide;
+`else
+  localparam ilm_cfg_t Cfg = IlmCfgRef;
+`endif
+
+  `ILM_TYPEDEF_ALL(Cfg)
+
   localparam int unsigned FilterWords = 4;
   localparam int unsigned Latency = 2;
+  localparam int unsigned DataW = ws_word_w(Cfg);
+  localparam int unsigned GroupRecordWord = ws_group_record_word(Cfg);
 
   logic                         clk;
   logic                         rst_n;
@@ -19,10 +31,13 @@ module ilm_coef_cache_tb;
   logic                         write_entry;
   logic                         write_record;
   logic             [      6:0] write_word;
-  logic             [WordW-1:0] write_data;
+  logic             [DataW-1:0] write_data;
 
   ilm_coef_cache #(
-      .FilterWords(FilterWords)
+      .FilterWords    (FilterWords),
+      .GroupRecordWord(GroupRecordWord),
+      .DataW          (DataW),
+      .WsRspT         (ilm_ws_rsp_t)
   ) dut (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -80,7 +95,7 @@ module ilm_coef_cache_tb;
       ws_rsp_valid <= 1'b1;
       ws_rsp.group <= request.group;
       ws_rsp.word <= 7'(w);
-      ws_rsp.data <= WordW'({request.group, 7'(w)});
+      ws_rsp.data <= DataW'({request.group, 7'(w)}) << (DataW - 16);
       ws_rsp.last <= w == words - 1;
       swap <= w == swap_after;
       @(posedge clk);
@@ -89,14 +104,17 @@ module ilm_coef_cache_tb;
     swap <= 1'b0;
   endtask
 
-  // the last word of the filter region is the group record, handed on as record word 1
+  // the last word of the filter region is the group record, handed on as its record word
   always @(posedge clk) begin
     if (write_valid) begin
       writes++;
       check(write_record == ws_rsp.last, "only the last word of the fill is the group record");
+      check(write_data == ws_rsp.data, "a word is written as the store sent it");
       if (write_record) begin
-        check(write_word == 7'(1), "the group record is written as record word 1");
+        check(write_word == 7'(GroupRecordWord), "the group record is written as its record word");
         records++;
+      end else begin
+        check(write_word == ws_rsp.word, "a filter word keeps its number");
       end
     end
   end
