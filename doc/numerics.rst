@@ -8,6 +8,8 @@ Conventions
 
 ``rnd(x, n)`` rounds an integer ``x`` right by ``n`` bits, half toward plus infinity: ``floor((x + 2^(n-1)) / 2^n)`` for ``n >= 1``, and ``x`` for ``n = 0``. ``sat_w(x)`` clamps ``x`` to ``[-2^(w-1), 2^(w-1)-1]``, and ``usat_w(x)`` to ``[0, 2^w-1]``. Complex values are rounded and saturated part by part. ``floor`` of a negative value goes toward minus infinity, so an arithmetic right shift is ``floor``.
 
+``P`` is the configured port count and ``Lmax`` the configured layer count: 8 and 4 at the implementation configuration, 32 and 8 at the reference configuration and 64 and 16 at the wide configuration. Formats and rounding points do not depend on them. Index fields and the accumulators of exact sums do, and the section Widths of exact sums gives their widths per configuration.
+
 Signal model
 ------------
 
@@ -50,7 +52,7 @@ Formats between units
      - 24-bit complex, 23 fraction bits
      - Row ``i`` (port ``i``) holds ``q̂_ik`` for sorted column ``k``.
    * - Permutation
-     - 3 bits per position
+     - ``max(3, ceil(log2 Lmax))`` bits per position
      - ``perm[k]`` is the natural column (layer) at sorted position ``k``.
    * - Filter coefficient ``f``
      - 18-bit complex
@@ -80,7 +82,7 @@ Layers at or above the group's layer count give ``z_k = 0`` whatever their store
 Downlink combining
 ------------------
 
-For each downlink vector of an allocated PRB, ``ilm_sfa`` precodes the layer symbols ``d_l`` of the ``s_axis_dl`` beat (16-bit complex integers, value ``l`` of the beat) with the precoder words of the PRB's group. ``L`` is the group's layer count and ``s_W`` its precoder shift, the ``layers`` and ``precoder_shift`` fields of the downlink record. The coefficient ``w_pl`` of port ``p`` and layer ``l`` is field ``p mod 8`` of precoder word ``l * P/8 + floor(p/8)``, so ``W_pl = w_pl * 2^(s_W-17)``.
+For each downlink vector of an allocated PRB, ``ilm_sfa`` precodes the layer symbols ``d_l`` of the ``s_axis_dl`` beat (16-bit complex integers, value ``l`` of the beat) with the precoder words of the PRB's group. ``L`` is the group's layer count and ``s_W`` its precoder shift, the ``layers`` and ``precoder_shift`` fields of the downlink record. The coefficient ``w_pl`` of port ``p`` and layer ``l`` is entry ``l P + p`` of the precoder region, as the weight store layout places it, so ``W_pl = w_pl * 2^(s_W-17)``.
 
 For every port ``p`` the combiner forms the exact complex sum
 
@@ -121,3 +123,5 @@ The modulation, ``w_m`` and ``w_s`` of layer ``k`` are the ``mod_code``, ``weigh
 .. include:: numerics/detect.rst
 
 .. include:: numerics/precoder.rst
+
+.. include:: numerics/widths.rst

@@ -17,7 +17,7 @@ A vector is detected with the record of its group. ``L`` is the group record's `
    * - ``z_n``
      - Combiner output of natural layer ``n``, complex with 19-bit parts, 12 fraction bits.
    * - ``fb_st``
-     - Field ``t`` of feedback word ``s``, complex with 18-bit parts, for ``t < s``. Field ``s`` holds the energy weight ``v_m``, ``v_sh`` of the stage, and fields ``t > s`` are ignored.
+     - Entry ``t`` of feedback row ``s``, complex with 18-bit parts, for ``t < s``. Entry ``s`` holds the energy weight ``v_m``, ``v_sh`` of the stage, and entries ``t > s`` are ignored.
    * - ``s_B``
      - ``feedback_shift`` of the group record, 8-bit signed.
    * - ``p_s``
@@ -60,7 +60,7 @@ Stage ``s`` adds to the cost of candidate ``k`` its metric
 
 ``m = rnd(w_m * E, w_s + 14) - rnd(v_m * U, v_sh + 14)``
 
-with ``E = (Re u_s - 4096 x̂_I)^2 + (Im u_s - 4096 x̂_Q)^2`` and ``U = (Re u_s)^2 + (Im u_s)^2``, both exact in units of ``2^-24``. ``w_m`` and ``w_s`` are the LLR weight of layer ``n_s``, and ``v_m`` and ``v_sh`` are the stage's energy weight from field ``s`` of feedback word ``s`` (bits ``[36s+15:36s]`` and ``[36s+21:36s+16]``). At stage 0, ``E = δ(x̂_(k,0))`` and ``U`` is the energy of ``z_(n_0)``, the same for every candidate. ``m`` is the stage metric ``w |u - x̂|^2 - v |u|^2`` in units of ``2^-10``. No part of ``u - 4096 x̂`` needs more than 20 bits, because ``u`` is saturated to 19.
+with ``E = (Re u_s - 4096 x̂_I)^2 + (Im u_s - 4096 x̂_Q)^2`` and ``U = (Re u_s)^2 + (Im u_s)^2``, both exact in units of ``2^-24``. ``w_m`` and ``w_s`` are the LLR weight of layer ``n_s``, and ``v_m`` and ``v_sh`` are the stage's energy weight from entry ``s`` of feedback row ``s`` (bits 15:0 and 21:16 of its field). At stage 0, ``E = δ(x̂_(k,0))`` and ``U`` is the energy of ``z_(n_0)``, the same for every candidate. ``m`` is the stage metric ``w |u - x̂|^2 - v |u|^2`` in units of ``2^-10``. No part of ``u - 4096 x̂`` needs more than 20 bits, because ``u`` is saturated to 19.
 
 The cost is a signed 27-bit integer with 10 fraction bits, in natural-log LLR units, and may be negative. It starts at 0 before stage 0, and each stage sets ``C = max(-2^26, min(2^26 - 1, C + m))`` with ``C + m`` exact. A candidate counts once in ``DETECT_SAT`` when any part of its ``u_s`` saturated or ``C + m`` fell outside that range at any stage. Only candidates ``k < q`` of vectors that are not erased count, so a vector adds at most 8.
 

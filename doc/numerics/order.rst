@@ -178,8 +178,8 @@ Filter
 For every live row ``k`` and every port ``p`` (0 to ``P-1``):
 
 * ``acc_kp = sum over j = 0 .. L-1 of τ'_kj * conj(κ_pj)``, exact complex.
-* ``v_kp = rnd(acc_kp, 23)``, which fits in 29 bits.
-* ``φ_kp = rnd(v_kp * g_k, 20)``, which fits in 33 bits.
+* ``v_kp = rnd(acc_kp, 23)``, which fits in 29 bits up to 8 layers and in 30 bits at 16 layers.
+* ``φ_kp = rnd(v_kp * g_k, 20)``, which fits in 33 bits up to 8 layers and in 34 bits at 16 layers.
 
 ``F_kp = φ_kp * 2^(c_k)`` in grid units per unit of ``y``, with ``c_k = 2b + 54 - k_M - E + h_k``. This is ``sqrt(c_M) / (1 - MSE_k) * (T (I - D) Q̂1^H)_kp * 2^-E``.
 
@@ -207,11 +207,11 @@ Each job writes every word of its group's filter and record regions. Natural lay
 
    * - Word
      - Content
-   * - Filter word ``n * P/8 + b``
-     - ``f`` of natural layer ``n``, ports ``8b`` to ``8b+7``. Port ``8b+i`` occupies bits ``[36i+35:36i]``, real part in the low 18 bits.
-   * - Record word 0
-     - ``ilm_layer_rec_t`` of natural layer ``n`` at bits ``[36n+35:36n]``: ``w_m``, ``w_s``, ``ue = job.layer_ue[n]``, ``mod_code = job.layer_code[n]``, ``rsvd = 0``.
-   * - Record word 1
+   * - Filter words
+     - ``f`` of natural layer ``n`` and port ``p`` in entry ``n P + p``, as the weight store layout places it.
+   * - Record words 0 to ``R - 1``
+     - ``ilm_layer_rec_t`` of natural layer ``n`` in entry ``n``: ``w_m``, ``w_s``, ``ue = job.layer_ue[n]``, ``mod_code = job.layer_code[n]``, ``rsvd = 0``.
+   * - Record word ``R``
      - ``ilm_group_rec_t``: ``valid = 1``, ``filter_shift = s_F``, ``mode`` LMMSE, ``layers = L``, ``list_size = job.list_size``, ``list_layer = 0``, ``perm`` as received, ``rsvd = 0``.
 
 ``mode`` is the mode the weights were computed for, LMMSE here. The feedback and precoder regions are not written.

@@ -59,7 +59,7 @@ The job's reciprocal noise level is ``(β_σ, b_σ) = rsqrt(σ̂^2)``, so that `
 * ``G_s = rnd(g_s * β_σ, 24)``.
 * ``acc_sp = sum over j = 0 .. L-1 of ω^s_j * conj(κ_pj)``.
 * ``v_sp = rnd(acc_sp, 23)``.
-* ``φ_sp = rnd(v_sp * G_s, 20)``, which fits in 33 bits.
+* ``φ_sp = rnd(v_sp * G_s, 20)``, which fits in 33 bits up to 8 layers and in 34 bits at 16 layers.
 
 ``F_sp = φ_sp * 2^(c_s)`` in grid units per unit of ``y``, with ``c_s = 2 b_s + 56 - k_M - E + b_σ``, where ``k_M`` is that of the stage's own modulation. This is ``sqrt(c_M) d_ss^2 / (d_ss^2 - σ^2) * (Δ^-1 Θ^H Q̂1^H)_sp * 2^-E``, the unbiased front-end output of stage ``s`` in its grid units.
 
@@ -161,7 +161,7 @@ Because ``Ψ`` is rounded, the BLAST order inside a candidate can differ from th
 Weight store contents
 ~~~~~~~~~~~~~~~~~~~~~
 
-A job in decision-feedback or Chase mode writes its group's filter words, then feedback words ``0`` to ``Lmax - 1``, then record words 0 and 1, each in increasing word address, with ``last`` on record word 1. A job in LMMSE mode writes its words as the LMMSE section states, and none in the feedback region.
+A job in decision-feedback or Chase mode writes its group's filter words, then the feedback rows ``0`` to ``Lmax - 1``, then record words 0 to ``R``, each in increasing word address, with ``last`` on record word ``R``. ``R`` and the entries of a row are those of the weight store layout. A job in LMMSE mode writes its words as the LMMSE section states, and none in the feedback region.
 
 .. list-table::
    :header-rows: 1
@@ -169,13 +169,13 @@ A job in decision-feedback or Chase mode writes its group's filter words, then f
 
    * - Word
      - Content in decision-feedback and Chase modes
-   * - Filter word ``n * P/8 + b``
-     - ``f`` of the stage ``s`` with ``o[s] = n``, ports ``8b`` to ``8b+7``, laid out as in LMMSE mode. Natural layers ``n >= L`` and dead stages have zero coefficients.
-   * - Feedback word ``s``
-     - ``fb_st`` in field ``t`` (bits ``[36t+35:36t]``, real part in the low 18 bits) for ``t < s``. Field ``s`` holds the stage's energy weight, ``v_m`` in bits ``[36s+15:36s]`` and ``v_sh`` in bits ``[36s+21:36s+16]``. Every other bit is zero, and so are words ``s >= L``.
-   * - Record word 0
-     - ``ilm_layer_rec_t`` of natural layer ``n`` at bits ``[36n+35:36n]``: ``w_m`` and ``w_s`` of the stage ``s`` with ``o[s] = n``, ``ue = job.layer_ue[n]``, ``mod_code = job.layer_code[n]``, ``rsvd = 0``. Natural layers ``n >= L`` have a zero record.
-   * - Record word 1
+   * - Filter words
+     - ``f`` of the stage ``s`` with ``o[s] = n``, laid out as in LMMSE mode. Natural layers ``n >= L`` and dead stages have zero coefficients.
+   * - Feedback row ``s``
+     - ``fb_st`` in entry ``t`` (real part in the low 18 bits of the field) for ``t < s``. Entry ``s`` holds the stage's energy weight, ``v_m`` in bits 15:0 and ``v_sh`` in bits 21:16 of its field. Every other bit is zero, and so are rows ``s >= L``.
+   * - Record words 0 to ``R - 1``
+     - ``ilm_layer_rec_t`` of natural layer ``n`` in entry ``n``: ``w_m`` and ``w_s`` of the stage ``s`` with ``o[s] = n``, ``ue = job.layer_ue[n]``, ``mod_code = job.layer_code[n]``, ``rsvd = 0``. Natural layers ``n >= L`` have a zero record.
+   * - Record word ``R``
      - ``ilm_group_rec_t``: ``valid = 1``, ``filter_shift = s_F``, ``mode = job.mode``, ``layers = L``, ``list_size = job.list_size``, ``list_layer = o[0]``, ``perm[s] = o[s]`` for ``s < L`` and zero above, ``feedback_shift = s_B``, ``rsvd = 0``.
 
 A singular job in these modes writes the same words with ``o = perm`` as received.

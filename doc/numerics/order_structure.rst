@@ -1,5 +1,5 @@
 Order unit structure and timing
-------------------------------
+-------------------------------
 
 ``ilm_order`` is a pipeline of five steps that each hold one job: fill, front, select, sort and filter. A job passes every step in order, whatever its mode, and a step that has nothing to do for it hands it on after one or two cycles. The job's scalars travel with it in a token (``ilm_order_token_t``): the QR header, the row scales ``h_k``, the LMMSE ``μ_k``, the selected row, the stage pivots and, for each row the filter will form, its natural layer, liveness, gain, exponent and weights.
 
@@ -95,7 +95,7 @@ Each step has ``order_<step>_lanes`` complex multipliers (lanes) of its own, siz
      - 1
      - ``33 ceil(L / 2) + 19`` in the reference configuration, 151 at ``L = 8``; ``max(8 L max(L, 2) + 17, output)`` in the implementation configuration, with an output of 61 cycles in LMMSE mode and 109 otherwise, 145 at ``L = 4``.
 
-The interval between job starts is the longest of these for the jobs in the pipeline, plus any wait on the reciprocal square root. The bound that ``make test-order`` checks is 200 cycles for every mode and layer count, the specification's limit.
+The interval between job starts is the longest of these for the jobs in the pipeline, plus any wait on the reciprocal square root. The bound that ``make test-order`` checks is 200 cycles for every mode and layer count, the specification's limit. The limit is the same at 16 layers. There the lane counts of each step and the number of reciprocal square roots (``order_rsqrt_units``, two at the wide configuration against one elsewhere) come from the configuration, because a Chase job at 16 layers needs about 272 reciprocal operations.
 
 .. list-table::
    :header-rows: 1

@@ -88,7 +88,7 @@ For every port ``m < P``, exact:
 
 ``Π_m = sum over n of g_n^2 * (Re(ν_m,k(n))^2 + Im(ν_m,k(n))^2)``
 
-so that ``P_m = Π_m * 2^(2D)``. ``Π_m`` stays below ``2^55``. ``Π_max`` is the largest ``Π_m``. For every natural layer with a source column, ``M_n`` is the largest ``|Re ν_p,k(n)|`` or ``|Im ν_p,k(n)|`` over ``p < P``, and ``Y`` is the largest ``g_n * M_n`` over those layers (0 when there is none).
+so that ``P_m = Π_m * 2^(2D)``. ``Π_m`` stays below ``2^55`` up to 8 layers and below ``2^56`` at 16 layers. ``Π_max`` is the largest ``Π_m``. For every natural layer with a source column, ``M_n`` is the largest ``|Re ν_p,k(n)|`` or ``|Im ν_p,k(n)|`` over ``p < P``, and ``Y`` is the largest ``g_n * M_n`` over those layers (0 when there is none).
 
 Power normalization
 ~~~~~~~~~~~~~~~~~~~
@@ -136,9 +136,9 @@ Each downlink job writes every word of its group's precoder region, in increasin
 
    * - Precoder word
      - Content
-   * - ``n * P/8 + b``, ``n < Lmax``
-     - ``w`` of natural layer ``n`` for ports ``8b`` to ``8b+7``. Port ``8b+i`` occupies bits ``[36i+35:36i]``, real part in the low 18 bits. Zero for ``n >= L``.
-   * - ``Lmax * P/8``
+   * - ``0`` to ``Lmax P / N_w - 1``
+     - ``w`` of natural layer ``n`` and port ``p`` in entry ``n P + p``, as the weight store layout places it. Zero for ``n >= L``.
+   * - ``Lmax P / N_w``
      - ``ilm_dl_rec_t``: ``valid = 1``, ``precoder_shift = s_W``, ``layers = L``, ``rsvd = 0``.
 
 Saturation count

@@ -6,7 +6,7 @@ A QR lane takes the estimate blocks of one PRB group, averages them into ``H``, 
 Load and averaging
 ~~~~~~~~~~~~~~~~~~
 
-A job starts with its header beat, which carries ``job.layers`` (``L``), ``job.prb_count`` (``n``), ``job.dir`` and the noise level (``job.sigma_mant``, ``job.sigma_exp``). For an uplink job ``ilm_io`` fills the noise level from ``SIGMA``. For a downlink job it fills the same fields from ``ALPHA``, so the lane inserts ``sqrt(alpha)`` where an uplink job inserts ``sigma``, and every rule below that names ``sigma`` applies to ``sqrt(alpha)`` unchanged. The ``n`` PRB blocks of the group follow, each of ``L * P/8`` beats. A PRB's exponent ``e`` and zero flag ``z`` are those of its first beat (column 0, beat 0). Data on any beat with ``zero`` set is taken as zero.
+A job starts with its header beat, which carries ``job.layers`` (``L``), ``job.prb_count`` (``n``), ``job.dir`` and the noise level (``job.sigma_mant``, ``job.sigma_exp``). For an uplink job ``ilm_io`` fills the noise level from ``SIGMA``. For a downlink job it fills the same fields from ``ALPHA``, so the lane inserts ``sqrt(alpha)`` where an uplink job inserts ``sigma``, and every rule below that names ``sigma`` applies to ``sqrt(alpha)`` unchanged. The ``n`` PRB blocks of the group follow, each of ``L * P/N`` beats of ``N = max(8, P/4)`` ports. A PRB's exponent ``e`` and zero flag ``z`` are those of its first beat (column 0, beat 0). Data on any beat with ``zero`` set is taken as zero.
 
 Each entry ``(i, j)`` with ``i < P`` and ``j < L`` has an accumulator ``acc_ij``, a 24-bit complex integer, and the group has one accumulator exponent ``e_acc``. Before the first block, ``acc = 0`` and ``e_acc = -32``. The blocks are added in the order they arrive. A block with ``z = 1`` changes nothing. For any other block, with estimate mantissa ``u_ij``, conjugated first when ``job.dir`` is 1 (downlink), each part of the block's contribution is::
 
@@ -46,7 +46,7 @@ The column norms of the loaded matrix are exact unsigned integers over all ``P +
 
     n_j = sum_i ( (Re w_ij)^2 + (Im w_ij)^2 )
 
-The loaded magnitudes bound them below ``2^49``.
+The loaded magnitudes bound them below ``2^49`` up to 40 rows and below ``2^50`` at 80 rows.
 
 Sorted Gram-Schmidt
 ~~~~~~~~~~~~~~~~~~~
@@ -133,20 +133,20 @@ Accuracy
 Write ``R = r̂ * 2^-19`` and ``Q1 = q̂ * 2^-23``, with ``Π`` the permutation that has a one at row ``perm[k]`` of column ``k``. ``Q1`` is the top of the extended ``Q``. Its lower ``L`` rows are ``Q2 = (ŝ * 2^-23) Π R^-1``. For every job whose noise level lies in the range below:
 
 * the diagonal of ``R`` is real and positive;
-* every entry of ``Q^H Q - I``, with ``Q = [Q1; Q2]``, is at most ``2^-17 + 2^-18 / r_min`` in magnitude, where ``r_min`` is the least diagonal entry of ``R``;
+* every entry of ``Q^H Q - I``, with ``Q = [Q1; Q2]``, is at most ``2^-17 + 2^-18 / r_min`` in magnitude up to 40 rows and 8 columns, and at most ``2^-17 + 2^-17 / r_min`` at 80 rows and 16 columns, where ``r_min`` is the least diagonal entry of ``R``;
 * every entry of ``Â Π - Q R`` is at most ``2^-17`` in magnitude;
 * at every step, the norm of the pivot, recomputed in double precision along the returned order, exceeds the least norm among the columns left by at most ``2^-14``.
 
-The second term of the first bound comes from the 19 fraction bits of ``R̂``. It dominates when two users share a channel and ``sigma`` is near the lower end of its range, where ``r_min`` approaches ``ŝ``.
+The second term of the first bound comes from the 19 fraction bits of ``R̂``. It dominates when two users share a channel and ``sigma`` is near the lower end of its range, where ``r_min`` approaches ``ŝ``. Since ``Q2`` is formed through ``R^-1``, that term collects the rounding of every entry of a row of ``R``, so it is doubled for 16 columns. ``make test-model`` checks the bound on every in-range job of its case list at each configuration, and on a seeded random draw of 344 jobs at 40 by 8 (case ``qr_bound_ref``). The last job of that draw (8 layers, ``sigma`` at ``2^-8`` of ``h_max``, a 5-degree spread) exceeds the 40 by 8 bound by a quarter, so that case fails and is listed as a known issue.
 
 Lane structure and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The weight engine has two lanes (``qr_lanes`` of the configuration), which share one reciprocal square root. ``ilm_io`` assigns jobs to the lanes alternately in sequence order, lane 0 first after reset, whether the job's estimates arrive or are filled with zeros. Each estimate beat names its lane, and a lane takes only its own beats, so the estimate port stalls while the lane of the job at its head has no free load buffer. ``ilm_qr_route`` takes whole results from the lanes in the same alternation, and therefore in job sequence order. It passes uplink results to ``ilm_order`` and downlink results to ``ilm_prec``, each through a two-word skid buffer. Results pass word by word, so a port that stalls holds back every later result of either direction.
+The weight engine has ``qr_lanes`` lanes, two at the reference and implementation configurations and four at the wide one, which share one reciprocal square root. ``ilm_io`` assigns jobs to the lanes in turn in sequence order, lane 0 first after reset, whether the job's estimates arrive or are filled with zeros. Each estimate beat names its lane, and a lane takes only its own beats, so the estimate port stalls while the lane of the job at its head has no free load buffer. ``ilm_qr_route`` takes whole results from the lanes in the same turn, and therefore in job sequence order. It passes uplink results to ``ilm_order`` and downlink results to ``ilm_prec``, each through a two-word skid buffer. Results pass word by word, so a port that stalls holds back every later result of either direction.
 
 The lane keeps two matrix buffers of ``P + Lmax`` rows by ``Lmax`` columns of 48-bit entries in flops. The load path, the array and the result port take the buffers in turn, so one job loads while the previous one is computed or drained. After the last beat of a job the load path makes a second pass over its buffer, one column at a time, in which it writes the normalized entries and computes the initial norms.
 
-The array has ``Lmax`` complex MACs at 24 bits. Row ``i`` of a buffer belongs to bank ``i mod Lmax``, and each MAC serves one bank, so an operation covers one row of every bank in one column per cycle. A step issues the dot products of the remaining columns, column by column, and then their updates in the same order. Squarers on the write path of the updates form the fresh norms. Because the next pivot is known only when the last updated column's norm is in, the array fills that gap with the normalization of finished pivots, which has priority over dot products and updates. R entries and projection coefficients come from a separate scaling pipeline.
+The array has ``qr_lane_macs`` complex MACs at 24 bits, which is ``Lmax`` at the reference and implementation configurations and 40 at the wide one. Row ``i`` of a buffer belongs to bank ``i mod qr_lane_macs``, and each MAC serves one bank, so an operation covers one row of every bank in one column per cycle. A step issues the dot products of the remaining columns, column by column, and then their updates in the same order. Squarers on the write path of the updates form the fresh norms. Because the next pivot is known only when the last updated column's norm is in, the array fills that gap with the normalization of finished pivots, which has priority over dot products and updates. R entries and projection coefficients come from a separate scaling pipeline.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +171,7 @@ The array has ``Lmax`` complex MACs at 24 bits. Row ``i`` of a buffer belongs to
      - 10 cycles
      - ``make test-qr``
 
-The specification's limit for a 40 by 8 job is 400 cycles per lane, and the weight engine's budget is one job per 200 cycles sustained.
+The specification's limit is 400 cycles per lane for a 40 by 8 job and 800 cycles per lane for an 80 by 16 job, and the weight engine's budget is one job per 200 cycles sustained at every configuration.
 
 The lane registers the mantissa of the reciprocal square root response before it forms ``mu = rnd(m * m, 24)``, because the response comes from the shared unit with 30 % of the period already spent. The rounded square is written directly into the scale register of its buffer, so ``mu`` can be used three cycles after the response.
 

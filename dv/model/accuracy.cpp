@@ -2,6 +2,7 @@
 #include <atomic>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <limits>
 #include <sstream>
@@ -20,7 +21,10 @@ constexpr double kRangeDb = 30.0;
 constexpr double kAmplitude = 1500.0;
 constexpr int kVectors = 4000;
 constexpr int kSimulatedChannels = 40;
-constexpr int kThreads = 2;
+
+// the reference configuration unless the sweep file names another; threads from the command line
+Config config = cfg_ref();
+int threads = 2;
 
 // the model's own 1/MSE - 1 must agree with the SINR formula on its filter
 constexpr double kSelfCheckDb = 1e-3;
@@ -104,7 +108,7 @@ double grid_error(const RowResponse& row, double energy, double noise_var, doubl
 }
 
 Draw draw_channel(const Sweep& sweep, int channel, Rng& rng) {
-  Config cfg = cfg_ref();
+  Config cfg = config;
   Draw draw{};
   draw.channel = channel;
   Correlation corr{sweep.sigma_phi, 0.5, rng.uniform(0, 359) * 1.0};
@@ -182,9 +186,8 @@ ChannelResult run_channel(const Draw& draw, bool simulate, uint64_t vector_seed)
       grid[k] = symbol.grid[0];
     }
     std::vector<cint> y = receive(draw.h, ports, layers, x, draw.sigma, rng, &clipped);
-    std::array<cint, 8> z =
-        combine(order.filter, order.filter_shift, layers, ports, y.data(), &saturations);
-    std::array<cdouble, 8> z_float = combine_float(ref.filter, layers, ports, y.data());
+    Lanes<cint> z = combine(order.filter, order.filter_shift, layers, ports, y.data(), &saturations);
+    Lanes<cdouble> z_float = combine_float(ref.filter, layers, ports, y.data());
     for (int k = 0; k < layers; ++k) {
       cdouble s(grid[k].real(), grid[k].imag());
       error_fixed[k] += std::norm(cdouble(z[k].real(), z[k].imag()) * std::ldexp(1.0, -kZFraction) - s);
@@ -371,11 +374,11 @@ struct BerPoint {
 int hard_bits(int code, cint point) { return int(qam_bits(code, point)); }
 
 BerPoint run_ber_point(const BerSweep& sweep, double snr_db, uint64_t seed) {
-  Config cfg = cfg_ref();
+  Config cfg = config;
   int ports = cfg.ports;
   int layers = sweep.layers;
-  int codes[8];
-  for (int k = 0; k < 8; ++k) codes[k] = sweep.code;
+  int codes[kMaxLayers];
+  for (int k = 0; k < kMaxLayers; ++k) codes[k] = sweep.code;
   BerPoint point;
   point.snr_db = snr_db;
   Rng rng(seed);
@@ -412,8 +415,8 @@ BerPoint run_ber_point(const BerSweep& sweep, double snr_db, uint64_t seed) {
         sent[k] = symbol.bits[0];
       }
       std::vector<cint> y = receive(h, ports, layers, x, sigma, rng, nullptr);
-      std::array<cint, 8> z = combine(fixed.filter, fixed.filter_shift, layers, ports, y.data(), nullptr);
-      std::array<cdouble, 8> z_float = combine_float(ref.filter, layers, ports, y.data());
+      Lanes<cint> z = combine(fixed.filter, fixed.filter_shift, layers, ports, y.data(), nullptr);
+      Lanes<cdouble> z_float = combine_float(ref.filter, layers, ports, y.data());
       DetectTrace trace_fixed;
       DetectTrace trace_float;
       detect_trace(fixed, codes, z.data(), kLlrScale, &trace_fixed);
@@ -424,7 +427,7 @@ BerPoint run_ber_point(const BerSweep& sweep, double snr_db, uint64_t seed) {
       if (sweep.mode == 0) {
         same_list = trace_float;
       } else {
-        std::array<cdouble, 8> z_scored = combine_float(scored.filter, layers, ports, y.data());
+        Lanes<cdouble> z_scored = combine_float(scored.filter, layers, ports, y.data());
         DetectTrace list = trace_fixed;
         for (int k = 0; k < trace_fixed.candidates; ++k)
           for (int s = 0; s < layers; ++s)
@@ -482,7 +485,7 @@ bool parse_ber(std::istringstream& fields, BerSweep& sweep) {
   sweep.mode = mode == "lmmse" ? 0 : mode == "df" ? 1 : mode == "chase" ? 2 : -1;
   sweep.code = mod == "qpsk" ? 1 : mod == "16qam" ? 2 : mod == "64qam" ? 3 : mod == "256qam" ? 4 : 0;
   std::string extra;
-  return bool(fields) && sweep.mode >= 0 && sweep.code > 0 && sweep.layers >= 1 && sweep.layers <= 8 &&
+  return bool(fields) && sweep.mode >= 0 && sweep.code > 0 && sweep.layers >= 1 && sweep.layers <= config.layers &&
          sweep.points >= 2 && sweep.channels > 0 && sweep.vectors > 0 && !(fields >> extra);
 }
 
@@ -518,13 +521,13 @@ bool run_ber(const std::vector<BerSweep>& sweeps) {
     }
   };
   std::vector<std::thread> pool;
-  for (int t = 0; t < kThreads; ++t) pool.emplace_back(worker);
+  for (int t = 0; t < threads; ++t) pool.emplace_back(worker);
   for (std::thread& thread : pool) thread.join();
 
   std::printf("\nuncoded BER at %.0e of the bit-accurate model against the float64 model of the same mode,\n",
               kBerTarget);
   std::printf("%d ports, per-port SNR of each layer, the same channels and noise at every SNR of a sweep and for\n",
-              cfg_ref().ports);
+              config.ports);
   std::printf("both models, LLR_SCALE %u, vectors per SNR point\n\n", kLlrScale);
   std::printf("%-6s %-7s %6s %4s %9s %7s %9s %10s %10s %9s %8s %10s\n", "mode", "mod", "layers", "q", "sigma_phi",
               "d/lambda", "vectors", "float dB", "fixed dB", "loss dB", "limit", "LLR <=2");
@@ -612,6 +615,16 @@ bool read_sweeps(const char* path, std::vector<Sweep>& sweeps, std::vector<BerSw
     ++lineno;
     if (line.find_first_not_of(" \t\r") == std::string::npos || line[0] == '#') continue;
     std::istringstream fields(line);
+    if (line.compare(0, 7, "config ") == 0) {
+      std::string kind;
+      std::string name;
+      fields >> kind >> name;
+      if (!config_by_name(name, config) || !sweeps.empty() || !ber.empty()) {
+        std::fprintf(stderr, "%s:%d: unknown configuration, or not ahead of the sweeps\n", path, lineno);
+        return false;
+      }
+      continue;
+    }
     if (line.compare(0, 4, "ber ") == 0) {
       std::string kind;
       fields >> kind;
@@ -642,9 +655,10 @@ bool read_sweeps(const char* path, std::vector<Sweep>& sweeps, std::vector<BerSw
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc == 3) known_issues_path = argv[2];
-  if (argc != 2 && argc != 3) {
-    std::fprintf(stderr, "usage: accuracy SWEEPS [KNOWN_ISSUES]\n");
+  if (argc >= 3) known_issues_path = argv[2];
+  if (argc == 4) threads = std::max(1, std::atoi(argv[3]));
+  if (argc < 2 || argc > 4) {
+    std::fprintf(stderr, "usage: accuracy SWEEPS [KNOWN_ISSUES [THREADS]]\n");
     return 2;
   }
   std::vector<Sweep> sweeps;
@@ -675,10 +689,10 @@ int main(int argc, char** argv) {
     }
   };
   std::vector<std::thread> pool;
-  for (int t = 0; t < kThreads; ++t) pool.emplace_back(worker);
+  for (int t = 0; t < threads; ++t) pool.emplace_back(worker);
   for (std::thread& thread : pool) thread.join();
 
-  Config cfg = cfg_ref();
+  const Config& cfg = config;
   std::printf("%d ports, %d layers, Kronecker channels with circular-array correlation\n",
               cfg.ports, cfg.layers);
   std::printf("unbiased per-layer SINR of the stored filter against the float64 filter,\n");

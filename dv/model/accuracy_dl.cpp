@@ -2,6 +2,7 @@
 #include <atomic>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <sstream>
 #include <string>
@@ -16,7 +17,10 @@ using namespace ilm;
 namespace {
 
 constexpr double kLimitDb = -45.0;
-constexpr int kThreads = 2;
+
+// the reference configuration unless the sweep file names another; threads from the command line
+Config config = cfg_ref();
+int threads = 2;
 
 // POWER_LIMIT and the level of the layer symbols: a port at its limit sends half the power of
 // one layer stream, at an rms of 8192 per complex symbol (12 dB below full scale)
@@ -60,6 +64,16 @@ bool read_sweeps(const char* path, std::vector<Sweep>& sweeps) {
     ++lineno;
     if (line.find_first_not_of(" \t\r") == std::string::npos || line[0] == '#') continue;
     std::istringstream fields(line);
+    if (line.compare(0, 7, "config ") == 0) {
+      std::string kind;
+      std::string name;
+      fields >> kind >> name;
+      if (!config_by_name(name, config) || !sweeps.empty()) {
+        std::fprintf(stderr, "%s:%d: unknown configuration, or not ahead of the sweeps\n", path, lineno);
+        return false;
+      }
+      continue;
+    }
     Sweep sweep{};
     std::string extra;
     fields >> sweep.sigma_phi >> sweep.alpha_log2 >> sweep.group >> sweep.symbols >> sweep.seed;
@@ -87,9 +101,9 @@ double peak_power(const std::vector<cdouble>& w, int layers, int ports) {
   return peak;
 }
 
-// a full carrier at 8 layers: one channel per PRB group, one ALPHA and POWER_LIMIT for the slot
+// a full carrier at full layers: one channel per PRB group, one ALPHA and POWER_LIMIT for the slot
 Result run_sweep(const Sweep& sweep) {
-  const Config cfg = cfg_ref();
+  const Config cfg = config;
   const int ports = cfg.ports;
   const int layers = cfg.layers;
   const int groups = (cfg.prbs + sweep.group - 1) / sweep.group;
@@ -103,7 +117,7 @@ Result run_sweep(const Sweep& sweep) {
     channel[g] = uplink_channel(ports, layers, corr, rng);
   }
   const double sqrt_alpha_nominal = std::ldexp(1.0, sweep.alpha_log2);
-  int codes[8] = {};
+  int codes[kMaxLayers] = {};
   double least_peak = 1e300;
   for (int g = 0; g < groups; ++g) {
     PrecFloat open = rzf_float(channel[g], ports, layers, sqrt_alpha_nominal, codes, 1e300);
@@ -156,7 +170,7 @@ Result run_sweep(const Sweep& sweep) {
     // port samples of every vector of the group, bit-accurate against S * 2^-15 * W_float d
     double error = 0;
     double energy = 0;
-    std::vector<cint> d(8);
+    std::vector<cint> d(static_cast<size_t>(layers));
     std::vector<cint> tx(ports);
     for (int symbol = 0; symbol < sweep.symbols; ++symbol)
       for (int sc = 0; sc < prbs * kScPerPrb; ++sc) {
@@ -189,10 +203,11 @@ Result run_sweep(const Sweep& sweep) {
 }  // namespace
 
 int main(int argc, char** argv) {
-  if (argc != 2) {
-    std::fprintf(stderr, "usage: accuracy_dl SWEEPS\n");
+  if (argc != 2 && argc != 3) {
+    std::fprintf(stderr, "usage: accuracy_dl SWEEPS [THREADS]\n");
     return 2;
   }
+  if (argc == 3) threads = std::max(1, std::atoi(argv[2]));
   std::vector<Sweep> sweeps;
   if (!read_sweeps(argv[1], sweeps)) return 2;
 
@@ -202,10 +217,10 @@ int main(int argc, char** argv) {
     for (size_t i = next++; i < sweeps.size(); i = next++) results[i] = run_sweep(sweeps[i]);
   };
   std::vector<std::thread> pool;
-  for (int t = 0; t < kThreads; ++t) pool.emplace_back(worker);
+  for (int t = 0; t < threads; ++t) pool.emplace_back(worker);
   for (std::thread& thread : pool) thread.join();
 
-  Config cfg = cfg_ref();
+  const Config& cfg = config;
   std::printf("downlink precoded port EVM, bit-accurate model against the float64 RZF\n");
   std::printf("%d ports, %d layers, %d PRBs, POWER_LIMIT %u, every group's strongest port over the"
               " limit before scaling\n\n", cfg.ports, cfg.layers, cfg.prbs, unsigned(kPowerLimit));

@@ -17,7 +17,7 @@ struct DetectSpec {
   int layers = 1;
   int mode = 1;
   int list_size = 1;
-  int codes[8] = {};
+  int codes[kMaxLayers] = {};
   double snr_db = 20;
   double sigma_phi = 0;
   int vectors = 1;
@@ -77,19 +77,19 @@ void dump_detect(std::FILE* out, int& id, const DetectSpec& spec) {
     for (int s = 0; s < layers; ++s) std::fprintf(out, " %d", perm[s]);
     std::fprintf(out, "\nlist_layer %d\n", fixed ? ob.list_layer : of.list_layer);
     std::vector<cdouble> filter = of.filter;
-    cdouble feedback[8][8];
-    double weight[8];
-    for (int s = 0; s < 8; ++s) {
+    cdouble feedback[kMaxLayers][kMaxLayers];
+    double weight[kMaxLayers];
+    for (int s = 0; s < kMaxLayers; ++s) {
       weight[s] = of.weight[s];
-      for (int t = 0; t < 8; ++t) feedback[s][t] = of.feedback[s][t];
+      for (int t = 0; t < kMaxLayers; ++t) feedback[s][t] = of.feedback[s][t];
     }
     if (fixed) {
       for (size_t i = 0; i < filter.size(); ++i)
         filter[i] = cdouble(std::ldexp(ob.filter[i].real(), ob.filter_shift - 9),
                             std::ldexp(ob.filter[i].imag(), ob.filter_shift - 9));
-      for (int s = 0; s < 8; ++s) {
+      for (int s = 0; s < kMaxLayers; ++s) {
         weight[s] = std::ldexp(double(ob.w_m[s]), -ob.w_s[s]);
-        for (int t = 0; t < 8; ++t)
+        for (int t = 0; t < kMaxLayers; ++t)
           feedback[s][t] = cdouble(std::ldexp(ob.feedback[s][t].real(), ob.feedback_shift - 16),
                                    std::ldexp(ob.feedback[s][t].imag(), ob.feedback_shift - 16));
       }
@@ -122,12 +122,12 @@ void dump_detect(std::FILE* out, int& id, const DetectSpec& spec) {
       for (cint value : y) std::fprintf(out, " %d %d", value.real(), value.imag());
       std::fprintf(out, "\n");
       if (fixed) {
-        std::array<cint, 8> z = combine(ob.filter, ob.filter_shift, layers, ports, y.data(), nullptr);
+        Lanes<cint> z = combine(ob.filter, ob.filter_shift, layers, ports, y.data(), nullptr);
         detect_trace(ob, spec.codes, z.data(), 256, &trace);
         std::fprintf(out, "z");
         for (int k = 0; k < layers; ++k) std::fprintf(out, " %d %d", z[k].real(), z[k].imag());
       } else {
-        std::array<cdouble, 8> z = combine_float(of.filter, layers, ports, y.data());
+        Lanes<cdouble> z = combine_float(of.filter, layers, ports, y.data());
         detect_float(of, spec.codes, z.data(), 256, &trace);
         print_complex(out, "z", z.data(), size_t(layers));
       }
@@ -148,7 +148,7 @@ void dump_detect(std::FILE* out, int& id, const DetectSpec& spec) {
   }
 }
 
-bool parse_codes(const std::string& text, int layers, Rng& rng, int codes[8]) {
+bool parse_codes(const std::string& text, int layers, Rng& rng, int* codes) {
   if (text == "r") {
     for (int k = 0; k < layers; ++k) codes[k] = rng.uniform(1, 4);
     return true;
@@ -156,7 +156,7 @@ bool parse_codes(const std::string& text, int layers, Rng& rng, int codes[8]) {
   std::istringstream list(text);
   std::string item;
   int k = 0;
-  while (std::getline(list, item, ',') && k < 8) codes[k++] = std::stoi(item);
+  while (std::getline(list, item, ',') && k < kMaxLayers) codes[k++] = std::stoi(item);
   for (; k < layers && k > 0; ++k) codes[k] = codes[k - 1];
   return k >= layers;
 }
@@ -195,12 +195,11 @@ int main(int argc, char** argv) {
       fields >> config >> spec.layers >> spec.mode >> spec.list_size >> codes >> spec.snr_db >> spec.sigma_phi >>
           spec.vectors >> spec.seed;
       Rng code_rng(spec.seed ^ 0x5bd1e995u);
-      if (!fields || (config != "ref" && config != "impl") || spec.layers < 1 || spec.layers > 8 ||
+      if (!fields || !config_by_name(config, spec.cfg) || spec.layers < 1 || spec.layers > spec.cfg.layers ||
           !parse_codes(codes, spec.layers, code_rng, spec.codes)) {
         std::fprintf(stderr, "%s:%d: cannot parse\n", argv[1], lineno);
         return 2;
       }
-      spec.cfg = config == "ref" ? cfg_ref() : cfg_impl();
       spec.same_columns = kind == "same";
       dump_detect(out, id, spec);
     } else if (kind == "random") {

@@ -30,20 +30,21 @@ wide distance(cint u, cint x) {
 }
 
 struct Candidate {
-  cint point[8];
-  cint u[8];
+  cint point[kMaxLayers];
+  cint u[kMaxLayers];
   wide cost;
   bool saturated;
 };
 
 // list detection of one vector; pre-clip LLRs in llr, natural layer order
-void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8], uint16_t llr_scale,
-                 wide llr[8][8], bool carried[8][8], DetectTrace* trace, int* detect_sats) {
-  int layers = std::min(w.layers, kMaxLayers);
-  int code[8];
-  int p[8];
+void detect_list(const OrderResult& w, const int* layer_code, const cint* z, uint16_t llr_scale,
+                 wide llr[kMaxLayers][8], bool carried[kMaxLayers][8], DetectTrace* trace,
+                 int* detect_sats) {
+  int layers = std::min({w.layers, w.lmax, kMaxLayers});
+  int code[kMaxLayers];
+  int p[kMaxLayers];
   for (int s = 0; s < layers; ++s) {
-    code[s] = layer_code[w.perm[s] & 7];
+    code[s] = layer_code[w.perm[s] & (kMaxLayers - 1)];
     p[s] = part_bits(code[s]);
   }
 
@@ -52,7 +53,7 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
   if (w.mode == 2) q = w.list_size == 0 ? 1 : std::min(w.list_size, 8);
   int points = 1 << (2 * p[0]);
   q = std::min(q, points);
-  cint u0 = z[w.perm[0] & 7];
+  cint u0 = z[w.perm[0] & (kMaxLayers - 1)];
   std::vector<std::pair<wide, cint>> near;
   int top = (1 << p[0]) - 1;
   for (int re = -top; re <= top; re += 2)
@@ -83,7 +84,7 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
         }
         int h = 4 - w.feedback_shift;
         wide cancel[2] = {h >= 0 ? rnd(sum_re, h) : shl(sum_re, -h), h >= 0 ? rnd(sum_im, h) : shl(sum_im, -h)};
-        cint zs = z[w.perm[s] & 7];
+        cint zs = z[w.perm[s] & (kMaxLayers - 1)];
         wide parts[2] = {wide(zs.real()) - cancel[0], wide(zs.imag()) - cancel[1]};
         wide result[2];
         for (int i = 0; i < 2; ++i) {
@@ -94,7 +95,7 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
         c.point[s] = cint(slice(result[0], p[s]), slice(result[1], p[s]));
       }
       c.u[s] = u;
-      int n = w.perm[s] & 7;
+      int n = w.perm[s] & (kMaxLayers - 1);
       wide energy = wide(u.real()) * u.real() + wide(u.imag()) * u.imag();
       wide metric = rnd(wide(w.w_m[n]) * distance(u, c.point[s]), w.w_s[n] + 14) -
                     rnd(wide(w.v_m[s]) * energy, w.v_sh[s] + 14);
@@ -113,7 +114,7 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
   for (int n = 0; n < layers; ++n) {
     int s = -1;
     for (int t = 0; t < layers && s < 0; ++t)
-      if ((w.perm[t] & 7) == n) s = t;
+      if ((w.perm[t] & (kMaxLayers - 1)) == n) s = t;
     if (s < 0 || code[s] < 1 || code[s] > 4) continue;
     for (int i = 0; i < 2 * p[s]; ++i) {
       int j = i / 2;
@@ -152,15 +153,15 @@ void detect_list(const OrderResult& w, const int layer_code[8], const cint z[8],
       trace->cost[k] = double(cand[k].cost) / 1024.0;
       for (int s = 0; s < layers; ++s) trace->point[k][s] = cand[k].point[s];
     }
-    for (int s = 0; s < layers; ++s) trace->decision[w.perm[s] & 7] = cand[best].point[s];
+    for (int s = 0; s < layers; ++s) trace->decision[w.perm[s] & (kMaxLayers - 1)] = cand[best].point[s];
   }
 }
 
 }  // namespace
 
-void detect_llrs(const OrderResult& w, const int layer_code[8], const cint z[8], bool erased,
-                 uint16_t llr_scale, int8_t llr[8][8], int* clips, int* detect_sats) {
-  for (int n = 0; n < 8; ++n)
+void detect_llrs(const OrderResult& w, const int* layer_code, const cint* z, bool erased,
+                 uint16_t llr_scale, int8_t (&llr)[kMaxLayers][8], int* clips, int* detect_sats) {
+  for (int n = 0; n < kMaxLayers; ++n)
     for (int i = 0; i < 8; ++i) llr[n][i] = 0;
   if (erased) return;
 
@@ -173,10 +174,10 @@ void detect_llrs(const OrderResult& w, const int layer_code[8], const cint z[8],
     return;
   }
 
-  wide values[8][8] = {};
-  bool carried[8][8] = {};
+  wide values[kMaxLayers][8] = {};
+  bool carried[kMaxLayers][8] = {};
   detect_list(w, layer_code, z, llr_scale, values, carried, nullptr, detect_sats);
-  for (int n = 0; n < 8; ++n)
+  for (int n = 0; n < kMaxLayers; ++n)
     for (int i = 0; i < 8; ++i) {
       if (!carried[n][i]) continue;
       wide clipped = sat(values[n][i], 8);
@@ -185,7 +186,15 @@ void detect_llrs(const OrderResult& w, const int layer_code[8], const cint z[8],
     }
 }
 
-void detect_trace(const OrderResult& w, const int layer_code[8], const cint z[8],
+void detect_llrs(const OrderResult& w, const int* layer_code, const cint* z, bool erased,
+                 uint16_t llr_scale, int8_t (&llr)[8][8], int* clips, int* detect_sats) {
+  int8_t all[kMaxLayers][8];
+  detect_llrs(w, layer_code, z, erased, llr_scale, all, clips, detect_sats);
+  for (int n = 0; n < 8; ++n)
+    for (int i = 0; i < 8; ++i) llr[n][i] = all[n][i];
+}
+
+void detect_trace(const OrderResult& w, const int* layer_code, const cint* z,
                   uint16_t llr_scale, DetectTrace* trace) {
   *trace = DetectTrace{};
   if (w.mode != 1 && w.mode != 2) {
@@ -201,10 +210,10 @@ void detect_trace(const OrderResult& w, const int layer_code[8], const cint z[8]
     }
     return;
   }
-  wide values[8][8] = {};
-  bool carried[8][8] = {};
+  wide values[kMaxLayers][8] = {};
+  bool carried[kMaxLayers][8] = {};
   detect_list(w, layer_code, z, llr_scale, values, carried, trace, nullptr);
-  for (int n = 0; n < 8; ++n)
+  for (int n = 0; n < kMaxLayers; ++n)
     for (int i = 0; i < 8; ++i) trace->llr[n][i] = double(values[n][i]);
 }
 

@@ -32,12 +32,12 @@ double counter_distance(double t, int level, int mod_code, int bit_of_part) {
 
 struct Stages {
   int layers = 0;
-  int stage_code[8] = {};
-  double weight[8] = {};
-  cdouble z[8] = {};
+  int stage_code[kMaxLayers] = {};
+  double weight[kMaxLayers] = {};
+  cdouble z[kMaxLayers] = {};
 };
 
-Stages stages_of(const OrderFloat& w, const int layer_code[8], const cdouble z[8]) {
+Stages stages_of(const OrderFloat& w, const int* layer_code, const cdouble* z) {
   Stages out;
   out.layers = w.layers;
   for (int s = 0; s < w.layers; ++s) {
@@ -53,7 +53,7 @@ Stages stages_of(const OrderFloat& w, const int layer_code[8], const cdouble z[8
 void score(const OrderFloat& w, const Stages& st, uint16_t llr_scale, bool slice_later,
            DetectTrace* trace) {
   int layers = st.layers;
-  cdouble u[8][8] = {};
+  cdouble u[8][kMaxLayers] = {};
   for (int c = 0; c < trace->candidates; ++c) {
     double cost = 0;
     for (int s = 0; s < layers; ++s) {
@@ -101,7 +101,7 @@ void score(const OrderFloat& w, const Stages& st, uint16_t llr_scale, bool slice
 
 }  // namespace
 
-void detect_float(const OrderFloat& w, const int layer_code[8], const cdouble z[8],
+void detect_float(const OrderFloat& w, const int* layer_code, const cdouble* z,
                   uint16_t llr_scale, DetectTrace* trace) {
   *trace = DetectTrace{};
   if (w.mode == 0) {
@@ -138,7 +138,7 @@ void detect_float(const OrderFloat& w, const int layer_code[8], const cdouble z[
   score(w, st, llr_scale, true, trace);
 }
 
-void detect_float_list(const OrderFloat& w, const int layer_code[8], const cdouble z[8],
+void detect_float_list(const OrderFloat& w, const int* layer_code, const cdouble* z,
                        uint16_t llr_scale, const DetectTrace& list, DetectTrace* trace) {
   *trace = DetectTrace{};
   trace->candidates = list.candidates;

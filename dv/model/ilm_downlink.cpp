@@ -259,11 +259,12 @@ void DlPort::vector_out(int symbol, int subcarrier, const cint* d) {
     }
   }
 
-  int beats = ports / kPortsPerBeat;
+  int width = ports_per_beat(cfg_);
+  int beats = ports / width;
   int vectors = cfg_.prbs * kScPerPrb;
   for (int b = 0; b < beats; ++b) {
     TxBeat out{};
-    for (int i = 0; i < kPortsPerBeat; ++i) out.data[i] = samples[size_t(b) * kPortsPerBeat + i];
+    for (int i = 0; i < width; ++i) out.data[i] = samples[size_t(b) * width + i];
     out.tuser = uint8_t(symbol & 0xf);
     if (first_out_) out.tuser |= 0x10;
     first_out_ = false;

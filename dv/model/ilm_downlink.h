@@ -22,7 +22,7 @@ struct PrecResult {
   bool saturated = false;
 };
 
-PrecResult prec_job(const QrResult& qr, int ports, int layers, const int amp_code[8],
+PrecResult prec_job(const QrResult& qr, int ports, int layers, const int* amp_code,
                     uint16_t power_limit);
 
 // float64 RZF on h = H_dl^H (ports x layers, column-major, as the downlink QR load sees it):
@@ -39,8 +39,8 @@ struct PrecFloat {
 // P_lim = POWER_LIMIT * 2^-16
 double power_limit_value(uint16_t power_limit);
 PrecFloat rzf_float(const std::vector<cdouble>& h, int ports, int layers, double sqrt_alpha,
-                    const int amp_code[8], double limit);
-PrecFloat prec_job_float(const QrJobIn& job, const int amp_code[8], uint16_t power_limit);
+                    const int* amp_code, double limit);
+PrecFloat prec_job_float(const QrJobIn& job, const int* amp_code, uint16_t power_limit);
 
 // W of a bit-accurate job as float64, same layout as PrecFloat::w
 std::vector<cdouble> prec_weights(const PrecResult& prec);

@@ -130,7 +130,7 @@ struct Model::State {
   State(const Config& config, Arith mode_arith)
       : cfg(config),
         arith(mode_arith),
-        beats_per_vector(config.ports / kPortsPerBeat),
+        beats_per_vector(ilm::beats_per_vector(config)),
         vectors_per_symbol(config.prbs * kScPerPrb),
         dl(config, mode_arith, framing, errors) {
     clear();
@@ -248,6 +248,7 @@ CommitResult Model::State::commit(const Page& page) {
 
   // descriptor drops, in index order
   int lmax = cfg.layers;
+  int ue_max = std::min(lmax, kUeMaxLayers);
   int prbs = cfg.prbs;
   int grp = group_size(page.cfg.group_code & 3);
   bool survive[16] = {};
@@ -258,7 +259,7 @@ CommitResult Model::State::commit(const Page& page) {
     bool ul = d.dir == kDirUl;
     int end = d.prb_start + d.prb_count;
     bool mod_bad = false;
-    if (ul && d.layers >= 1 && d.layers <= lmax)
+    if (ul && d.layers >= 1 && d.layers <= ue_max)
       for (int k = 0; k < d.layers; ++k)
         if (d.layer_code[k] < 1 || d.layer_code[k] > 4) mod_bad = true;
 
@@ -278,7 +279,7 @@ CommitResult Model::State::commit(const Page& page) {
       }
     }
 
-    if (d.layers == 0 || d.layers > lmax)
+    if (d.layers == 0 || d.layers > ue_max)
       reason = kMalLayers;
     else if (mod_bad)
       reason = kMalMod;
@@ -508,11 +509,12 @@ void Model::State::ce_block(const CeBlock& block) {
 
   QrPrb loaded{false, sext(block.exponent, 6), {}};
   loaded.h.assign(size_t(alloc.layers) * cfg.ports, cint(0, 0));
+  const int width = ports_per_beat(cfg);
   for (size_t b = 0; b < expected && b < block.beats.size(); ++b) {
     size_t column = b / beats_per_vector;
     size_t beat_in_column = b % beats_per_vector;
-    for (int i = 0; i < kPortsPerBeat; ++i)
-      loaded.h[column * cfg.ports + beat_in_column * kPortsPerBeat + i] = block.beats[b][i];
+    for (int i = 0; i < width; ++i)
+      loaded.h[column * cfg.ports + beat_in_column * width + i] = block.beats[b][i];
   }
   load_prb(run, position, loaded);
   run.walk_pos = position + 1;
@@ -528,7 +530,7 @@ void Model::State::finish_job(SlotRun& run, int job_index) {
   weights.valid = true;
   weights.layers = alloc.layers;
   weights.ports = cfg.ports;
-  for (int k = 0; k < 8; ++k) weights.layer_code[k] = alloc.layer_code[k];
+  for (int k = 0; k < kMaxLayers; ++k) weights.layer_code[k] = alloc.layer_code[k];
 
   QrJobIn in{cfg, alloc.layers, run.job_prbs[job_index], run.info.cfg.sigma_mant,
              run.info.cfg.sigma_exp};
@@ -557,7 +559,7 @@ void Model::State::finish_job(SlotRun& run, int job_index) {
         order_job(qr, cfg.ports, alloc.layers, alloc.layer_code, alloc.mode, alloc.list_size));
     weights.filter = order->filter;
     weights.filter_shift = order->filter_shift;
-    for (int k = 0; k < 8; ++k) {
+    for (int k = 0; k < kMaxLayers; ++k) {
       weights.w_m[k] = order->w_m[k];
       weights.w_s[k] = order->w_s[k];
     }
@@ -759,8 +761,8 @@ void Model::State::take_beat(const RxBeat& beat) {
   }
 
   // accumulate one beat of the current vector
-  for (int i = 0; i < kPortsPerBeat; ++i)
-    vector_data[size_t(beat_index) * kPortsPerBeat + i] = beat.data[i];
+  const int width = ports_per_beat(cfg);
+  for (int i = 0; i < width; ++i) vector_data[size_t(beat_index) * width + i] = beat.data[i];
   ++beat_index;
   if (beat_index == beats_per_vector) {
     vector_out(symbol, vector_index, vector_data.data());
@@ -843,8 +845,8 @@ void Model::State::vector_out(int symbol_index, int subcarrier, const cint* data
   }
 
   uint16_t scale = run.info.cfg.llr_scale;
-  std::array<cint, 8> z{};
-  std::array<cdouble, 8> z_float{};
+  Lanes<cint> z;
+  Lanes<cdouble> z_float;
   if (data) {
     if (arith == Arith::Float64) {
       z_float = combine_float(weights->filter_f, alloc.layers, cfg.ports, data);
@@ -856,8 +858,8 @@ void Model::State::vector_out(int symbol_index, int subcarrier, const cint* data
     }
   }
 
-  int8_t hard[8][8] = {};
-  double soft[8][8] = {};
+  int8_t hard[kMaxLayers][8] = {};
+  double soft[kMaxLayers][8] = {};
   if (data) {
     if (arith == Arith::Float64) {
       DetectTrace trace;
@@ -889,13 +891,14 @@ void Model::State::push_llr(int ue, int8_t value, double soft) {
   UePacker& pack = packer[ue];
   pack.residue.push_back(value);
   if (keep_soft) soft_out[ue].push_back(soft);
-  if (pack.residue.size() == size_t(kLlrPerBeat)) {
+  const int width = llr_per_beat(cfg);
+  if (pack.residue.size() == size_t(width)) {
     LlrBeat out{};
-    for (int j = 0; j < kLlrPerBeat; ++j) out.llr[j] = pack.residue[j];
-    out.keep = 0xffff;
+    for (int j = 0; j < width; ++j) out.llr[j] = pack.residue[j];
+    out.keep = uint32_t((uint64_t(1) << width) - 1);
     out.dest = ue;
     out.tag = run.info.tag;
-    pack.emitted += kLlrPerBeat;
+    pack.emitted += width;
     out.last = pack.emitted == run.info.llr_total[ue];
     llr_out[ue].push_back(out);
     pack.residue.clear();
@@ -910,7 +913,7 @@ void Model::State::finish_slot() {
     if (!pack.residue.empty()) {
       LlrBeat out{};
       for (size_t j = 0; j < pack.residue.size(); ++j) out.llr[j] = pack.residue[j];
-      out.keep = uint16_t((1u << pack.residue.size()) - 1);
+      out.keep = uint32_t((uint64_t(1) << pack.residue.size()) - 1);
       out.dest = ue;
       out.tag = run.info.tag;
       out.last = true;
@@ -1004,14 +1007,18 @@ const SlotInfo* Model::slot(int tag) const {
 // two QR lanes (400 per job and lane) and 200 of the order unit or the precoder. The last job adds
 // the fill of its lane's two buffers, the ten jobs that the order unit holds between capture and
 // filter, and one job interval for its store write.
-uint64_t retire_bound(const SlotInfo& slot) {
-  constexpr uint64_t kLaneJobLimit = 400;
-  constexpr uint64_t kLanes = 2;
+uint64_t retire_bound(const SlotInfo& slot) { return retire_bound(slot, cfg_ref()); }
+
+// A lane's limit is 400 cycles a job up to 8 layers and 800 at 16 layers, shared by the
+// configuration's lanes.
+uint64_t retire_bound(const SlotInfo& slot, const Config& cfg) {
+  const uint64_t lane_job_limit = cfg.layers > 8 ? 800 : 400;
+  const uint64_t lanes = uint64_t(std::max(1, cfg.qr_lanes));
   constexpr uint64_t kJobLimit = 200;
   constexpr uint64_t kLaneBuffers = 2;
   constexpr uint64_t kOrderJobsHeld = 10;
   const uint64_t jobs = slot.jobs.size();
-  return jobs * (kLaneJobLimit / kLanes + kJobLimit) + kLaneBuffers * kLaneJobLimit +
+  return jobs * (lane_job_limit / lanes + kJobLimit) + kLaneBuffers * lane_job_limit +
          (kOrderJobsHeld + 1) * kJobLimit;
 }
 

@@ -17,10 +17,15 @@ struct Config {
   int prbs;
   int ues;
   int qr_lanes;
+  int qr_lane_macs = 0;
+  int order_rsqrt_units = 1;
 };
 
 Config cfg_ref();
 Config cfg_impl();
+Config cfg_wide();
+// "ref", "impl" or "wide"; false for any other name
+bool config_by_name(const std::string& name, Config& cfg);
 
 enum class Arith { Float64, BitAccurate };
 
@@ -31,9 +36,34 @@ constexpr int kNumDesc = 16;
 constexpr int kNumPages = 3;
 constexpr int kNumSymbols = 14;
 constexpr int kScPerPrb = 12;
-constexpr int kPortsPerBeat = 8;
-constexpr int kLlrPerBeat = 16;
-constexpr int kMaxLayers = 8;
+constexpr int kMaxPorts = 64;
+constexpr int kMaxLayers = 16;
+constexpr int kUeMaxLayers = 8;
+constexpr int kMaxBeatPorts = 16;
+constexpr int kMaxLlrPerBeat = 32;
+
+// beat widths of the ports, as the package functions of the same names
+int ports_per_beat(const Config& cfg);
+int beats_per_vector(const Config& cfg);
+int dl_layers_per_beat(const Config& cfg);
+int llr_per_beat(const Config& cfg);
+
+// Fixed-size rows hold the widest configuration. An 8-entry std::array converts to and from
+// one, zero-filled, so code written for 8 ports a beat or 8 layers keeps compiling.
+template <typename T>
+struct Lanes : std::array<T, kMaxLayers> {
+  Lanes() : std::array<T, kMaxLayers>{} {}
+  Lanes(const std::array<T, 8>& head) : std::array<T, kMaxLayers>{} {
+    for (int i = 0; i < 8; ++i) (*this)[i] = head[i];
+  }
+  operator std::array<T, 8>() const {
+    std::array<T, 8> head{};
+    for (int i = 0; i < 8; ++i) head[i] = (*this)[i];
+    return head;
+  }
+};
+
+static_assert(kMaxBeatPorts == kMaxLayers, "beats and layer vectors share Lanes");
 
 // combiner output z and the LLR before its 8-bit clip
 constexpr int kZBits = 19;
@@ -91,7 +121,7 @@ struct Descriptor {
   int mode = 0;
   int list_size = 0;
   int dir = 0;
-  int layer_code[8] = {};
+  int layer_code[kUeMaxLayers] = {};
 };
 
 uint32_t desc_lo(const Descriptor& desc);
@@ -130,25 +160,26 @@ struct CeBlock {
   int dir;
   int exponent;
   int tag;
-  std::vector<std::array<cint, 8>> beats;
+  std::vector<Lanes<cint>> beats;
 };
 
+// s_axis_rx: ports_per_beat(cfg) samples; s_axis_dl: dl_layers_per_beat(cfg) layer symbols
 struct RxBeat {
-  std::array<cint, 8> data;
+  Lanes<cint> data;
   uint8_t tuser;
   bool tlast;
 };
 
-// one m_axis_tx beat, ports 8b to 8b+7 of beat b of a vector
+// one m_axis_tx beat, ports N b to N b + N - 1 of beat b of a vector, N = ports_per_beat(cfg)
 struct TxBeat {
-  std::array<cint, 8> data;
+  Lanes<cint> data;
   uint8_t tuser;
   bool tlast;
 };
 
 struct LlrBeat {
-  std::array<int8_t, 16> llr;
-  uint16_t keep;
+  std::array<int8_t, kMaxLlrPerBeat> llr;
+  uint32_t keep;
   int dest;
   int tag;
   bool last;
@@ -166,8 +197,8 @@ struct Alloc {
   int layers = 0;
   int mode = 0;
   int list_size = 0;
-  int layer_ue[8] = {};
-  int layer_code[8] = {};
+  int layer_ue[kMaxLayers] = {};
+  int layer_code[kMaxLayers] = {};
   int group_first = 0;
   int group_count = 0;
 };
@@ -194,7 +225,9 @@ struct SlotInfo {
 
 // The model has no job timing. This bounds, from the specification's job limits, the cycles from a
 // slot's last accepted estimate beat to the retirement of its last job.
+// The form without a configuration takes two QR lanes of 400 cycles a job, as at 8 layers.
 uint64_t retire_bound(const SlotInfo& slot);
+uint64_t retire_bound(const SlotInfo& slot, const Config& cfg);
 
 struct OrderResult;
 struct OrderFloat;
@@ -206,14 +239,14 @@ struct GroupWeights {
   bool zero = false;
   int layers = 0;
   int ports = 0;
-  int layer_code[8] = {};
+  int layer_code[kMaxLayers] = {};
   int filter_shift = 0;
   std::vector<cint> filter;  // layers x ports, row-major
-  uint16_t w_m[8] = {};
-  int w_s[8] = {};
+  uint16_t w_m[kMaxLayers] = {};
+  int w_s[kMaxLayers] = {};
   std::vector<cdouble> filter_f;  // float64 mode
-  double sinr[8] = {};
-  double weight[8] = {};
+  double sinr[kMaxLayers] = {};
+  double weight[kMaxLayers] = {};
   std::shared_ptr<const OrderResult> order;     // bit-accurate mode
   std::shared_ptr<const OrderFloat> order_f;  // float64 mode
   bool saturated = false;
@@ -319,12 +352,12 @@ struct QrJobIn {
 
 struct QrResult {
   int exponent;
-  int perm[8];
+  int perm[kMaxLayers];
   uint32_t sigma;
-  uint32_t inv_r_mant[8];
-  int inv_r_exp[8];
-  cint r[8][8];
-  std::vector<std::array<cint, 8>> q1;  // row per port, sorted columns
+  uint32_t inv_r_mant[kMaxLayers];
+  int inv_r_exp[kMaxLayers];
+  cint r[kMaxLayers][kMaxLayers];
+  std::vector<Lanes<cint>> q1;  // row per port, sorted columns
   bool saturated;
   int saturations;  // counted into WEIGHT_SAT
 };
@@ -335,9 +368,9 @@ struct QrFloat {
   int ports = 0;
   int layers = 0;
   double sigma = 0;
-  int perm[8] = {};
-  cdouble r[8][8] = {};
-  std::vector<std::array<cdouble, 8>> q1;
+  int perm[kMaxLayers] = {};
+  cdouble r[kMaxLayers][kMaxLayers] = {};
+  std::vector<Lanes<cdouble>> q1;
   std::vector<cdouble> h;  // group average, column-major
 };
 
@@ -351,17 +384,20 @@ struct OrderResult {
   int layers;
   int filter_shift;
   std::vector<cint> filter;  // layers x ports, natural layer order
-  uint16_t w_m[8];
-  int w_s[8];
-  cint inverse[8][8];  // sorted rows of R^-1 as tau * 2^inverse_exp
-  int inverse_exp[8];
+  uint16_t w_m[kMaxLayers];
+  int w_s[kMaxLayers];
+  cint inverse[kMaxLayers][kMaxLayers];  // sorted rows of R^-1 as tau * 2^inverse_exp
+  int inverse_exp[kMaxLayers];
   int list_size;  // as the job requested, which the detector takes from the group record
   int list_layer;
-  int perm[8];  // natural layer of detection stage s
+  // The detector's configured layer count, which caps the record's layers. A record built by
+  // hand keeps 8, as before the wide configuration, and must set 16 at the wide one.
+  int lmax = 8;
+  int perm[kMaxLayers];  // natural layer of detection stage s
   int feedback_shift;
-  cint feedback[8][8];  // [s][t], t < s
-  uint16_t v_m[8];      // energy weight of stage s, field s of feedback word s
-  int v_sh[8];
+  cint feedback[kMaxLayers][kMaxLayers];  // [s][t], t < s
+  uint16_t v_m[kMaxLayers];      // energy weight of stage s, field s of feedback word s
+  int v_sh[kMaxLayers];
   bool saturated;
   int saturations;  // counted into WEIGHT_SAT
 };
@@ -374,76 +410,76 @@ struct OrderTrace {
   QrResult qr{};
   int ports = 0;
   int layers = 0;
-  int layer_code[8] = {};
+  int layer_code[kMaxLayers] = {};
   int mode = 0;
   int list_size = 0;
   bool singular = false;  // some f_k >= 24, or mode 1 or 2 and sigma-hat = 0
 
   // fill
-  int64_t gram[8][8][2] = {};  // exact G_ab for a <= b, zero below the diagonal
+  int64_t gram[kMaxLayers][kMaxLayers][2] = {};  // exact G_ab for a <= b, zero below the diagonal
 
   // front
-  int64_t t[8][8][2] = {};
-  int64_t tau[8][8][2] = {};
-  int h[8] = {};
-  int64_t zeta[8][8][2] = {};
-  int64_t dev[8][8][2] = {};        // D, both triangles
-  int64_t corrected[8][8][2] = {};  // tau' in LMMSE, omega in DF and Chase
-  int64_t row_mu[8] = {};           // LMMSE mu_k
+  int64_t t[kMaxLayers][kMaxLayers][2] = {};
+  int64_t tau[kMaxLayers][kMaxLayers][2] = {};
+  int h[kMaxLayers] = {};
+  int64_t zeta[kMaxLayers][kMaxLayers][2] = {};
+  int64_t dev[kMaxLayers][kMaxLayers][2] = {};        // D, both triangles
+  int64_t corrected[kMaxLayers][kMaxLayers][2] = {};  // tau' in LMMSE, omega in DF and Chase
+  int64_t row_mu[kMaxLayers] = {};           // LMMSE mu_k
   // The model runs the selection for Chase with q >= 2 at every L >= 1, so Psi and its
   // saturations also appear for L = 1.
   bool psi_valid = false;
-  int64_t psi[8][8][2] = {};  // upper triangle
+  int64_t psi[kMaxLayers][kMaxLayers][2] = {};  // upper triangle
   int sat_front = 0;
 
   // select
   int first = -1;
-  int64_t metric[8] = {};  // Lambda_k of each candidate
+  int64_t metric[kMaxLayers] = {};  // Lambda_k of each candidate
   int sat_select = 0;
 
   // sort
-  int pivot[8] = {};
-  int64_t stage_mu[8] = {};
-  int64_t stage_omega[8][8][2] = {};  // filter row r: tau'_k in LMMSE, omega^s in DF and Chase
-  int64_t stage_xi[8][8][2] = {};     // xi^s, entry b = sorted row b
-  bool row_live[8] = {};
-  int row_layer[8] = {};
-  int64_t row_gain[8] = {};
-  int row_exp[8] = {};
-  int w_mant[8] = {};
-  int w_shift[8] = {};
-  int v_mant[8] = {};
-  int v_shift[8] = {};
-  int64_t fb_gain[8] = {};
-  int fb_exp[8] = {};
+  int pivot[kMaxLayers] = {};
+  int64_t stage_mu[kMaxLayers] = {};
+  int64_t stage_omega[kMaxLayers][kMaxLayers][2] = {};  // filter row r: tau'_k in LMMSE, omega^s in DF and Chase
+  int64_t stage_xi[kMaxLayers][kMaxLayers][2] = {};     // xi^s, entry b = sorted row b
+  bool row_live[kMaxLayers] = {};
+  int row_layer[kMaxLayers] = {};
+  int64_t row_gain[kMaxLayers] = {};
+  int row_exp[kMaxLayers] = {};
+  int w_mant[kMaxLayers] = {};
+  int w_shift[kMaxLayers] = {};
+  int v_mant[kMaxLayers] = {};
+  int v_shift[kMaxLayers] = {};
+  int64_t fb_gain[kMaxLayers] = {};
+  int fb_exp[kMaxLayers] = {};
   int sat_sort = 0;
 
   // filter
-  int64_t phi[8][32][2] = {};
+  int64_t phi[kMaxLayers][kMaxPorts][2] = {};
   int filter_shift = 0;
   int feedback_shift = 0;
-  int64_t eta[8][8][2] = {};  // [s][t], t < s, live stages
-  int eta_exp[8][8] = {};
-  int filter[8][32][2] = {};  // row r, port p
-  int feedback[8][8][2] = {};
+  int64_t eta[kMaxLayers][kMaxLayers][2] = {};  // [s][t], t < s, live stages
+  int eta_exp[kMaxLayers][kMaxLayers] = {};
+  int filter[kMaxLayers][kMaxPorts][2] = {};  // row r, port p
+  int feedback[kMaxLayers][kMaxLayers][2] = {};
   int sat_filter = 0;
 };
 
-OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8],
+OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int* layer_code,
                         OrderTrace* trace = nullptr);
-OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer_code[8], int mode,
+OrderResult order_job(const QrResult& qr, int ports, int layers, const int* layer_code, int mode,
                       int list_size, OrderTrace* trace = nullptr);
 
 struct LmmseFloat {
   int layers = 0;
   int ports = 0;
   std::vector<cdouble> filter;  // grid units per unit of y, natural layer order
-  double mse[8] = {};
-  double sinr[8] = {};
-  double weight[8] = {};
+  double mse[kMaxLayers] = {};
+  double sinr[kMaxLayers] = {};
+  double weight[kMaxLayers] = {};
 };
 
-LmmseFloat lmmse_float(const QrFloat& qr, const int layer_code[8]);
+LmmseFloat lmmse_float(const QrFloat& qr, const int* layer_code);
 
 // float64 weights of any mode; stage s detects natural layer perm[s]
 struct OrderFloat {
@@ -452,26 +488,26 @@ struct OrderFloat {
   int ports = 0;
   int list_size = 1;
   int list_layer = 0;
-  int perm[8] = {};
+  int perm[kMaxLayers] = {};
   std::vector<cdouble> filter;  // grid units per unit of y, natural layer order
-  cdouble feedback[8][8] = {};  // [s][t] in grid units of stage s per grid unit of stage t
-  double weight[8] = {};        // LLR weight, natural layer order
-  double energy[8] = {};        // energy weight (1 - MSE) / c_M of stage s
-  double sinr[8] = {};          // unbiased SINR, natural layer order
-  double d2[8] = {};            // squared post-sort diagonal of stage s, 0 in LMMSE mode
-  double selection[8] = {};     // least SNR of each list-layer choice, sorted column order
+  cdouble feedback[kMaxLayers][kMaxLayers] = {};  // [s][t] in grid units of stage s per grid unit of stage t
+  double weight[kMaxLayers] = {};        // LLR weight, natural layer order
+  double energy[kMaxLayers] = {};        // energy weight (1 - MSE) / c_M of stage s
+  double sinr[kMaxLayers] = {};          // unbiased SINR, natural layer order
+  double d2[kMaxLayers] = {};            // squared post-sort diagonal of stage s, 0 in LMMSE mode
+  double selection[kMaxLayers] = {};     // least SNR of each list-layer choice, sorted column order
 };
 
 // forced_list_layer, a natural layer, replaces the selection where it is not negative
-OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size,
+OrderFloat order_float(const QrFloat& qr, const int* layer_code, int mode, int list_size,
                        int forced_list_layer = -1);
 double list_gain(int mod_code, int list_size);
 LmmseFloat lmmse_direct(const std::vector<cdouble>& h, int ports, int layers, double sigma,
-                        const int layer_code[8]);
+                        const int* layer_code);
 
-std::array<cint, 8> combine(const std::vector<cint>& filter, int filter_shift, int layers,
+Lanes<cint> combine(const std::vector<cint>& filter, int filter_shift, int layers,
                             int ports, const cint* y, int* saturations);
-std::array<cdouble, 8> combine_float(const std::vector<cdouble>& filter, int layers, int ports,
+Lanes<cdouble> combine_float(const std::vector<cdouble>& filter, int layers, int ports,
                                      const cint* y);
 
 // b(i) of a QAM symbol is bit i of bits; grid points on odd integers
@@ -484,24 +520,27 @@ void layer_llrs(cint z, int mod_code, uint16_t w_m, int w_s, uint16_t llr_scale,
 void layer_llrs_float(cdouble z, int mod_code, double weight, uint16_t llr_scale, double* out);
 int8_t llr_quantize(double llr);
 
-void detect_llrs(const OrderResult& w, const int layer_code[8], const cint z[8], bool erased,
-                 uint16_t llr_scale, int8_t llr[8][8], int* clips, int* detect_sats);
+void detect_llrs(const OrderResult& w, const int* layer_code, const cint* z, bool erased,
+                 uint16_t llr_scale, int8_t (&llr)[kMaxLayers][8], int* clips, int* detect_sats);
+// the same for a job of at most 8 layers, into the 8-layer array of older benches
+void detect_llrs(const OrderResult& w, const int* layer_code, const cint* z, bool erased,
+                 uint16_t llr_scale, int8_t (&llr)[8][8], int* clips, int* detect_sats);
 
 // one vector through the detector, with the candidate list and the LLRs before clipping
 struct DetectTrace {
   int candidates = 0;
-  cint point[8][8] = {};  // [candidate][stage], grid points
+  cint point[8][kMaxLayers] = {};  // [candidate][stage], grid points
   double cost[8] = {};
-  double llr[8][8] = {};  // natural layer, bit; the 24-bit pre-clip LLR, or before rounding in float64
-  cint decision[8] = {};  // natural layer, grid point of the least-cost candidate
+  double llr[kMaxLayers][8] = {};  // natural layer, bit; the 24-bit pre-clip LLR, or before rounding in float64
+  cint decision[kMaxLayers] = {};  // natural layer, grid point of the least-cost candidate
 };
 
-void detect_trace(const OrderResult& w, const int layer_code[8], const cint z[8],
+void detect_trace(const OrderResult& w, const int* layer_code, const cint* z,
                   uint16_t llr_scale, DetectTrace* trace);
-void detect_float(const OrderFloat& w, const int layer_code[8], const cdouble z[8],
+void detect_float(const OrderFloat& w, const int* layer_code, const cdouble* z,
                   uint16_t llr_scale, DetectTrace* trace);
 // float costs of a given candidate list, as the max-log reference of the bit-accurate LLRs
-void detect_float_list(const OrderFloat& w, const int layer_code[8], const cdouble z[8],
+void detect_float_list(const OrderFloat& w, const int* layer_code, const cdouble* z,
                        uint16_t llr_scale, const DetectTrace& list, DetectTrace* trace);
 
 }  // namespace ilm

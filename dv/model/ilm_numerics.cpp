@@ -7,8 +7,26 @@
 
 namespace ilm {
 
-Config cfg_ref() { return Config{32, 8, 273, 16, 2}; }
-Config cfg_impl() { return Config{8, 4, 24, 16, 2}; }
+Config cfg_ref() { return Config{32, 8, 273, 16, 2, 8, 1}; }
+Config cfg_impl() { return Config{8, 4, 24, 16, 2, 4, 1}; }
+Config cfg_wide() { return Config{64, 16, 273, 16, 4, 40, 2}; }
+
+bool config_by_name(const std::string& name, Config& cfg) {
+  if (name == "ref")
+    cfg = cfg_ref();
+  else if (name == "impl")
+    cfg = cfg_impl();
+  else if (name == "wide")
+    cfg = cfg_wide();
+  else
+    return false;
+  return true;
+}
+
+int ports_per_beat(const Config& cfg) { return std::max(8, cfg.ports / 4); }
+int beats_per_vector(const Config& cfg) { return cfg.ports / ports_per_beat(cfg); }
+int dl_layers_per_beat(const Config& cfg) { return std::max(8, cfg.layers); }
+int llr_per_beat(const Config& cfg) { return std::max(16, 2 * cfg.layers); }
 
 int mod_bits(int mod_code) {
   switch (mod_code) {
@@ -55,7 +73,7 @@ uint32_t desc_lo(const Descriptor& desc) {
 
 uint32_t desc_hi(const Descriptor& desc) {
   uint32_t word = 0;
-  for (int k = 0; k < 8; ++k) word |= uint32_t(desc.layer_code[k] & 0xf) << (4 * k);
+  for (int k = 0; k < kUeMaxLayers; ++k) word |= uint32_t(desc.layer_code[k] & 0xf) << (4 * k);
   return word;
 }
 
@@ -68,7 +86,7 @@ Descriptor desc_decode(uint32_t lo, uint32_t hi) {
   desc.list_size = (lo >> 24) & 0xf;
   desc.dir = (lo >> 28) & 0x1;
   desc.valid = (lo >> 31) & 0x1;
-  for (int k = 0; k < 8; ++k) desc.layer_code[k] = (hi >> (4 * k)) & 0xf;
+  for (int k = 0; k < kUeMaxLayers; ++k) desc.layer_code[k] = (hi >> (4 * k)) & 0xf;
   return desc;
 }
 
@@ -176,9 +194,9 @@ int8_t llr_quantize(double llr) {
 
 // combining
 
-std::array<cint, 8> combine(const std::vector<cint>& filter, int filter_shift, int layers,
-                            int ports, const cint* y, int* saturations) {
-  std::array<cint, 8> z{};
+Lanes<cint> combine(const std::vector<cint>& filter, int filter_shift, int layers, int ports,
+                    const cint* y, int* saturations) {
+  Lanes<cint> z;
   for (int k = 0; k < layers; ++k) {
     wide acc_re = 0;
     wide acc_im = 0;
@@ -202,9 +220,9 @@ std::array<cint, 8> combine(const std::vector<cint>& filter, int filter_shift, i
   return z;
 }
 
-std::array<cdouble, 8> combine_float(const std::vector<cdouble>& filter, int layers, int ports,
-                                     const cint* y) {
-  std::array<cdouble, 8> z{};
+Lanes<cdouble> combine_float(const std::vector<cdouble>& filter, int layers, int ports,
+                             const cint* y) {
+  Lanes<cdouble> z;
   for (int k = 0; k < layers; ++k) {
     cdouble acc = 0;
     for (int p = 0; p < ports; ++p) acc += filter[k * ports + p] * cdouble(y[p].real(), y[p].imag());
@@ -273,7 +291,11 @@ QrFloat sorted_qr(const std::vector<cdouble>& h, int ports, int layers, double s
       for (int i = 0; i < k; ++i) std::swap(r[i][pick], r[i][k]);
     }
 
-    double diag = norm[k] > 0 ? std::sqrt(norm[k]) : 0.0;
+    // The downdated norm only picks the pivot. It loses digits to cancellation by the last
+    // steps of 16 correlated layers, so the diagonal takes the column's own norm.
+    double exact = 0;
+    for (int i = 0; i < rows; ++i) exact += std::norm(column[k][i]);
+    double diag = norm[k] > 0 ? std::sqrt(exact) : 0.0;
     r[k][k] = diag;
     for (int i = 0; i < rows; ++i) column[k][i] = diag > 0 ? column[k][i] / diag : 0.0;
 
@@ -288,7 +310,7 @@ QrFloat sorted_qr(const std::vector<cdouble>& h, int ports, int layers, double s
 
   for (int k = 0; k < layers; ++k)
     for (int j = 0; j < layers; ++j) out.r[k][j] = r[k][j];
-  out.q1.assign(ports, std::array<cdouble, 8>{});
+  out.q1.assign(ports, Lanes<cdouble>{});
   for (int p = 0; p < ports; ++p)
     for (int k = 0; k < layers; ++k) out.q1[p][k] = column[k][p];
   return out;
@@ -302,9 +324,10 @@ QrFloat qr_job_float(const QrJobIn& job) {
 namespace {
 
 // inverse of the upper-triangular R by back substitution
-void invert_upper(const cdouble r[8][8], int layers, cdouble inverse[8][8]) {
-  for (int i = 0; i < 8; ++i)
-    for (int j = 0; j < 8; ++j) inverse[i][j] = 0.0;
+void invert_upper(const cdouble r[kMaxLayers][kMaxLayers], int layers,
+                  cdouble inverse[kMaxLayers][kMaxLayers]) {
+  for (int i = 0; i < kMaxLayers; ++i)
+    for (int j = 0; j < kMaxLayers; ++j) inverse[i][j] = 0.0;
   for (int j = 0; j < layers; ++j) {
     inverse[j][j] = r[j][j].real() > 0 ? 1.0 / r[j][j] : 0.0;
     for (int i = j - 1; i >= 0; --i) {
@@ -315,7 +338,7 @@ void invert_upper(const cdouble r[8][8], int layers, cdouble inverse[8][8]) {
   }
 }
 
-void finish_lmmse(LmmseFloat& out, const int layer_code[8]) {
+void finish_lmmse(LmmseFloat& out, const int* layer_code) {
   for (int k = 0; k < out.layers; ++k) {
     double energy = mod_energy(layer_code[k]);
     double mse = out.mse[k];
@@ -340,14 +363,14 @@ bool all_zero(const std::vector<cdouble>& values) {
 
 }  // namespace
 
-LmmseFloat lmmse_float(const QrFloat& qr, const int layer_code[8]) {
+LmmseFloat lmmse_float(const QrFloat& qr, const int* layer_code) {
   LmmseFloat out;
   out.layers = qr.layers;
   out.ports = qr.ports;
   out.filter.assign(size_t(qr.layers) * qr.ports, 0.0);
   if (all_zero(qr.h)) return out;
 
-  cdouble inverse[8][8];
+  cdouble inverse[kMaxLayers][kMaxLayers];
   invert_upper(qr.r, qr.layers, inverse);
 
   // sorted row k of R^-1 Q1^H goes to natural layer perm[k]
@@ -367,7 +390,7 @@ LmmseFloat lmmse_float(const QrFloat& qr, const int layer_code[8]) {
 }
 
 LmmseFloat lmmse_direct(const std::vector<cdouble>& h, int ports, int layers, double sigma,
-                        const int layer_code[8]) {
+                        const int* layer_code) {
   LmmseFloat out;
   out.layers = layers;
   out.ports = ports;

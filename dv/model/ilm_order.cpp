@@ -46,13 +46,13 @@ int floor_log2(wide value) {
 wide abs_wide(wide value) { return value < 0 ? -value : value; }
 
 struct Front {
-  WideC t[8][8];
-  WideC tau[8][8];
-  int h[8] = {};
-  WideC zeta[8][8];
-  WideC dev[8][8];
-  cint inverse[8][8] = {};
-  int inverse_exp[8] = {};
+  WideC t[kMaxLayers][kMaxLayers];
+  WideC tau[kMaxLayers][kMaxLayers];
+  int h[kMaxLayers] = {};
+  WideC zeta[kMaxLayers][kMaxLayers];
+  WideC dev[kMaxLayers][kMaxLayers];
+  cint inverse[kMaxLayers][kMaxLayers] = {};
+  int inverse_exp[kMaxLayers] = {};
   int count = 0;
 };
 
@@ -169,22 +169,22 @@ void order_front(const QrResult& qr, int ports, int layers, Front& f) {
 
 }
 
-void trace_matrix(const WideC (&from)[8][8], int64_t (&to)[8][8][2]) {
-  for (int i = 0; i < 8; ++i)
-    for (int j = 0; j < 8; ++j) {
+void trace_matrix(const WideC (&from)[kMaxLayers][kMaxLayers], int64_t (&to)[kMaxLayers][kMaxLayers][2]) {
+  for (int i = 0; i < kMaxLayers; ++i)
+    for (int j = 0; j < kMaxLayers; ++j) {
       to[i][j][0] = int64_t(from[i][j].re);
       to[i][j][1] = int64_t(from[i][j].im);
     }
 }
 
 // inputs and the exact Gram matrix, which the fill step forms for every job
-void trace_inputs(OrderTrace* trace, const QrResult& qr, int ports, int layers, const int layer_code[8],
+void trace_inputs(OrderTrace* trace, const QrResult& qr, int ports, int layers, const int* layer_code,
                   int mode, int list_size, bool singular) {
   *trace = OrderTrace{};
   trace->qr = qr;
   trace->ports = ports;
   trace->layers = layers;
-  for (int k = 0; k < 8; ++k) trace->layer_code[k] = layer_code[k];
+  for (int k = 0; k < layers; ++k) trace->layer_code[k] = layer_code[k];
   trace->mode = mode;
   trace->list_size = list_size;
   trace->singular = singular;
@@ -198,7 +198,7 @@ void trace_inputs(OrderTrace* trace, const QrResult& qr, int ports, int layers, 
         trace->gram[a][b][0] += are * bre + aim * bim;
         trace->gram[a][b][1] += are * bim - aim * bre;
       }
-  for (int k = 0; k < layers; ++k) trace->row_layer[k] = qr.perm[k] & 7;
+  for (int k = 0; k < layers; ++k) trace->row_layer[k] = qr.perm[k] & (kMaxLayers - 1);
 }
 
 void trace_front(OrderTrace* trace, const Front& f, int layers) {
@@ -212,12 +212,13 @@ void trace_front(OrderTrace* trace, const Front& f, int layers) {
 
 }  // namespace
 
-OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int layer_code[8],
+OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int* layer_code,
                         OrderTrace* trace) {
   OrderResult out{};
   out.mode = 0;
   out.layers = layers;
-  for (int k = 0; k < 8; ++k) out.perm[k] = qr.perm[k] & 7;
+  out.lmax = std::max(kUeMaxLayers, layers);
+  for (int k = 0; k < kMaxLayers; ++k) out.perm[k] = qr.perm[k] & (kMaxLayers - 1);
   out.filter.assign(size_t(layers) * ports, cint(0, 0));
 
   bool singular = false;
@@ -233,9 +234,9 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
   auto& tau = f.tau;
   auto& h = f.h;
   auto& dev = f.dev;
-  for (int k = 0; k < 8; ++k) {
+  for (int k = 0; k < kMaxLayers; ++k) {
     out.inverse_exp[k] = f.inverse_exp[k];
-    for (int j = 0; j < 8; ++j) out.inverse[k][j] = f.inverse[k][j];
+    for (int j = 0; j < kMaxLayers; ++j) out.inverse[k][j] = f.inverse[k][j];
   }
 
   // MSE, dead rows and weights
@@ -244,12 +245,12 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
   int lambda = qr.sigma > 0 ? leading_zeros24(qr.sigma) : 0;
   wide normalized = wide(qr.sigma) << lambda;
   wide q = rnd(normalized * normalized, 24);
-  bool live[8] = {};
-  wide d[8] = {};
-  uint16_t w_m[8] = {};
-  int w_s[8] = {};
+  bool live[kMaxLayers] = {};
+  wide d[kMaxLayers] = {};
+  uint16_t w_m[kMaxLayers] = {};
+  int w_s[kMaxLayers] = {};
   for (int k = 0; k < layers; ++k) {
-    int code = layer_code[qr.perm[k] & 7];
+    int code = layer_code[qr.perm[k] & (kMaxLayers - 1)];
     wide norm = 0;
     for (int j = k; j < layers; ++j) norm += tau[k][j].re * tau[k][j].re + tau[k][j].im * tau[k][j].im;
     wide n_tilde = rnd(norm, 19);
@@ -301,7 +302,7 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
 
   // corrected rows tau (I - D), every row below L
   int corrected_start = count;
-  WideC corrected[8][8];
+  WideC corrected[kMaxLayers][kMaxLayers];
   for (int k = 0; k < layers; ++k) {
     for (int b = 0; b < layers; ++b) {
       WideC x;
@@ -328,12 +329,12 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
   }
 
   // unbiased filter rows
-  wide phi[8][32][2] = {};
-  int c[8] = {};
-  wide row_max[8] = {};
+  wide phi[kMaxLayers][kMaxPorts][2] = {};
+  int c[kMaxLayers] = {};
+  wide row_max[kMaxLayers] = {};
   for (int k = 0; k < layers; ++k) {
     if (!live[k]) continue;
-    ModConst mc = mod_const(layer_code[qr.perm[k] & 7]);
+    ModConst mc = mod_const(layer_code[qr.perm[k] & (kMaxLayers - 1)]);
     Rsqrt b = rsqrt(uint64_t(d[k]));
     wide g1 = rnd(wide(b.mant) * b.mant, 24);
     wide g = rnd(g1 * mc.big_k, 24);
@@ -405,7 +406,7 @@ OrderResult order_lmmse(const QrResult& qr, int ports, int layers, const int lay
   for (int n = 0; n < layers; ++n) {
     int row = -1;
     for (int k = 0; k < layers; ++k)
-      if ((qr.perm[k] & 7) == n) {
+      if ((qr.perm[k] & (kMaxLayers - 1)) == n) {
         row = k;
         break;
       }
@@ -482,10 +483,10 @@ Projection projection(const WideC& value, const Rsqrt& root) {
 }
 
 // list-layer selection on the MSE matrix, Schur complement per candidate
-int select_list_row(const WideC omega[8][8], int layers, const int perm[8], const int layer_code[8],
+int select_list_row(const WideC omega[kMaxLayers][kMaxLayers], int layers, const int* perm, const int* layer_code,
                     int list_size, int& count, OrderTrace* trace) {
   int psi_start = count;
-  WideC psi[8][8];
+  WideC psi[kMaxLayers][kMaxLayers];
   for (int i = 0; i < layers; ++i)
     for (int j = i; j < layers; ++j) {
       WideC acc;
@@ -515,14 +516,14 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
 
   int best = 0;
   wide best_metric = 0;
-  wide metrics[8] = {};
+  wide metrics[kMaxLayers] = {};
   for (int k = 0; k < layers; ++k) {
-    WideC w[8][8];
+    WideC w[kMaxLayers][kMaxLayers];
     for (int i = 0; i < layers; ++i)
       for (int j = 0; j < layers; ++j) w[i][j] = psi[i][j];
-    bool left[8] = {};
+    bool left[kMaxLayers] = {};
     for (int j = 0; j < layers; ++j) left[j] = true;
-    wide pi[8] = {};
+    wide pi[kMaxLayers] = {};
     for (int u = 0; u < layers; ++u) {
       int p = k;
       if (u > 0) {
@@ -537,10 +538,10 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
       if (!any) break;
 
       Rsqrt root = rsqrt(uint64_t(pi[u]));
-      Projection c[8];
+      Projection c[kMaxLayers];
       for (int j = 0; j < layers; ++j)
         if (left[j]) c[j] = projection(w[p][j], root);
-      WideC next[8][8];
+      WideC next[kMaxLayers][kMaxLayers];
       for (int i = 0; i < layers; ++i)
         for (int j = 0; j < layers; ++j) next[i][j] = w[i][j];
       for (int j = 0; j < layers; ++j) {
@@ -570,7 +571,7 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
         for (int j = 0; j < layers; ++j) w[i][j] = next[i][j];
     }
 
-    int g = gain_exponent(layer_code[perm[k] & 7], list_size);
+    int g = gain_exponent(layer_code[perm[k] & (kMaxLayers - 1)], list_size);
     wide metric = 0;
     if (g >= 0) metric = floor_shift(pi[0], g);
     for (int u = 1; u < layers; ++u) metric = std::max(metric, pi[u]);
@@ -592,7 +593,7 @@ int select_list_row(const WideC omega[8][8], int layers, const int perm[8], cons
 
 }  // namespace
 
-OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer_code[8], int mode,
+OrderResult order_job(const QrResult& qr, int ports, int layers, const int* layer_code, int mode,
                       int list_size, OrderTrace* trace) {
   if (mode != 1 && mode != 2) {
     OrderResult lmmse = order_lmmse(qr, ports, layers, layer_code, trace);
@@ -608,7 +609,8 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
   out.mode = mode;
   out.list_size = list_size;
   out.layers = layers;
-  for (int k = 0; k < 8; ++k) out.perm[k] = k < layers ? qr.perm[k] & 7 : 0;
+  out.lmax = std::max(kUeMaxLayers, layers);
+  for (int k = 0; k < kMaxLayers; ++k) out.perm[k] = k < layers ? qr.perm[k] & (kMaxLayers - 1) : 0;
   out.list_layer = out.perm[0];
   out.filter.assign(size_t(layers) * ports, cint(0, 0));
 
@@ -622,13 +624,13 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
   order_front(qr, ports, layers, f);
   int count = f.count;
   if (trace) trace_front(trace, f, layers);
-  for (int k = 0; k < 8; ++k) {
+  for (int k = 0; k < kMaxLayers; ++k) {
     out.inverse_exp[k] = f.inverse_exp[k];
-    for (int j = 0; j < 8; ++j) out.inverse[k][j] = f.inverse[k][j];
+    for (int j = 0; j < kMaxLayers; ++j) out.inverse[k][j] = f.inverse[k][j];
   }
 
   // corrected rows of s R^-1, 22 fraction bits
-  WideC omega[8][8];
+  WideC omega[kMaxLayers][kMaxLayers];
   for (int k = 0; k < layers; ++k)
     for (int b = 0; b < layers; ++b) {
       WideC y;
@@ -659,16 +661,16 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
   int sort_start = count;
 
   // post-sort, least remaining norm first
-  WideC xi[8][8];
+  WideC xi[kMaxLayers][kMaxLayers];
   for (int j = 0; j < layers; ++j) xi[j][j].re = wide(1) << 16;
-  bool left[8] = {};
+  bool left[kMaxLayers] = {};
   for (int j = 0; j < layers; ++j) left[j] = true;
-  int pivot[8] = {};
-  wide mu[8] = {};
-  WideC omega_stage[8][8];
-  WideC xi_stage[8][8];
+  int pivot[kMaxLayers] = {};
+  wide mu[kMaxLayers] = {};
+  WideC omega_stage[kMaxLayers][kMaxLayers];
+  WideC xi_stage[kMaxLayers][kMaxLayers];
   for (int s = 0; s < layers; ++s) {
-    wide norm[8] = {};
+    wide norm[kMaxLayers] = {};
     for (int j = 0; j < layers; ++j)
       if (left[j])
         for (int b = 0; b < layers; ++b) norm[j] += omega[j][b].re * omega[j][b].re + omega[j][b].im * omega[j][b].im;
@@ -718,9 +720,9 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
       }
     }
   }
-  int order[8] = {};
+  int order[kMaxLayers] = {};
   for (int s = 0; s < layers; ++s) {
-    order[s] = qr.perm[pivot[s]] & 7;
+    order[s] = qr.perm[pivot[s]] & (kMaxLayers - 1);
     out.perm[s] = order[s];
   }
   if (trace) {
@@ -736,11 +738,11 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
 
   // stages: weights and unbiased gains
   const wide one32 = wide(1) << 32;
-  bool live[8] = {};
-  wide gain[8] = {};
-  int gain_exp[8] = {};
-  uint16_t w_m[8] = {};
-  int w_s[8] = {};
+  bool live[kMaxLayers] = {};
+  wide gain[kMaxLayers] = {};
+  int gain_exp[kMaxLayers] = {};
+  uint16_t w_m[kMaxLayers] = {};
+  int w_s[kMaxLayers] = {};
   for (int s = 0; s < layers; ++s) {
     int code = layer_code[order[s]];
     wide d = one32 - mu[s];
@@ -792,9 +794,9 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
 
   // filter rows of the live stages
   Rsqrt noise = rsqrt(uint64_t(wide(qr.sigma) * qr.sigma));
-  wide phi[8][32][2] = {};
-  int c_exp[8] = {};
-  wide row_max[8] = {};
+  wide phi[kMaxLayers][kMaxPorts][2] = {};
+  int c_exp[kMaxLayers] = {};
+  wide row_max[kMaxLayers] = {};
   for (int s = 0; s < layers; ++s) {
     if (!live[s]) continue;
     ModConst mc = mod_const(layer_code[order[s]]);
@@ -855,8 +857,8 @@ OrderResult order_job(const QrResult& qr, int ports, int layers, const int layer
   }
 
   // feedback terms between live stages
-  WideC eta[8][8];
-  int e_exp[8][8] = {};
+  WideC eta[kMaxLayers][kMaxLayers];
+  int e_exp[kMaxLayers][kMaxLayers] = {};
   bool any_b = false;
   int top_b = 0;
   for (int s = 0; s < layers; ++s) {

@@ -14,18 +14,18 @@ constexpr double kInfinity = std::numeric_limits<double>::infinity();
 constexpr double kUnbiasFloor = 1.0 / 256.0;
 
 struct PostSort {
-  int order[8] = {};  // sorted column of R at stage s
-  double u[8][8] = {};
-  cdouble theta[8][8] = {};  // [s] column s of Theta, indexed by sorted column
-  cdouble upper[8][8] = {};  // U, [s][t]
+  int order[kMaxLayers] = {};  // sorted column of R at stage s
+  double u[kMaxLayers][kMaxLayers] = {};
+  cdouble theta[kMaxLayers][kMaxLayers] = {};  // [s] column s of Theta, indexed by sorted column
+  cdouble upper[kMaxLayers][kMaxLayers] = {};  // U, [s][t]
 };
 
 // sorted QR of (R^-1)^H, least norm first, with an optional forced first column
-PostSort post_sort(const cdouble inverse[8][8], int layers, int first) {
+PostSort post_sort(const cdouble inverse[kMaxLayers][kMaxLayers], int layers, int first) {
   PostSort out;
-  cdouble column[8][8];
-  double norm[8];
-  int index[8];
+  cdouble column[kMaxLayers][kMaxLayers];
+  double norm[kMaxLayers];
+  int index[kMaxLayers];
   for (int j = 0; j < layers; ++j) {
     index[j] = j;
     norm[j] = 0;
@@ -67,9 +67,9 @@ PostSort post_sort(const cdouble inverse[8][8], int layers, int first) {
   return out;
 }
 
-void invert_upper(const cdouble r[8][8], int layers, cdouble inverse[8][8]) {
-  for (int i = 0; i < 8; ++i)
-    for (int j = 0; j < 8; ++j) inverse[i][j] = 0.0;
+void invert_upper(const cdouble r[kMaxLayers][kMaxLayers], int layers, cdouble inverse[kMaxLayers][kMaxLayers]) {
+  for (int i = 0; i < kMaxLayers; ++i)
+    for (int j = 0; j < kMaxLayers; ++j) inverse[i][j] = 0.0;
   for (int j = 0; j < layers; ++j) {
     inverse[j][j] = r[j][j].real() > 0 ? 1.0 / r[j][j] : 0.0;
     for (int i = j - 1; i >= 0; --i) {
@@ -103,7 +103,7 @@ double list_gain(int mod_code, int list_size) {
   return q == 8 ? 8.0 : 4.0;
 }
 
-OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int list_size,
+OrderFloat order_float(const QrFloat& qr, const int* layer_code, int mode, int list_size,
                        int forced_list_layer) {
   OrderFloat out;
   out.mode = mode;
@@ -126,7 +126,7 @@ OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int
   if (qr.sigma == 0 || std::all_of(qr.h.begin(), qr.h.end(), [](cdouble v) { return v == 0.0; }))
     return out;
 
-  cdouble inverse[8][8];
+  cdouble inverse[kMaxLayers][kMaxLayers];
   invert_upper(qr.r, layers, inverse);
 
   // list layer by the least SNR of each choice, then BLAST order of the rest
@@ -150,11 +150,11 @@ OrderFloat order_float(const QrFloat& qr, const int layer_code[8], int mode, int
   PostSort sort = post_sort(inverse, layers, first);
 
   // L = U^-H, lower triangular; stage s sees x_s + sum over t < s of L_st / L_ss x_t
-  cdouble upper_inverse[8][8];
+  cdouble upper_inverse[kMaxLayers][kMaxLayers];
   invert_upper(sort.upper, layers, upper_inverse);
   double sigma2 = qr.sigma * qr.sigma;
-  double gain[8] = {};
-  bool live[8] = {};
+  double gain[kMaxLayers] = {};
+  bool live[kMaxLayers] = {};
   for (int s = 0; s < layers; ++s) {
     int natural = qr.perm[sort.order[s]];
     out.perm[s] = natural;

@@ -68,7 +68,7 @@ void cholesky_solve(std::vector<cdouble> g, int n, std::vector<cdouble>& b) {
 }  // namespace
 
 PrecFloat rzf_float(const std::vector<cdouble>& h, int ports, int layers, double sqrt_alpha,
-                    const int amp_code[8], double limit) {
+                    const int* amp_code, double limit) {
   PrecFloat out;
   out.ports = ports;
   out.layers = layers;
@@ -105,7 +105,7 @@ PrecFloat rzf_float(const std::vector<cdouble>& h, int ports, int layers, double
   return out;
 }
 
-PrecResult prec_job(const QrResult& qr, int ports, int layers, const int amp_code[8],
+PrecResult prec_job(const QrResult& qr, int ports, int layers, const int* amp_code,
                     uint16_t power_limit) {
   PrecResult out;
   out.layers = layers;
@@ -136,8 +136,8 @@ PrecResult prec_job(const QrResult& qr, int ports, int layers, const int amp_cod
     }
 
   // natural order and block scale
-  int source[8];
-  for (int n = 0; n < 8; ++n) {
+  int source[kMaxLayers];
+  for (int n = 0; n < kMaxLayers; ++n) {
     source[n] = -1;
     for (int k = 0; k < layers && n < layers; ++k)
       if (qr.perm[k] == n) {
@@ -156,7 +156,7 @@ PrecResult prec_job(const QrResult& qr, int ports, int layers, const int amp_cod
   int d_exp = z + lambda - 35 - qr.exponent;
 
   // port power and column maxima
-  wide gain[8] = {};
+  wide gain[kMaxLayers] = {};
   for (int n = 0; n < layers; ++n) gain[n] = 16 - (amp_code[n] & 15);
   wide power_max = 0;
   for (int m = 0; m < ports; ++m) {
@@ -224,7 +224,7 @@ PrecResult prec_job(const QrResult& qr, int ports, int layers, const int amp_cod
   return out;
 }
 
-PrecFloat prec_job_float(const QrJobIn& job, const int amp_code[8], uint16_t power_limit) {
+PrecFloat prec_job_float(const QrJobIn& job, const int* amp_code, uint16_t power_limit) {
   return rzf_float(group_average(job), job.cfg.ports, job.layers,
                    sigma_value(job.sigma_mant, job.sigma_exp), amp_code,
                    power_limit_value(power_limit));

@@ -65,7 +65,7 @@ QrResult qr_job(const QrJobIn& job) {
   int count = 0;
 
   QrResult out{};
-  out.q1.assign(ports, std::array<cint, 8>{});
+  out.q1.assign(ports, Lanes<cint>{});
 
   // load and average, 5 fraction bits below the largest block exponent
   std::vector<WideC> acc(size_t(ports) * layers);
@@ -129,7 +129,7 @@ QrResult qr_job(const QrJobIn& job) {
 
   // sorted modified Gram-Schmidt on natural columns
   std::vector<bool> taken(layers, false);
-  WideC r_nat[8][8];
+  WideC r_nat[kMaxLayers][kMaxLayers];
   for (int k = 0; k < layers; ++k) {
     int p = -1;
     for (int j = 0; j < layers; ++j)

@@ -46,8 +46,9 @@ void dump_case(std::FILE* out, int id, const CaseSpec& spec) {
   in.sigma_exp = exponent & 0x3f;
   in.sigma_mant = uint16_t(std::min(65535.0, std::round(std::ldexp(sigma, -exponent))));
 
-  int codes[8];
+  int codes[kMaxLayers];
   for (int k = 0; k < 8; ++k) codes[k] = 1 + rng.uniform(0, 3);
+  for (int k = 8; k < kMaxLayers; ++k) codes[k] = k < spec.layers ? 1 + rng.uniform(0, 3) : 0;
 
   QrResult qr = qr_job(in);
   OrderResult order = order_lmmse(qr, cfg.ports, spec.layers, codes);
@@ -122,11 +123,10 @@ int main(int argc, char** argv) {
       std::string config;
       CaseSpec spec{};
       fields >> config >> spec.layers >> spec.prbs >> spec.sigma_log2 >> spec.sigma_phi >> spec.seed;
-      if (!fields || (config != "ref" && config != "impl")) {
+      if (!fields || !config_by_name(config, spec.cfg)) {
         std::fprintf(stderr, "%s:%d: cannot parse\n", argv[1], lineno);
         return 2;
       }
-      spec.cfg = config == "ref" ? cfg_ref() : cfg_impl();
       dump_case(out, id++, spec);
     } else if (kind == "random") {
       int count = 0;
@@ -136,10 +136,20 @@ int main(int argc, char** argv) {
         std::fprintf(stderr, "%s:%d: cannot parse\n", argv[1], lineno);
         return 2;
       }
+      std::string config;
+      Config only{};
+      const bool named = bool(fields >> config);
+      if (named && !config_by_name(config, only)) {
+        std::fprintf(stderr, "%s:%d: unknown configuration %s\n", argv[1], lineno, config.c_str());
+        return 2;
+      }
       Rng rng(seed);
       for (int n = 0; n < count; ++n) {
         CaseSpec spec{};
-        spec.cfg = rng.uniform(0, 1) ? cfg_ref() : cfg_impl();
+        if (named)
+          spec.cfg = only;
+        else
+          spec.cfg = rng.uniform(0, 1) ? cfg_ref() : cfg_impl();
         spec.layers = rng.uniform(1, spec.cfg.layers);
         spec.prbs = 1 << rng.uniform(0, 2);
         spec.sigma_log2 = rng.uniform(-80, 40) / 10.0;

@@ -12,8 +12,9 @@ using namespace ilm;
 
 namespace {
 
-void dump_case(std::FILE* out, int id, Rng& rng) {
-  Config cfg = rng.uniform(0, 1) ? cfg_ref() : cfg_impl();
+// a named configuration, or one of the reference and implementation configurations at random
+void dump_case(std::FILE* out, int id, Rng& rng, const Config* only) {
+  Config cfg = only ? *only : rng.uniform(0, 1) ? cfg_ref() : cfg_impl();
   int layers = rng.uniform(1, cfg.layers);
   int prbs = 1 << rng.uniform(0, 2);
   double sigma_phi = rng.uniform(0, 1) ? 4.0 + rng.uniform(0, 26) : 0.0;
@@ -39,7 +40,7 @@ void dump_case(std::FILE* out, int id, Rng& rng) {
   in.sigma_exp = exponent & 0x3f;
   in.sigma_mant = uint16_t(std::min(65535.0, std::round(std::ldexp(level, -exponent))));
 
-  int codes[8] = {};
+  int codes[kMaxLayers] = {};
   for (int k = 0; k < layers; ++k) codes[k] = rng.uniform(0, 15);
   PrecFloat open = prec_job_float(in, codes, 65535);
   double peak = *std::max_element(open.port_power.begin(), open.port_power.end());
@@ -100,8 +101,15 @@ int main(int argc, char** argv) {
       std::fprintf(stderr, "%s:%d: cannot parse\n", argv[1], lineno);
       return 2;
     }
+    std::string config;
+    Config only{};
+    const bool named = bool(fields >> config);
+    if (named && !config_by_name(config, only)) {
+      std::fprintf(stderr, "%s:%d: unknown configuration %s\n", argv[1], lineno, config.c_str());
+      return 2;
+    }
     Rng rng(seed);
-    for (int n = 0; n < count; ++n) dump_case(out, id++, rng);
+    for (int n = 0; n < count; ++n) dump_case(out, id++, rng, named ? &only : nullptr);
   }
   std::fclose(out);
   std::printf("%d cases written to %s\n", id, argv[2]);

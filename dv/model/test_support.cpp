@@ -18,18 +18,19 @@ Descriptor ul_desc(int prb_start, int prb_count, int layers, int mod_code) {
   desc.mode = 0;
   desc.list_size = 1;
   desc.dir = kDirUl;
-  for (int k = 0; k < 8; ++k) desc.layer_code[k] = mod_code;
+  for (int k = 0; k < kUeMaxLayers; ++k) desc.layer_code[k] = mod_code;
   return desc;
 }
 
 std::vector<RxBeat> symbol_beats(const Config& cfg, int symbol, bool sos,
                                  const std::vector<std::vector<cint>>& vectors) {
-  int per_vector = cfg.ports / kPortsPerBeat;
+  int width = ports_per_beat(cfg);
+  int per_vector = beats_per_vector(cfg);
   std::vector<RxBeat> beats;
   for (size_t v = 0; v < vectors.size(); ++v) {
     for (int b = 0; b < per_vector; ++b) {
       RxBeat beat{};
-      for (int i = 0; i < kPortsPerBeat; ++i) beat.data[i] = vectors[v][size_t(b) * kPortsPerBeat + i];
+      for (int i = 0; i < width; ++i) beat.data[i] = vectors[v][size_t(b) * width + i];
       beat.tuser = beats.empty() ? rx_tuser(symbol, sos) : 0;
       beat.tlast = v + 1 == vectors.size() && b + 1 == per_vector;
       beats.push_back(beat);
@@ -42,7 +43,8 @@ SlotTraffic make_traffic(const Config& cfg, const SlotInfo& slot, const ChannelP
                          Rng& rng) {
   SlotTraffic out;
   out.sent_bits.assign(16, {});
-  int per_vector = cfg.ports / kPortsPerBeat;
+  int width = ports_per_beat(cfg);
+  int per_vector = beats_per_vector(cfg);
   double sigma = sigma_value(slot.cfg.sigma_mant, slot.cfg.sigma_exp);
   double amplitude = sigma > 0 ? sigma * std::pow(10.0, plan.snr_db / 20.0) : plan.amplitude;
 
@@ -68,9 +70,8 @@ SlotTraffic make_traffic(const Config& cfg, const SlotInfo& slot, const ChannelP
       block.tag = slot.tag;
       for (int c = 0; c < alloc.layers; ++c)
         for (int b = 0; b < per_vector; ++b) {
-          std::array<cint, 8> beat{};
-          for (int i = 0; i < kPortsPerBeat; ++i)
-            beat[i] = q.h[size_t(c) * cfg.ports + b * kPortsPerBeat + i];
+          Lanes<cint> beat;
+          for (int i = 0; i < width; ++i) beat[i] = q.h[size_t(c) * cfg.ports + b * width + i];
           block.beats.push_back(beat);
         }
       out.blocks.push_back(block);
@@ -105,7 +106,7 @@ SlotTraffic make_traffic(const Config& cfg, const SlotInfo& slot, const ChannelP
 std::vector<int> collect(std::deque<LlrBeat>& beats) {
   std::vector<int> llrs;
   for (const LlrBeat& beat : beats)
-    for (int j = 0; j < kLlrPerBeat; ++j)
+    for (int j = 0; j < kMaxLlrPerBeat; ++j)
       if ((beat.keep >> j) & 1) llrs.push_back(beat.llr[j]);
   return llrs;
 }

@@ -13,6 +13,8 @@ MOD_ENERGY = {1: 2, 2: 10, 3: 42, 4: 170}
 # accuracy bounds of the QR lane, on the normalized matrix
 BOUND_Q_BASE = 2.0 ** -17
 BOUND_Q_PER_R = 2.0 ** -18
+BOUND_Q_PER_R_WIDE = 2.0 ** -17
+WIDE_PORTS = 64
 BOUND_R = 2.0 ** -17
 BOUND_SORT = 2.0 ** -14
 SIGMA_RANGE_LOG2 = (-8, 4)
@@ -26,9 +28,14 @@ DEAD_SINR = 2.0 ** -8 / (1 - 2.0 ** -8)
 DEAD_MARGIN = 1.1
 
 # Own tolerances, not figures of the specification: float64 against float64, and the
-# order unit's 24-bit rows of R^-1 against an exact solve of the same R.
+# order unit's 24-bit rows of R^-1 against an exact solve of the same R. Back-substitution
+# amplifies each row's rounding by up to the condition number of R, so that tolerance grows
+# with it.
 FLOAT_SINR_REL = 1e-6
 INVERSE_REL = 2.0 ** -12
+INVERSE_REL_PER_COND = 2.0 ** -20
+
+CONFIG_NAMES = {8: "implementation", 32: "reference", 64: "wide"}
 
 
 def parse(path):
@@ -148,7 +155,8 @@ def check_case(case, worst):
         q2[perm[k]] = s_hat * r_inv[k]
     q = np.vstack([q1, q2])
     orthogonality = np.max(np.abs(q.conj().T @ q - np.eye(layers)))
-    bound_q = BOUND_Q_BASE + BOUND_Q_PER_R / np.min(diag.real)
+    per_r = BOUND_Q_PER_R_WIDE if ports == WIDE_PORTS else BOUND_Q_PER_R
+    bound_q = BOUND_Q_BASE + per_r / np.min(diag.real)
     residual = np.max(np.abs(a_perm - q @ r))
     excess = sort_excess(a_hat, perm)
     worst["orthogonality"] = max(worst["orthogonality"], orthogonality / bound_q)
@@ -165,10 +173,11 @@ def check_case(case, worst):
     # order unit rows of R^-1 against the exact solve of the same R
     tau = complex_matrix(case["tau"], layers, layers)
     tau_exp = case["tauexp"]
+    tolerance = INVERSE_REL + INVERSE_REL_PER_COND * np.linalg.cond(r)
     for k in range(layers):
         row = tau[k] * 2.0 ** tau_exp[k]
         error = np.max(np.abs(row - r_inv[k])) / np.max(np.abs(r_inv[k]))
-        worst["inverse"] = max(worst["inverse"], error)
+        worst["inverse"] = max(worst["inverse"], error / tolerance)
 
     # LMMSE SINR in closed form
     gram = h.conj().T @ h + case["sigma"] ** 2 * np.eye(layers)
@@ -203,27 +212,29 @@ def main():
         return 1
 
     failures = check_qam(qam)
-    worst = dict.fromkeys(
-        ["r_vs_numpy", "q_vs_numpy", "orthogonality", "residual", "sort", "inverse", "sinr_db",
-         "in_range"], 0.0)
+    keys = ["r_vs_numpy", "q_vs_numpy", "orthogonality", "residual", "sort", "inverse", "sinr_db",
+            "in_range", "jobs"]
+    by_ports = {}
     for case in cases:
+        worst = by_ports.setdefault(case["ports"], dict.fromkeys(keys, 0.0))
+        worst["jobs"] += 1
         failures += check_case(case, worst)
 
-    print(f"QR: {len(cases)} jobs, |R - R_numpy| {worst['r_vs_numpy']:.3g}, "
-          f"|Q1 - Q1_numpy| {worst['q_vs_numpy']:.3g}")
-    print(f"QR: {int(worst['in_range'])} jobs with sigma in range, |Q^H Q - I| at "
-          f"{worst['orthogonality']:.3g} of its bound, |A Pi - Q R| {worst['residual']:.3g} "
-          f"(bound {BOUND_R:.3g}), sort excess {worst['sort']:.3g} (bound {BOUND_SORT:.3g})")
-    print(f"R^-1: worst row error {worst['inverse']:.3g} of the row's largest entry "
-          f"(tolerance {INVERSE_REL:.3g})")
-    print(f"SINR: worst bit-accurate error {worst['sinr_db']:.4f} dB up to {SINR_RANGE_DB:g} dB "
-          f"(limit {SINR_LIMIT_DB} dB)")
-
-    if worst["inverse"] > INVERSE_REL:
-        failures += 1
-    if worst["in_range"] == 0:
-        print("no job with sigma in range")
-        failures += 1
+    for ports, worst in sorted(by_ports.items()):
+        name = CONFIG_NAMES.get(ports, f"{ports} ports")
+        print(f"QR, {name}: {int(worst['jobs'])} jobs, |R - R_numpy| {worst['r_vs_numpy']:.3g}, "
+              f"|Q1 - Q1_numpy| {worst['q_vs_numpy']:.3g}")
+        print(f"QR, {name}: {int(worst['in_range'])} jobs with sigma in range, |Q^H Q - I| at "
+              f"{worst['orthogonality']:.3g} of its bound, |A Pi - Q R| {worst['residual']:.3g} "
+              f"(bound {BOUND_R:.3g}), sort excess {worst['sort']:.3g} (bound {BOUND_SORT:.3g})")
+        print(f"R^-1, {name}: worst row error at {worst['inverse']:.3g} of its tolerance")
+        print(f"SINR, {name}: worst bit-accurate error {worst['sinr_db']:.4f} dB up to "
+              f"{SINR_RANGE_DB:g} dB (limit {SINR_LIMIT_DB} dB)")
+        if worst["inverse"] > 1.0:
+            failures += 1
+        if worst["in_range"] == 0:
+            print(f"{name}: no job with sigma in range")
+            failures += 1
 
     print("check_model: " + ("FAIL" if failures else "pass"))
     return 1 if failures else 0

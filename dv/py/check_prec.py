@@ -71,8 +71,11 @@ def main():
     compared_direct = 0
     scaled = 0
     failures = []
+    by_ports = {}
     for case in cases:
         ports, layers = case["ports"], case["layers"]
+        own = by_ports.setdefault(ports, {"jobs": 0, "solve": 0.0, "direct": -np.inf, "compared": 0})
+        own["jobs"] += 1
         perm = [int(v) for v in case["perm"]]
         codes = [int(v) for v in case["codes"]]
         w_fixed = complex_matrix(case["w"], layers, ports).T * 2.0 ** (case["shift"] - 17)
@@ -93,6 +96,7 @@ def main():
         if peak > 0:
             error = np.abs(w_fixed - w_solve).max() / peak
             worst_solve = max(worst_solve, error)
+            own["solve"] = max(own["solve"], error)
             if error > SOLVE_REL:
                 failures.append(f"case {case['id']}: triangular solve differs by {error:.3g} of the peak")
 
@@ -109,6 +113,8 @@ def main():
             db = 10 * np.log10(error / energy) if energy > 0 else (0.0 if error > 0 else -np.inf)
             worst_direct = max(worst_direct, db)
             compared_direct += 1
+            own["direct"] = max(own["direct"], db)
+            own["compared"] += 1
             if db > DIRECT_DB:
                 failures.append(f"case {case['id']}: {db:.1f} dB from the direct RZF")
 
@@ -125,6 +131,11 @@ def main():
           f"of the peak (tolerance {SOLVE_REL:.3g})")
     print(f"precoder: {compared_direct} jobs with sqrt(alpha) in range, worst {worst_direct:.1f} dB from "
           f"the direct RZF (tolerance {DIRECT_DB:.0f} dB), strongest port {worst_excess:.3g} above the limit")
+    for ports, own in sorted(by_ports.items()):
+        print(f"precoder, {ports} ports: {own['jobs']} jobs, triangular solve within {own['solve']:.3g} of the "
+              f"peak, {own['compared']} compared with the direct RZF, worst {own['direct']:.1f} dB")
+        if own["compared"] == 0:
+            failures.append(f"{ports} ports: no job with sqrt(alpha) in range")
     for line in failures[:20]:
         print("  " + line)
     if failures or compared_direct == 0 or scaled == 0 or scaled == len(cases):
