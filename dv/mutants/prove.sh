@@ -21,7 +21,7 @@ if [ -f "$here/$unit.sby" ]; then
   # a miter of the two module copies, renamed so that both elaborate side by side
   sed "s/^module $unit\\b/module ${unit}_gold/" "$gold/rtl/$unit.sv" > "$work/gold.sv"
   sed "s/^module $unit\\b/module ${unit}_gate/" "$gate/rtl/$unit.sv" > "$work/gate.sv"
-  cp rtl/ilm_pkg.sv "$here/$unit.sby" "$here/${unit}_miter.sv" "$work/"
+  cp rtl/ilm_pkg.sv rtl/ilm_typedef.svh "$here/$unit.sby" "$here/${unit}_miter.sv" "$work/"
   (cd "$work" && sby -f "$unit.sby") > "$work/sby.log" 2>&1
   mapfile -t tasks < <(awk '/^\[tasks\]/ { t = 1; next } /^\[/ { t = 0 } t && NF' "$here/$unit.sby")
   [ ${#tasks[@]} -gt 0 ] || { verdict error "no tasks in $here/$unit.sby"; exit 1; }
@@ -38,7 +38,8 @@ elif [ -f "$here/$unit.ys" ]; then
   # both trees are read whole, from their own implementation file lists
   gold_files=$(grep -v '^+' "$gold/rtl/ilm_impl.f" | sed "s#^#$gold/#" | tr '\n' ' ')
   gate_files=$(grep -v '^+' "$gate/rtl/ilm_impl.f" | sed "s#^#$gate/#" | tr '\n' ' ')
-  sed -e "s#\${GOLD_FILES}#$gold_files#" -e "s#\${GATE_FILES}#$gate_files#" "$here/$unit.ys" > "$work/$unit.ys"
+  sed -e "s#\${GOLD_FILES}#$gold_files#" -e "s#\${GATE_FILES}#$gate_files#" \
+    -e "s#\${GOLD_ROOT}#$gold#g" -e "s#\${GATE_ROOT}#$gate#g" "$here/$unit.ys" > "$work/$unit.ys"
   yosys -q -l "$work/yosys.log" "$work/$unit.ys" > "$work/yosys.out" 2>&1
   rc=$?
   unproven=$(grep -oE 'Found [0-9]+ unproven \$equiv cells' "$work/yosys.log" | tail -n 1)

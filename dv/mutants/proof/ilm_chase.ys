@@ -1,5 +1,5 @@
-read_slang -D SYNTHESIS --top ilm_chase -G Cfg=ilm_pkg::IlmCfgImpl ${GOLD_FILES}
-hierarchy -top ilm_chase
+read_slang -D SYNTHESIS -I ${GOLD_ROOT}/rtl --top ilm_chase_syn ${GOLD_FILES} ${GOLD_ROOT}/syn/ilm_chase/ilm_chase_syn.sv
+hierarchy -top ilm_chase_syn
 proc
 flatten
 memory_map
@@ -9,11 +9,11 @@ opt
 splitcells
 opt_clean -purge
 opt -fast
-rename ilm_chase gold
+rename ilm_chase_syn gold
 design -stash gold
 
-read_slang -D SYNTHESIS --top ilm_chase -G Cfg=ilm_pkg::IlmCfgImpl ${GATE_FILES}
-hierarchy -top ilm_chase
+read_slang -D SYNTHESIS -I ${GATE_ROOT}/rtl --top ilm_chase_syn ${GATE_FILES} ${GATE_ROOT}/syn/ilm_chase/ilm_chase_syn.sv
+hierarchy -top ilm_chase_syn
 proc
 flatten
 memory_map
@@ -23,7 +23,7 @@ opt
 splitcells
 opt_clean -purge
 opt -fast
-rename ilm_chase gate
+rename ilm_chase_syn gate
 design -stash gate
 
 design -copy-from gold -as gold gold

@@ -17,6 +17,7 @@ prep -top ilm_ws_merge_miter
 
 [files]
 ilm_pkg.sv
+ilm_typedef.svh
 gold.sv
 gate.sv
 ilm_ws_merge_miter.sv

@@ -1,5 +1,12 @@
+`include "ilm_typedef.svh"
+
+package ilm_ws_merge_miter_pkg;
+  `ILM_TYPEDEF_ALL(ilm_pkg::IlmCfgImpl)
+endpackage
+
 module ilm_ws_merge_miter
   import ilm_pkg::*;
+  import ilm_ws_merge_miter_pkg::*;
 (
     input logic                     clk,
     input logic                     rst_n,
@@ -19,7 +26,8 @@ module ilm_ws_merge_miter
   ilm_ws_write_t gate_data;
 
   ilm_ws_merge_gold #(
-      .Inputs(2)
+      .Inputs  (2),
+      .WsWriteT(ilm_ws_write_t)
   ) u_gold (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -33,7 +41,8 @@ module ilm_ws_merge_miter
   );
 
   ilm_ws_merge_gate #(
-      .Inputs(2)
+      .Inputs  (2),
+      .WsWriteT(ilm_ws_write_t)
   ) u_gate (
       .clk       (clk),
       .rst_n     (rst_n),
