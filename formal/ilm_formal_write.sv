@@ -9,6 +9,8 @@
 `define ILM_FORMAL_STEP_FILTER
 `endif
 
+`include "ilm_typedef.svh"
+
 module ilm_formal_write
   import ilm_pkg::*;
   import ilm_formal_pkg::*;
@@ -26,6 +28,12 @@ module ilm_formal_write
 );
 
   localparam ilm_cfg_t Cfg = FormalOrderCfg;
+
+  `ILM_TYPEDEF_ALL(Cfg)
+
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
+  localparam int unsigned WeightIncW = weight_inc_w(Cfg);
   localparam int unsigned Layers = Cfg.layers;
   localparam int unsigned Ports = Cfg.ports;
   localparam int unsigned RefDepth = 16;
@@ -35,9 +43,9 @@ module ilm_formal_write
   // queue can still hold words of the jobs before that. The contract allows one job per queue
   // entry on top of those two, so that its proof need not count words. QueueDepth
   // repeats the depth of the queue in ilm_order_filter_out, which the filter lemma checks.
-  localparam int unsigned FilterGroup = (Cfg.order_filter_lanes < PortsPerBeat)
-      ? Cfg.order_filter_lanes : PortsPerBeat;
-  localparam int unsigned FilterSubSteps = PortsPerBeat / FilterGroup;
+  localparam int unsigned FilterGroup = (Cfg.order_filter_lanes < ws_entries(Cfg))
+      ? Cfg.order_filter_lanes : ws_entries(Cfg);
+  localparam int unsigned FilterSubSteps = ws_entries(Cfg) / FilterGroup;
   localparam int unsigned QueueDepth = (FilterSubSteps >= 4) ? 1
       : (4 + FilterSubSteps - 1) / FilterSubSteps + 1;
   localparam int unsigned FilterJobs = QueueDepth + 2;
@@ -120,11 +128,11 @@ module ilm_formal_write
       // the steps' arithmetic rather than the singular path
       if (stim.perm != 2'd0) begin
         fresh_word.header.sigma[QrW-1] = 1'b1;
-        for (int layer = 0; layer < MaxLayers; layer++) begin
-          fresh_word.header.inv_r_exp[layer] = ExpW'(stim.word.header.inv_r_exp[layer][3:0]);
+        for (int layer = 0; layer < Layers; layer++) begin
+          fresh_word.header.inv_r_exp[layer] = ExpW'(fresh_word.header.inv_r_exp[layer][3:0]);
         end
       end
-      for (int position = 0; position < MaxLayers; position++) begin
+      for (int position = 0; position < Layers; position++) begin
         fresh_word.header.perm[position] = LayerW'(position);
         if (stim.layers == 2'd3 && position < Layers) begin
           fresh_word.header.perm[position] = LayerW'(position) ^ LayerW'(stim.perm);
@@ -181,7 +189,11 @@ module ilm_formal_write
   assign ws_write_ready = stim.ready != '0;
 
   ilm_order #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .QrWordT    (ilm_qr_word_t),
+      .WsWriteT   (ilm_ws_write_t),
+      .OrderTokenT(ilm_order_token_t),
+      .GroupRecT  (ilm_group_rec_t)
   ) u_order (
       .clk           (clk),
       .rst_n         (rst_n),

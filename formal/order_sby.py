@@ -7,6 +7,7 @@ file is added or removed.
 
 import glob
 import os
+import re
 import sys
 
 STEPS = ["fill", "front", "select", "sort", "filter"]
@@ -29,6 +30,9 @@ DEPTH = {"write": 2, "filter": 6}
 COMMON_BLACKBOXES = ["ilm_ram_1r1w", "ilm_rsqrt_table", "ilm_order_mult"]
 BENCH = ["ilm_formal_pkg.sv", "ilm_formal_step.sv", "ilm_formal_slot.sv", "ilm_formal_write.sv"]
 
+# included by the bench, so listed among the files but not read on their own
+INCLUDES = ["ilm_typedef.svh"]
+
 
 def order_files(root):
     names = {os.path.basename(path) for path in glob.glob(os.path.join(root, "rtl/ilm_order_*.sv"))}
@@ -45,6 +49,25 @@ def order_files(root):
         return (len(STEPS), 0, name)
 
     return sorted(names, key=key)
+
+
+def has_type_parameter(root, name):
+    with open(os.path.join(root, "rtl", name)) as handle:
+        return re.search(r"\bparameter\s+type\b", handle.read()) is not None
+
+
+def output_ports(root, step):
+    with open(os.path.join(root, "rtl", "ilm_order_%s.sv" % step)) as handle:
+        text = handle.read()
+    header = text[:text.index(");")]
+    return re.findall(r"^\s*output\s+[^;,]*?(\w+)\s*,?\s*$", header, re.M)
+
+
+# Yosys-slang cannot blackbox a module with a type parameter, which every step has. A step that
+# a proof leaves out is therefore read and its outputs cut instead, and opt_clean then drops its
+# logic.
+def step_cuts(root, step):
+    return ["w:u_order.u_%s.%s" % (step, port) for port in output_ports(root, step)]
 
 
 def path_of(name):
@@ -76,7 +99,7 @@ def sby_text(rtl, defines, blackboxes, comments, depth, cuts):
     lines.append("cutpoint -blackbox")
     lines += ["cutpoint " + cut for cut in cuts]
     lines += ["opt_clean", "hierarchy -top ilm_formal_write", "", "[files]"]
-    lines += [path_of(name) for name in files]
+    lines += [path_of(name) for name in files + INCLUDES]
     return "\n".join(lines) + "\n"
 
 
@@ -86,14 +109,20 @@ def proofs(root):
            + order + ["ilm_rsqrt_table.sv", "ilm_rsqrt.sv", "ilm_order.sv"])
     header = "# written by formal/order_sby.py"
     texts = {}
+    helpers = [name[:-3] for name in order
+               if re.match(r"ilm_order_(%s)_" % "|".join(STEPS), name)
+               and not name.endswith("_pkg.sv") and not has_type_parameter(root, name)]
     texts["write"] = sby_text(
-        rtl, ["FORMAL"], ["ilm_order_" + step for step in STEPS] + COMMON_BLACKBOXES,
+        rtl, ["FORMAL"], helpers + COMMON_BLACKBOXES,
         [header, "# the steps become free outputs under their contracts",
          "# assumptions are proved by step_<step>.sby"],
-        DEPTH["write"], [])
+        DEPTH["write"], [cut for step in STEPS for cut in step_cuts(root, step)])
     for index, step in enumerate(STEPS):
+        # a step's package is read, never cut
         helpers = [name[:-3] for name in order
-                   if name.startswith("ilm_order_%s_" % step) and name[:-3] not in KEEP]
+                   if re.match(r"ilm_order_(%s)_" % "|".join(STEPS), name)
+                   and not (name.startswith("ilm_order_%s_" % step) and name[:-3] in KEEP)
+                   and not name.endswith("_pkg.sv") and not has_type_parameter(root, name)]
         defines = ["FORMAL", "ILM_FORMAL_STEPS", "ILM_FORMAL_STEP_" + step.upper()]
         if step in NO_SLOTS:
             defines.append("ILM_FORMAL_NO_SLOTS")
@@ -102,9 +131,9 @@ def proofs(root):
             comments.append("# assumptions are proved by step_%s.sby" % STEPS[index - 1])
         texts["step_" + step] = sby_text(
             rtl, defines,
-            ["ilm_order_" + other for other in STEPS if other != step]
-            + helpers + COMMON_BLACKBOXES,
-            comments, DEPTH.get(step, 4), CUTS.get(step, []))
+            helpers + COMMON_BLACKBOXES, comments, DEPTH.get(step, 4),
+            [cut for other in STEPS if other != step for cut in step_cuts(root, other)]
+            + CUTS.get(step, []))
     return texts
 
 

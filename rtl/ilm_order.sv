@@ -1,7 +1,12 @@
 module ilm_order
   import ilm_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type QrWordT,
+    parameter type WsWriteT,
+    parameter type OrderTokenT,
+    parameter type GroupRecT,
+    localparam int unsigned WeightIncW = weight_inc_w(Cfg)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -9,13 +14,13 @@ module ilm_order
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic         qr_valid,
-    output logic         qr_ready,
-    input  ilm_qr_word_t qr_word,
+    input  logic   qr_valid,
+    output logic   qr_ready,
+    input  QrWordT qr_word,
 
-    output logic          ws_write_valid,
-    input  logic          ws_write_ready,
-    output ilm_ws_write_t ws_write,
+    output logic    ws_write_valid,
+    input  logic    ws_write_ready,
+    output WsWriteT ws_write,
 
     output logic [WeightIncW-1:0] sat_inc
 );
@@ -46,69 +51,69 @@ module ilm_order
 
   // tokens between the steps
 
-  logic             fill_valid;
-  logic             fill_ready;
-  ilm_order_token_t fill_token;
-  logic             front_valid;
-  logic             front_ready;
-  ilm_order_token_t front_token;
-  logic             select_valid;
-  logic             select_ready;
-  ilm_order_token_t select_token;
-  logic             sort_valid;
-  logic             sort_ready;
-  ilm_order_token_t sort_token;
+  logic                        fill_valid;
+  logic                        fill_ready;
+  OrderTokenT                  fill_token;
+  logic                        front_valid;
+  logic                        front_ready;
+  OrderTokenT                  front_token;
+  logic                        select_valid;
+  logic                        select_ready;
+  OrderTokenT                  select_token;
+  logic                        sort_valid;
+  logic                        sort_ready;
+  OrderTokenT                  sort_token;
 
   // shared row RAMs, one writing step and one reading step each
 
-  logic                  q_we;
-  logic [    QAddrW-1:0] q_waddr;
-  logic [    QWordW-1:0] q_wdata;
-  logic                  q_re;
-  logic [    QAddrW-1:0] q_raddr;
-  logic [    QWordW-1:0] q_rdata;
+  logic                        q_we;
+  logic       [    QAddrW-1:0] q_waddr;
+  logic       [    QWordW-1:0] q_wdata;
+  logic                        q_re;
+  logic       [    QAddrW-1:0] q_raddr;
+  logic       [    QWordW-1:0] q_rdata;
 
-  logic                  r_we;
-  logic [    RAddrW-1:0] r_waddr;
-  logic [    QWordW-1:0] r_wdata;
-  logic                  r_re;
-  logic [    RAddrW-1:0] r_raddr;
-  logic [    QWordW-1:0] r_rdata;
+  logic                        r_we;
+  logic       [    RAddrW-1:0] r_waddr;
+  logic       [    QWordW-1:0] r_wdata;
+  logic                        r_re;
+  logic       [    RAddrW-1:0] r_raddr;
+  logic       [    QWordW-1:0] r_rdata;
 
-  logic                  gram_we;
-  logic [    RAddrW-1:0] gram_waddr;
-  logic [ GramWordW-1:0] gram_wdata;
-  logic                  gram_re;
-  logic [    RAddrW-1:0] gram_raddr;
-  logic [ GramWordW-1:0] gram_rdata;
+  logic                        gram_we;
+  logic       [    RAddrW-1:0] gram_waddr;
+  logic       [ GramWordW-1:0] gram_wdata;
+  logic                        gram_re;
+  logic       [    RAddrW-1:0] gram_raddr;
+  logic       [ GramWordW-1:0] gram_rdata;
 
-  logic                  row_we;
-  logic [  RowAddrW-1:0] row_waddr;
-  logic [    QWordW-1:0] row_wdata;
-  logic                  row_re;
-  logic [  RowAddrW-1:0] row_raddr;
-  logic [    QWordW-1:0] row_rdata;
+  logic                        row_we;
+  logic       [  RowAddrW-1:0] row_waddr;
+  logic       [    QWordW-1:0] row_wdata;
+  logic                        row_re;
+  logic       [  RowAddrW-1:0] row_raddr;
+  logic       [    QWordW-1:0] row_rdata;
 
-  logic                  psi_we;
-  logic [  PsiAddrW-1:0] psi_waddr;
-  logic [  PsiWordW-1:0] psi_wdata;
-  logic                  psi_re;
-  logic [  PsiAddrW-1:0] psi_raddr;
-  logic [  PsiWordW-1:0] psi_rdata;
+  logic                        psi_we;
+  logic       [  PsiAddrW-1:0] psi_waddr;
+  logic       [  PsiWordW-1:0] psi_wdata;
+  logic                        psi_re;
+  logic       [  PsiAddrW-1:0] psi_raddr;
+  logic       [  PsiWordW-1:0] psi_rdata;
 
-  logic                  stage_we;
-  logic [StageAddrW-1:0] stage_waddr;
-  logic [    QWordW-1:0] stage_wdata;
-  logic                  stage_re;
-  logic [StageAddrW-1:0] stage_raddr;
-  logic [    QWordW-1:0] stage_rdata;
+  logic                        stage_we;
+  logic       [StageAddrW-1:0] stage_waddr;
+  logic       [    QWordW-1:0] stage_wdata;
+  logic                        stage_re;
+  logic       [StageAddrW-1:0] stage_raddr;
+  logic       [    QWordW-1:0] stage_rdata;
 
-  logic                  xi_we;
-  logic [StageAddrW-1:0] xi_waddr;
-  logic [   XiWordW-1:0] xi_wdata;
-  logic                  xi_re;
-  logic [StageAddrW-1:0] xi_raddr;
-  logic [   XiWordW-1:0] xi_rdata;
+  logic                        xi_we;
+  logic       [StageAddrW-1:0] xi_waddr;
+  logic       [   XiWordW-1:0] xi_wdata;
+  logic                        xi_re;
+  logic       [StageAddrW-1:0] xi_raddr;
+  logic       [   XiWordW-1:0] xi_rdata;
 
   ilm_ram_1r1w #(
       .Words(QWords),
@@ -209,25 +214,45 @@ module ilm_order
       .rdata(xi_rdata)
   );
 
-  // reciprocal square root of the selection and the post-sort
+  // reciprocal square roots of the selection and the post-sort, one shared unit or one each
 
   logic           [RsqrtUsers-1:0] rsqrt_req_valid;
   logic           [RsqrtUsers-1:0] rsqrt_req_ready;
   ilm_rsqrt_req_t [RsqrtUsers-1:0] rsqrt_req;
   logic           [RsqrtUsers-1:0] rsqrt_rsp_valid;
-  ilm_rsqrt_rsp_t                  rsqrt_rsp;
+  ilm_rsqrt_rsp_t [RsqrtUsers-1:0] rsqrt_rsp;
 
-  ilm_rsqrt #(
-      .Requesters(RsqrtUsers)
-  ) u_rsqrt (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .req_valid(rsqrt_req_valid),
-      .req_ready(rsqrt_req_ready),
-      .req      (rsqrt_req),
-      .rsp_valid(rsqrt_rsp_valid),
-      .rsp      (rsqrt_rsp)
-  );
+  if (Cfg.order_rsqrt_units > 1) begin : g_rsqrt_each
+    for (genvar user = 0; user < RsqrtUsers; user++) begin : g_user
+      ilm_rsqrt #(
+          .Requesters(1)
+      ) u_rsqrt (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .req_valid(rsqrt_req_valid[user]),
+          .req_ready(rsqrt_req_ready[user]),
+          .req      (rsqrt_req[user]),
+          .rsp_valid(rsqrt_rsp_valid[user]),
+          .rsp      (rsqrt_rsp[user])
+      );
+    end
+  end else begin : g_rsqrt_shared
+    ilm_rsqrt_rsp_t shared_rsp;
+
+    ilm_rsqrt #(
+        .Requesters(RsqrtUsers)
+    ) u_rsqrt (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .req_valid(rsqrt_req_valid),
+        .req_ready(rsqrt_req_ready),
+        .req      (rsqrt_req),
+        .rsp_valid(rsqrt_rsp_valid),
+        .rsp      (shared_rsp)
+    );
+
+    assign rsqrt_rsp = {RsqrtUsers{shared_rsp}};
+  end
 
   // steps
 
@@ -237,7 +262,9 @@ module ilm_order
   logic [WeightIncW-1:0] filter_sat_inc;
 
   ilm_order_fill #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .QrWordT    (QrWordT),
+      .OrderTokenT(OrderTokenT)
   ) u_fill (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -259,7 +286,8 @@ module ilm_order
   );
 
   ilm_order_front #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(OrderTokenT)
   ) u_front (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -285,7 +313,8 @@ module ilm_order
   );
 
   ilm_order_select #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(OrderTokenT)
   ) u_select (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -299,7 +328,7 @@ module ilm_order
       .rsqrt_req_ready(rsqrt_req_ready[RsqrtSelect]),
       .rsqrt_req      (rsqrt_req[RsqrtSelect]),
       .rsqrt_rsp_valid(rsqrt_rsp_valid[RsqrtSelect]),
-      .rsqrt_rsp      (rsqrt_rsp),
+      .rsqrt_rsp      (rsqrt_rsp[RsqrtSelect]),
       .out_valid      (select_valid),
       .out_ready      (select_ready),
       .out_token      (select_token),
@@ -307,7 +336,8 @@ module ilm_order
   );
 
   ilm_order_sort #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(OrderTokenT)
   ) u_sort (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -327,7 +357,7 @@ module ilm_order
       .rsqrt_req_ready(rsqrt_req_ready[RsqrtSort]),
       .rsqrt_req      (rsqrt_req[RsqrtSort]),
       .rsqrt_rsp_valid(rsqrt_rsp_valid[RsqrtSort]),
-      .rsqrt_rsp      (rsqrt_rsp),
+      .rsqrt_rsp      (rsqrt_rsp[RsqrtSort]),
       .out_valid      (sort_valid),
       .out_ready      (sort_ready),
       .out_token      (sort_token),
@@ -335,7 +365,10 @@ module ilm_order
   );
 
   ilm_order_filter #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(OrderTokenT),
+      .WsWriteT   (WsWriteT),
+      .GroupRecT  (GroupRecT)
   ) u_filter (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -384,19 +417,27 @@ module ilm_order
 
   ilm_order_fill_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_valid && !fill_ready |=> fill_valid && $stable(fill_token));
+      fill_valid && !fill_ready |=> fill_valid && $stable(
+      fill_token
+  ));
 
   ilm_order_front_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_valid && !front_ready |=> front_valid && $stable(front_token));
+      front_valid && !front_ready |=> front_valid && $stable(
+      front_token
+  ));
 
   ilm_order_select_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      select_valid && !select_ready |=> select_valid && $stable(select_token));
+      select_valid && !select_ready |=> select_valid && $stable(
+      select_token
+  ));
 
   ilm_order_sort_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sort_valid && !sort_ready |=> sort_valid && $stable(sort_token));
+      sort_valid && !sort_ready |=> sort_valid && $stable(
+      sort_token
+  ));
 
   ilm_order_r_gram_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(r_we && gram_we));
@@ -406,7 +447,9 @@ module ilm_order
 
   ilm_order_ws_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ws_write_valid && !ws_write_ready |=> ws_write_valid && $stable(ws_write));
+      ws_write_valid && !ws_write_ready |=> ws_write_valid && $stable(
+      ws_write
+  ));
 
   // jobs leave in the order their headers arrived; the filter holds up to three, one in compute
   // and two whose words are still queued
@@ -435,7 +478,7 @@ module ilm_order
       end
     end
     if (take_header) begin
-      taken_seq[32'(taken_count)-(retire ? 1 : 0)] <= qr_word.header.job.seq;
+      taken_seq[32'(taken_count)-(retire?1 : 0)] <= qr_word.header.job.seq;
     end
   end
 

@@ -2,6 +2,8 @@ module ilm_order_fill
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type QrWordT,
+    parameter type OrderTokenT,
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned QAddrW = $clog2(OrderQSlots * Ports),
@@ -15,9 +17,9 @@ module ilm_order_fill
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic         qr_valid,
-    output logic         qr_ready,
-    input  ilm_qr_word_t qr_word,
+    input  logic   qr_valid,
+    output logic   qr_ready,
+    input  QrWordT qr_word,
 
     output logic              q_we,
     output logic [QAddrW-1:0] q_waddr,
@@ -31,12 +33,13 @@ module ilm_order_fill
     output logic [   RAddrW-1:0] gram_waddr,
     output logic [GramWordW-1:0] gram_wdata,
 
-    output logic             out_valid,
-    input  logic             out_ready,
-    output ilm_order_token_t out_token
+    output logic       out_valid,
+    input  logic       out_ready,
+    output OrderTokenT out_token
 );
 
   localparam int unsigned Lanes = Cfg.order_fill_lanes;
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
   localparam int unsigned GramW = order_gram_w(Cfg);
   localparam int unsigned Entries = Layers * (Layers + 1) / 2;
   localparam int unsigned Phases = (Entries + Lanes - 1) / Lanes;
@@ -113,7 +116,7 @@ module ilm_order_fill
   logic                        last_gram_row;
   logic                        hand_off;
   logic                        singular;
-  logic        [MaxLayers-1:0] header_live;
+  logic        [   Layers-1:0] header_live;
 
   // lane state
   logic                        busy;
@@ -147,7 +150,7 @@ module ilm_order_fill
     for (int col = 0; col < Layers; col++) begin
       live_column[col] = LayerCntW'(col) < layers;
     end
-    for (int k = 0; k < MaxLayers; k++) begin
+    for (int k = 0; k < Layers; k++) begin
       header_live[k] = LayerCntW'(k) < qr_word.header.job.layers;
     end
   end
@@ -155,7 +158,7 @@ module ilm_order_fill
   // singular: some f_k of the job at or above 24, or no noise level in a detection mode
   always_comb begin
     singular = qr_word.header.job.mode inside {2'd1, 2'd2} && qr_word.header.sigma == '0;
-    for (int k = 0; k < MaxLayers; k++) begin
+    for (int k = 0; k < Layers; k++) begin
       if (header_live[k] && $signed(qr_word.header.inv_r_exp[k]) >= SingularExp) begin
         singular = 1'b1;
       end
@@ -239,7 +242,7 @@ module ilm_order_fill
       out_token.singular <= singular;
       // perm stays whole, because an LMMSE group record carries it as received
       out_token.perm <= qr_word.header.perm;
-      for (int k = 0; k < MaxLayers; k++) begin
+      for (int k = 0; k < Layers; k++) begin
         if (header_live[k]) begin
           out_token.inv_r_mant[k] <= qr_word.header.inv_r_mant[k];
           out_token.inv_r_exp[k]  <= qr_word.header.inv_r_exp[k];
@@ -459,11 +462,11 @@ module ilm_order_fill
 
   ilm_order_fill_r_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_r |-> qr_word.kind == ILM_QRW_R && qr_word.row == 6'(r_row) && !qr_word.last);
+      take_r |-> qr_word.kind == ILM_QRW_R && 32'(qr_word.row) == 32'(r_row) && !qr_word.last);
 
   ilm_order_fill_q_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_q |-> qr_word.kind == ILM_QRW_Q && qr_word.row == 6'(port)
+      take_q |-> qr_word.kind == ILM_QRW_Q && 32'(qr_word.row) == 32'(port)
       && qr_word.last == last_port);
 
   ilm_order_fill_lanes_idle :

@@ -2,7 +2,11 @@ module ilm_order_filter
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type OrderTokenT,
+    parameter type WsWriteT,
+    parameter type GroupRecT,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned WeightIncW = weight_inc_w(Cfg),
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned QWordW = order_q_word_w(Cfg),
     localparam int unsigned XiWordW = order_xi_word_w(Cfg),
@@ -15,9 +19,9 @@ module ilm_order_filter
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  ilm_order_token_t in_token,
+    input  logic       in_valid,
+    output logic       in_ready,
+    input  OrderTokenT in_token,
 
     output logic                  stage_re,
     output logic [StageAddrW-1:0] stage_raddr,
@@ -29,9 +33,9 @@ module ilm_order_filter
     output logic [    QAddrW-1:0] q_raddr,
     input  logic [    QWordW-1:0] q_rdata,
 
-    output logic          ws_write_valid,
-    input  logic          ws_write_ready,
-    output ilm_ws_write_t ws_write,
+    output logic    ws_write_valid,
+    input  logic    ws_write_ready,
+    output WsWriteT ws_write,
 
     output logic [WeightIncW-1:0] sat_inc
 );
@@ -40,7 +44,7 @@ module ilm_order_filter
   localparam int unsigned Cols = (Lanes < Layers) ? Lanes : Layers;
   localparam int unsigned Rows = Lanes / Cols;
   localparam int unsigned Passes = (Layers + Rows - 1) / Rows;
-  localparam int unsigned Group = (Lanes < PortsPerBeat) ? Lanes : PortsPerBeat;
+  localparam int unsigned Group = (Lanes < ws_entries(Cfg)) ? Lanes : ws_entries(Cfg);
   localparam int unsigned PhiSlotWords = Passes * (Ports / Group);
   localparam int unsigned PhiAddrW = $clog2(2 * PhiSlotWords);
   localparam int unsigned Terms = Layers - 1;
@@ -59,15 +63,15 @@ module ilm_order_filter
   // The compute of a job overlaps the word output of the job before it, so phi and eta keep two
   // job slots. A job leaves the compute when the output has taken the job before.
 
-  logic             busy;
-  logic             starting;
-  logic             phi_done;
-  logic             eta_done;
-  logic             phi_finished;
-  logic             eta_finished;
-  logic             out_busy;
-  logic             hand_over;
-  ilm_order_token_t job;
+  logic       busy;
+  logic       starting;
+  logic       phi_done;
+  logic       eta_done;
+  logic       phi_finished;
+  logic       eta_finished;
+  logic       out_busy;
+  logic       hand_over;
+  OrderTokenT job;
 
   assign in_ready  = !busy;
   assign hand_over = busy && phi_finished && eta_finished && !out_busy;
@@ -188,7 +192,7 @@ module ilm_order_filter
 
   // feedback terms of the detection modes
 
-  logic        [ MaxLayers-1:0][3:0] stage_code;
+  logic        [    Layers-1:0][3:0] stage_code;
   logic                              detect;
   logic                              eta_we;
   logic        [  EtaAddrW-1:0]      eta_waddr;
@@ -203,7 +207,7 @@ module ilm_order_filter
 
   // the feedback terms read the codes from the third cycle of their program on
   always_ff @(posedge clk) begin
-    for (int stage = 0; stage < MaxLayers; stage++) begin
+    for (int stage = 0; stage < Layers; stage++) begin
       stage_code[stage] <= job.job.layer_code[job.row_layer[stage]];
     end
   end
@@ -302,7 +306,10 @@ module ilm_order_filter
   // shifts, coefficients, records and the weight-store words
 
   ilm_order_filter_out #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(OrderTokenT),
+      .WsWriteT   (WsWriteT),
+      .GroupRecT  (GroupRecT)
   ) u_out (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -3,8 +3,10 @@ module ilm_order_filter_eta
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned LayerW = layer_w(Cfg),
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg),
     localparam int unsigned Lanes = Cfg.order_filter_lanes,
-    localparam int unsigned Group = (Lanes < PortsPerBeat) ? Lanes : PortsPerBeat,
+    localparam int unsigned Group = (Lanes < ws_entries(Cfg)) ? Lanes : ws_entries(Cfg),
     // stage s keeps ceil(s / Group) words of its terms t < s
     localparam int unsigned Terms = Layers - 1,
     localparam int unsigned SlotWords = Group * (Terms / Group) * (Terms / Group + 1) / 2
@@ -26,11 +28,11 @@ module ilm_order_filter_eta
     input logic                                  start,
     input logic [ LayerCntW-1:0]                 layers,
     input logic                                  detect,
-    input logic [ MaxLayers-1:0]                 live,
-    input logic [ MaxLayers-1:0][    LayerW-1:0] pivot,
-    input logic [ MaxLayers-1:0][           3:0] code,
-    input logic [ MaxLayers-1:0][OrderGainW-1:0] fb_gain,
-    input logic [ MaxLayers-1:0][      ExpW-1:0] fb_exp,
+    input logic [    Layers-1:0]                 live,
+    input logic [    Layers-1:0][    LayerW-1:0] pivot,
+    input logic [    Layers-1:0][           3:0] code,
+    input logic [    Layers-1:0][OrderGainW-1:0] fb_gain,
+    input logic [    Layers-1:0][      ExpW-1:0] fb_exp,
     input logic [StageAddrW-1:0]                 xi_base,
     input logic                                  slot,
 
@@ -329,7 +331,7 @@ module ilm_order_filter_eta
     pair_exp <= TopW'($signed(
         fb_exp[item[AtStore].stage]
     )) * 2 + TopW'(19) + TopW'(code[item[AtStore].stage]) - TopW'(code[item[AtStore].term]);
-    pair_live <= detect && live[LayerW'(item[AtStore].stage)] && live[LayerW'(item[AtStore].term)];
+    pair_live <= detect && live[IndexW'(item[AtStore].stage)] && live[IndexW'(item[AtStore].term)];
   end
 
   logic signed [TopW-1:0] candidate;

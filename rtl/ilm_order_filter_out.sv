@@ -2,13 +2,18 @@ module ilm_order_filter_out
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type OrderTokenT,
+    parameter type WsWriteT,
+    parameter type GroupRecT,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned WeightIncW = weight_inc_w(Cfg),
+    localparam int unsigned Entries = ws_entries(Cfg),
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Lanes = Cfg.order_filter_lanes,
     localparam int unsigned Cols = (Lanes < Layers) ? Lanes : Layers,
     localparam int unsigned Rows = Lanes / Cols,
     localparam int unsigned Passes = (Layers + Rows - 1) / Rows,
-    localparam int unsigned Group = (Lanes < PortsPerBeat) ? Lanes : PortsPerBeat,
+    localparam int unsigned Group = (Lanes < Entries) ? Lanes : Entries,
     localparam int unsigned PortGroups = Ports / Group,
     localparam int unsigned PhiSlotWords = Passes * PortGroups,
     localparam int unsigned PhiAddrW = $clog2(2 * PhiSlotWords),
@@ -26,14 +31,14 @@ module ilm_order_filter_out
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic                        start,
-    input  ilm_order_token_t            token,
-    input  logic                        filter_any,
-    input  logic signed      [TopW-1:0] filter_top,
-    input  logic                        fb_any,
-    input  logic signed      [TopW-1:0] fb_top,
-    input  logic                        slot,
-    output logic                        busy,
+    input  logic                   start,
+    input  OrderTokenT             token,
+    input  logic                   filter_any,
+    input  logic signed [TopW-1:0] filter_top,
+    input  logic                   fb_any,
+    input  logic signed [TopW-1:0] fb_top,
+    input  logic                   slot,
+    output logic                   busy,
 
     output logic [      Rows-1:0]                 phi_re,
     output logic [  PhiAddrW-1:0]                 phi_raddr,
@@ -42,24 +47,30 @@ module ilm_order_filter_out
     output logic [  EtaAddrW-1:0]                 eta_raddr,
     input  logic [ValueWordW-1:0]                 eta_rdata,
 
-    output logic          ws_write_valid,
-    input  logic          ws_write_ready,
-    output ilm_ws_write_t ws_write,
+    output logic    ws_write_valid,
+    input  logic    ws_write_ready,
+    output WsWriteT ws_write,
 
     output logic [WeightIncW-1:0] sat_inc
 );
 
-  localparam int unsigned Blocks = Ports / PortsPerBeat;
+  localparam int unsigned Blocks = Ports / Entries;
   localparam int unsigned BlockBits = $clog2(Blocks);
   localparam int unsigned RowBits = $clog2(Rows);
   localparam int unsigned BankW = (Rows > 1) ? RowBits : 1;
-  localparam int unsigned SubSteps = PortsPerBeat / Group;
+  localparam int unsigned SubSteps = Entries / Group;
   localparam int unsigned SubW = (SubSteps > 1) ? $clog2(SubSteps) : 1;
   localparam int unsigned IndexW = $clog2(Layers);
   localparam int unsigned FieldW = 2 * CoefW;
   localparam int unsigned FilterWords = ws_filter_words(Cfg);
+  localparam int unsigned WsWordW = ws_word_w(Cfg);
   localparam int unsigned FeedbackBase = ws_feedback_base(Cfg);
   localparam int unsigned RecordBase = ws_record_base(Cfg);
+  localparam int unsigned RowWords = ws_row_words(Cfg);
+  localparam int unsigned RowWordBits = $clog2(RowWords);
+  localparam int unsigned HalfW = (RowWords > 1) ? RowWordBits : 1;
+  localparam int unsigned GroupRecordWord = RecordBase + ws_group_record_word(Cfg);
+  localparam int unsigned GroupBits = $clog2(Group);
   localparam int unsigned AmountW = 8;
   // right shifts past 34 give zero and left shifts past 18 saturate every nonzero part
   localparam int signed MaxRight = 34;
@@ -121,20 +132,20 @@ module ilm_order_filter_out
     return base;
   endfunction
 
-  out_state_e                  state;
-  logic                        detect;
+  out_state_e             state;
+  logic                   detect;
 
   // job, held until its last word is queued
 
   // every token field is registered, and the output uses only its own part of them
   // verilator lint_off UNUSEDSIGNAL
-  ilm_order_token_t            job;
+  OrderTokenT             job;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        f_found;
-  logic signed      [TopW-1:0] f_exp_top;
-  logic                        fb_found;
-  logic signed      [TopW-1:0] fb_exp_top;
-  logic                        job_slot;
+  logic                   f_found;
+  logic signed [TopW-1:0] f_exp_top;
+  logic                   fb_found;
+  logic signed [TopW-1:0] fb_exp_top;
+  logic                   job_slot;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -256,7 +267,7 @@ module ilm_order_filter_out
   assign room = sub != '0 || 32'(in_flight) + 32'(fifo_count) < FifoDepth;
   assign issue = state == OUT_WORDS && room;
   assign word_done = issue && last_sub;
-  assign last_word = 32'(word) == RecordBase + 1;
+  assign last_word = 32'(word) == GroupRecordWord;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -302,14 +313,23 @@ module ilm_order_filter_out
   logic [IndexW-1:0] row;
   logic [BlockBits:0] block;
   logic [IndexW-1:0] stage;
+  logic [HalfW-1:0] half;
+  logic [IndexW:0] first_term;
   logic row_keep;
   issue_t issued;
+
+  // a feedback row takes RowWords words of WordEntries terms each
+  function automatic logic [HalfW-1:0] row_half(logic [6:0] offset);
+    return HalfW'(32'(offset) & (RowWords - 1));
+  endfunction
 
   assign natural_layer = IndexW'(32'(word) >> BlockBits);
   assign block = (BlockBits + 1)'(32'(word) & (Blocks - 1));
   assign row = source[natural_layer];
   assign row_keep = found[natural_layer] && live[row];
-  assign stage = IndexW'(32'(word) - FeedbackBase);
+  assign stage = IndexW'((32'(word) - FeedbackBase) >> RowWordBits);
+  assign half = row_half(7'(32'(word) - FeedbackBase));
+  assign first_term = (IndexW + 1)'(32'(half) * WordEntries + 32'(sub) * Group);
 
   always_comb begin
     issued = '0;
@@ -322,11 +342,12 @@ module ilm_order_filter_out
     issued.stage = stage;
     for (int field = 0; field < Group; field++) begin
       int term;
-      term = 32'(sub) * Group + field;
+      term = 32'(first_term) + field;
       if (kind == WORD_FILTER) begin
         issued.keep[field]   = row_keep;
         issued.amount[field] = row_amount[row];
-      end else if (kind == WORD_FEEDBACK && term < Layers) begin
+      end else if (kind == WORD_FEEDBACK && term < Layers
+          && 32'(sub) * Group + field < WordEntries) begin
         issued.keep[field]   = detect && term < 32'(stage) && live[stage] && live[IndexW'(term)];
         issued.energy[field] = detect && term == 32'(stage) && live[stage];
         issued.amount[field] = clamp_amount(stage_amount[stage] + TopW'(term_code[IndexW'(term)]));
@@ -339,8 +360,9 @@ module ilm_order_filter_out
     phi_re[issued.bank] = issue && kind == WORD_FILTER;
     phi_raddr = (job_slot ? PhiAddrW'(PhiSlotWords) : '0)
         + PhiAddrW'((32'(row) >> RowBits) * PortGroups + 32'(block) * SubSteps + 32'(sub));
-    eta_re = issue && kind == WORD_FEEDBACK && 32'(sub) * Group < 32'(stage);
-    eta_raddr = (job_slot ? EtaAddrW'(EtaSlotWords) : '0) + EtaAddrW'(eta_base(stage) + 32'(sub));
+    eta_re = issue && kind == WORD_FEEDBACK && 32'(first_term) < 32'(stage);
+    eta_raddr = (job_slot ? EtaAddrW'(EtaSlotWords) : '0) +
+        EtaAddrW'(eta_base(stage) + (32'(first_term) >> GroupBits));
   end
 
   // read data, then the rounding add, or the part as it is for a left shift
@@ -359,20 +381,27 @@ module ilm_order_filter_out
     end
   end
 
+  // the second word of a feedback row starts WordEntries terms into the stage's eta word
+  logic [HalfW-1:0] s1_half;
+
+  assign s1_half = row_half(7'(32'(s1.word) - FeedbackBase));
+
   always_ff @(posedge clk) begin
     for (int field = 0; field < Group; field++) begin
       for (int part = 0; part < 2; part++) begin
         logic signed [ValueW-1:0] value;
-        logic signed [SumW-1:0] half;
+        logic signed [SumW-1:0] round;
         logic signed [AmountW-1:0] amount;
+        int eta_field;
+        eta_field = (32'(s1_half) * WordEntries + field) & (Group - 1);
         if (s1.kind == WORD_FILTER) begin
           value = phi_rdata[s1.bank][(2*field+part)*ValueW+:ValueW];
         end else begin
-          value = eta_rdata[(2*field+part)*ValueW+:ValueW];
+          value = eta_rdata[(2*eta_field+part)*ValueW+:ValueW];
         end
         amount = $signed(s1.amount[field]);
-        half   = (amount > 0) ? SumW'(1) <<< (amount - 1) : '0;
-        sum[field][part] <= SumW'(value) + half;
+        round  = (amount > 0) ? SumW'(1) <<< (amount - 1) : '0;
+        sum[field][part] <= SumW'(value) + round;
       end
     end
   end
@@ -430,11 +459,18 @@ module ilm_order_filter_out
 
   // records
 
+  localparam int unsigned RecordW = $bits(ilm_layer_rec_t);
+
+  logic [RowWords*WordEntries-1:0][RecordW-1:0] layer_records;
+  logic [HalfW-1:0] record_half;
   logic [WordW-1:0] layer_word;
-  ilm_group_rec_t group_word;
+  GroupRecT group_word;
+
+  assign record_half = row_half(7'(32'(s2.word) - RecordBase));
+  assign layer_word  = layer_records[32'(record_half)*WordEntries+:WordEntries];
 
   always_comb begin
-    layer_word = '0;
+    layer_records = '0;
     for (int natural = 0; natural < Layers; natural++) begin
       ilm_layer_rec_t record;
       record = '0;
@@ -446,7 +482,7 @@ module ilm_order_filter_out
         record.ue = job.job.layer_ue[natural];
         record.mod_code = job.job.layer_code[natural];
       end
-      layer_word[natural*$bits(ilm_layer_rec_t)+:$bits(ilm_layer_rec_t)] = record;
+      layer_records[natural] = record;
     end
 
     group_word = '0;
@@ -458,7 +494,7 @@ module ilm_order_filter_out
     group_word.perm = job.perm;
     if (detect) begin
       group_word.list_layer = job.row_layer[0];
-      for (int index = 0; index < MaxLayers; index++) begin
+      for (int index = 0; index < Layers; index++) begin
         group_word.perm[index] = (32'(index) < 32'(job.job.layers)) ? job.row_layer[index] : '0;
       end
       group_word.feedback_shift = feedback_shift;
@@ -467,11 +503,11 @@ module ilm_order_filter_out
 
   // assembly of the word and the queue toward the weight store
 
-  logic          [       Group-1:0][FieldW-1:0] fresh;
-  logic          [PortsPerBeat-1:0][FieldW-1:0] merged;
-  ilm_ws_write_t                                push_data;
-  logic                                         push;
-  logic                                         push_ready;
+  logic    [  Group-1:0][FieldW-1:0] fresh;
+  logic    [Entries-1:0][FieldW-1:0] merged;
+  WsWriteT                           push_data;
+  logic                              push;
+  logic                              push_ready;
 
   always_comb begin
     for (int field = 0; field < Group; field++) begin
@@ -483,14 +519,14 @@ module ilm_order_filter_out
   // The fields of a sub-step enter at the top and move down a group every sub-step, so the first
   // sub-step's fields end at the bottom. A record passes through without a full word behind it,
   // and the next word refills every field.
-  if (Group < PortsPerBeat) begin : g_assembly
-    logic [PortsPerBeat-Group-1:0][FieldW-1:0] assembly;
+  if (Group < Entries) begin : g_assembly
+    logic [Entries-Group-1:0][FieldW-1:0] assembly;
 
     assign merged = {fresh, assembly};
 
     always_ff @(posedge clk) begin
       if (s2.valid) begin
-        assembly <= merged[PortsPerBeat-1:Group];
+        assembly <= merged[Entries-1:Group];
       end
     end
   end else begin : g_whole
@@ -503,18 +539,18 @@ module ilm_order_filter_out
     push_data.seq   = job.job.seq;
     push_data.group = job.job.group;
     push_data.word  = s2.word;
-    push_data.last  = 32'(s2.word) == RecordBase + 1;
+    push_data.last  = 32'(s2.word) == GroupRecordWord;
     if (s2.kind != WORD_RECORD) begin
       push_data.data = merged;
-    end else if (32'(s2.word) == RecordBase) begin
-      push_data.data = layer_word;
+    end else if (32'(s2.word) < GroupRecordWord) begin
+      push_data.data = WsWordW'(layer_word);
     end else begin
-      push_data.data = WordW'(group_word);
+      push_data.data = WsWordW'(group_word);
     end
   end
 
   ilm_fifo #(
-      .T    (ilm_ws_write_t),
+      .T    (WsWriteT),
       .Depth(FifoDepth)
   ) u_queue (
       .clk       (clk),
@@ -588,6 +624,11 @@ module ilm_order_filter_out
 
   ilm_order_filter_out_amount_range :
   assert property (@(posedge clk) disable iff (!rst_n) s_add.valid |-> amount_legal);
+
+  // the stage of a feedback word is its offset shifted by RowWordBits
+  if ((RowWords & (RowWords - 1)) != 0) begin : g_row_words
+    $error("ilm_order_filter_out: ws_row_words must be a power of two");
+  end
 
   ilm_order_filter_out_sat_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(sat_inc) <= order_step_sat_flags(Lanes));

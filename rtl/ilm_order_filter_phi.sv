@@ -3,12 +3,13 @@ module ilm_order_filter_phi
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned LayerCntW = layer_cnt_w(Cfg),
     localparam int unsigned Ports = Cfg.ports,
     localparam int unsigned Lanes = Cfg.order_filter_lanes,
     localparam int unsigned Cols = (Lanes < Layers) ? Lanes : Layers,
     localparam int unsigned Rows = Lanes / Cols,
     localparam int unsigned Passes = (Layers + Rows - 1) / Rows,
-    localparam int unsigned Group = (Lanes < PortsPerBeat) ? Lanes : PortsPerBeat,
+    localparam int unsigned Group = (Lanes < ws_entries(Cfg)) ? Lanes : ws_entries(Cfg),
     localparam int unsigned PortGroups = Ports / Group,
     localparam int unsigned SlotWords = Passes * PortGroups,
     localparam int unsigned PhiAddrW = $clog2(2 * SlotWords),
@@ -30,9 +31,9 @@ module ilm_order_filter_phi
 
     input logic                                    start,
     input logic [ LayerCntW-1:0]                   layers,
-    input logic [ MaxLayers-1:0]                   row_live,
-    input logic [ MaxLayers-1:0][  OrderGainW-1:0] row_gain,
-    input logic [ MaxLayers-1:0][OrderRowExpW-1:0] row_exp,
+    input logic [    Layers-1:0]                   row_live,
+    input logic [    Layers-1:0][  OrderGainW-1:0] row_gain,
+    input logic [    Layers-1:0][OrderRowExpW-1:0] row_exp,
     input logic [StageAddrW-1:0]                   stage_base,
     input logic [    QAddrW-1:0]                   q_base,
     input logic                                    slot,
@@ -63,7 +64,7 @@ module ilm_order_filter_phi
 );
 
   localparam int unsigned RowBits = $clog2(Rows);
-  localparam int unsigned IndexW = $clog2(MaxLayers);
+  localparam int unsigned IndexW = $clog2(Layers);
   localparam int unsigned ColBits = $clog2(Cols);
   localparam int unsigned GroupBits = $clog2(Group);
   localparam int unsigned Chunks = Layers / Cols;

@@ -1,7 +1,10 @@
 module ilm_order_front
   import ilm_pkg::*;
+  import ilm_order_codes_pkg::*;
 #(
-    parameter ilm_cfg_t Cfg = IlmCfgRef
+    parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type OrderTokenT,
+    localparam int unsigned WeightIncW = weight_inc_w(Cfg)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -9,9 +12,9 @@ module ilm_order_front
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  ilm_order_token_t in_token,
+    input  logic       in_valid,
+    output logic       in_ready,
+    input  OrderTokenT in_token,
 
     output logic                                      r_re,
     output logic [$clog2(OrderRSlots*Cfg.layers)-1:0] r_raddr,
@@ -27,9 +30,9 @@ module ilm_order_front
     output logic [$clog2(OrderPsiSlots*Cfg.layers)-1:0] psi_waddr,
     output logic [           order_psi_word_w(Cfg)-1:0] psi_wdata,
 
-    output logic             out_valid,
-    input  logic             out_ready,
-    output ilm_order_token_t out_token,
+    output logic       out_valid,
+    input  logic       out_ready,
+    output OrderTokenT out_token,
 
     output logic [WeightIncW-1:0] sat_inc
 );
@@ -38,19 +41,15 @@ module ilm_order_front
   localparam int unsigned Lanes = (Cfg.order_front_lanes < Layers) ? Cfg.order_front_lanes : Layers;
   localparam int unsigned Chunks = (Layers + Lanes - 1) / Lanes;
   localparam int unsigned RowW = $clog2(Layers);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
   localparam int unsigned ChunkW = (Chunks > 1) ? $clog2(Chunks) : 1;
-  localparam int unsigned LaneW = (Lanes > 1) ? $clog2(Lanes) : 1;
   localparam int unsigned LaneShift = $clog2(Lanes);
   localparam int unsigned EntryW = 2 * QrW;
   localparam int unsigned TW = 32;
-  localparam int unsigned AW = TW;
-  localparam int unsigned BW = QrW;
-  localparam int unsigned AccW = AW + BW + 1 + $clog2(Layers);
   localparam int unsigned GramW = order_gram_w(Cfg);
   localparam int unsigned RAddrW = $clog2(OrderRSlots * Layers);
   localparam int unsigned RowAddrW = $clog2(OrderRowSlots * Layers);
   localparam int unsigned PsiAddrW = $clog2(OrderPsiSlots * Layers);
-  localparam int unsigned ExpShiftW = 10;
   localparam int unsigned HrW = 4;
 
   // tau, zeta and the H sums are kept for the chunks at and right of the diagonal only
@@ -73,18 +72,8 @@ module ilm_order_front
   localparam int unsigned AccWords = AccBase + UpperWords - Chunks;
   localparam int unsigned AccAddrW = (AccWords > 1) ? $clog2(AccWords) : 1;
 
-  typedef enum logic [2:0] {
-    OP_INV,
-    OP_ZETA,
-    OP_NOISE,
-    OP_DEV,
-    OP_CORRECT,
-    OP_NORM,
-    OP_PSI
-  } op_e;
-
   typedef struct packed {
-    op_e                 op;
+    ilm_order_front_op_e op;
     logic [RowW-1:0]     row;
     logic [RowW-1:0]     col;
     logic [ChunkW-1:0]   chunk;
@@ -102,11 +91,6 @@ module ilm_order_front
 
   function automatic logic [RowW:0] position(logic [ChunkW-1:0] chunk, logic [RowW:0] lane);
     return (RowW + 1)'(chunk) * (RowW + 1)'(Lanes) + lane;
-  endfunction
-
-  // callers pass the low bits of a column; with one lane every column is lane 0
-  function automatic logic [LaneW-1:0] lane_of(logic [LaneW-1:0] low);
-    return low & LaneW'(Lanes - 1);
   endfunction
 
   function automatic logic [ChunkW-1:0] chunk_of(logic [RowW-1:0] col);
@@ -138,21 +122,21 @@ module ilm_order_front
     ST_OUT
   } state_e;
 
-  state_e                                       state;
-  ilm_order_token_t                             job;
-  logic             [                   RowW:0] count;
-  logic                                         lmmse;
-  logic                                         with_psi;
-  logic                                         start;
-  logic                                         done;
-  logic             [                      4:0] lambda;
-  logic             [                  QrW-1:0] sigma_norm;
-  logic             [  $clog2(OrderRSlots)-1:0] r_slot;
-  logic             [$clog2(OrderRowSlots)-1:0] row_slot;
-  logic             [$clog2(OrderPsiSlots)-1:0] psi_slot;
-  logic                                         skip;
-  logic             [            LayerCntW-1:0] in_layers;
-  logic             [                      4:0] sigma_lead;
+  state_e                                 state;
+  OrderTokenT                             job;
+  logic       [                   RowW:0] count;
+  logic                                   lmmse;
+  logic                                   with_psi;
+  logic                                   start;
+  logic                                   done;
+  logic       [                      4:0] lambda;
+  logic       [                  QrW-1:0] sigma_norm;
+  logic       [  $clog2(OrderRSlots)-1:0] r_slot;
+  logic       [$clog2(OrderRowSlots)-1:0] row_slot;
+  logic       [$clog2(OrderPsiSlots)-1:0] psi_slot;
+  logic                                   skip;
+  logic       [            LayerCntW-1:0] in_layers;
+  logic       [                      4:0] sigma_lead;
 
   assign in_ready = state == ST_IDLE;
   assign out_valid = state == ST_OUT;
@@ -373,7 +357,6 @@ module ilm_order_front
   // one RAM.
 
   logic [      2*TW-1:0]             t_value;
-  logic [      2*TW-1:0]             t_last;
   logic [      2*TW-1:0]             t_rdata;
 
   logic                              tau_we;
@@ -529,210 +512,11 @@ module ilm_order_front
       s0.col, s0.chunk
   );
 
-  // stage 1: operands
+  // stages 1 on: operands, lane products, scaling and results
 
-  logic                      s1_valid;
-  logic                      s2_valid;
-  logic                      s3_valid;
-  logic                      s4_valid;
-  logic                      s5_valid;
-  ctl_t                      s1;
-  ctl_t                      s2;
-  ctl_t                      s3;
-  ctl_t                      s4;
-  // verilator lint_off UNUSEDSIGNAL
-  // stage 5 reads no accumulator field, and synthesis drops their flops
-  ctl_t                      s5;
-  // verilator lint_on UNUSEDSIGNAL
-  logic [ Lanes-1:0][3*AW:0] opa;
-  logic [ Lanes-1:0][3*BW:0] opb;
-  logic [EntryW-1:0]         s2_v;
-  logic [EntryW-1:0]         s3_v;
-  logic [EntryW-1:0]         s4_v;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-      s3_valid <= 1'b0;
-      s4_valid <= 1'b0;
-      s5_valid <= 1'b0;
-    end else begin
-      s1_valid <= s0_valid;
-      s2_valid <= s1_valid;
-      s3_valid <= s2_valid;
-      s4_valid <= s3_valid;
-      s5_valid <= s4_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    s1 <= s0;
-    s2 <= s1;
-    s3 <= s2;
-    s4 <= s3;
-    s5 <= s4;
-  end
-
-  ilm_order_front_operand #(
-      .Layers(Layers),
-      .Lanes (Lanes)
-  ) u_operand (
-      .clk        (clk),
-      .layers     (count),
-      .lmmse      (lmmse),
-      .inv_r_mant (job.inv_r_mant),
-      .valid      (s1_valid),
-      .sigma      (job.sigma),
-      .inv        (s1.op == OP_INV),
-      .zeta       (s1.op == OP_ZETA),
-      .noise      (s1.op == OP_NOISE || s1.op == OP_DEV),
-      .correct    (s1.op == OP_CORRECT),
-      .norm       (s1.op == OP_NORM),
-      .row        (s1.row),
-      .col        (s1.col),
-      .chunk      (s1.chunk),
-      .first      (s1.first),
-      .bypass     (s1.bypass),
-      .scalar_new (s1.scalar_new),
-      .r_rdata    (r_rdata),
-      .t_rdata    (t_rdata),
-      .t_last     (t_last),
-      .tau_rdata  (vec_rdata),
-      .zeta_rdata (zeta_rdata),
-      .dev_rdata  (dev_rdata),
-      .omega_rdata(vec_rdata),
-      .opa        (opa),
-      .opb        (opb),
-      .scalar     (s2_v)
-  );
-
-  always_ff @(posedge clk) begin
-    s3_v <= s2_v;
-    s4_v <= s3_v;
-  end
-
-  // zeta = sat_24(rnd(sigma-hat tau, 1 - h)): the half of the rounding starts the sum, and the
-  // shift saturates where the result is 0
-  localparam int ZetaMaxShift = 49;
-
-  function automatic logic signed [ExpShiftW-1:0] zeta_shift(logic [RowW-1:0] row);
-    return ExpShiftW'(1) - ExpShiftW'($signed(job.row_h[row]));
-  endfunction
-
-  logic signed [ExpShiftW-1:0] s3_shift;
-  logic        [     AccW-1:0] zeta_half;
-
-  always_comb begin
-    s3_shift  = zeta_shift(s3.row);
-    zeta_half = '0;
-    if (s3_shift >= ExpShiftW'(ZetaMaxShift)) begin
-      zeta_half = AccW'(1) << (ZetaMaxShift - 1);
-    end else if (s3_shift > 0) begin
-      zeta_half = AccW'(1) << (s3_shift - 1);
-    end
-  end
-
-  // stages 2 to 4: lane products and sums
-
-  logic signed [Lanes-1:0][  AccW-1:0] acc_re;
-  logic signed [Lanes-1:0][  AccW-1:0] acc_im;
-  logic        [Lanes-1:0][EntryW-1:0] own;
-
-  ilm_order_front_accum #(
-      .Layers  (Layers),
-      .Lanes   (Lanes),
-      .AW      (AW),
-      .BW      (BW),
-      .AccW    (AccW),
-      .AccWords(AccWords),
-      .StoreW  (InvStored ? AccW : 2 * QrW + 2 + $clog2(Layers)),
-      .EntryW  (EntryW)
-  ) u_accum (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .opa       (opa),
-      .opb       (opb),
-      .s3_valid  (s3_valid),
-      .s3_read   (s3_valid && s3.rmw && !s3.first),
-      .s3_addr   (s3.acc_addr),
-      .s3_inv    (s3.op == OP_INV),
-      .s3_zeta   (s3.op == OP_ZETA),
-      .s3_half   (zeta_half),
-      .s3_noise  (s3.op == OP_NOISE || s3.op == OP_DEV),
-      .s3_correct(s3.op == OP_CORRECT),
-      .s3_norm   (s3.op == OP_NORM),
-      .s3_row    (s3.row),
-      .s3_chunk  (s3.chunk),
-      .s3_first  (s3.first),
-      .s3_rmw    (s3.rmw),
-      .s4_valid  (s4_valid),
-      .s4_correct(s4.op == OP_CORRECT),
-      .s4_col    (s4.col),
-      .s4_chunk  (s4.chunk),
-      .s4_first  (s4.first),
-      .s4_write  (s4.acc_write),
-      .s4_addr   (s4.acc_addr),
-      .s4_scalar (s4_v),
-      .acc_re    (acc_re),
-      .acc_im    (acc_im),
-      .own       (own)
-  );
-
-  // stage 5 on: t entries, q and mu on the scale multipliers
-
-  logic                        norm_valid;
-  logic        [     RowW-1:0] norm_row;
-  logic        [     AccW-1:0] norm_sum;
-  logic                        norm_closing;
-  logic        [          1:0] t_sat;
-  logic signed [ExpShiftW-1:0] mu_shift;
-
-  // mu = min(2^32, rnd(q n, 2 lambda - 2 h - 29))
-  assign mu_shift = $signed(
-      ExpShiftW'({lambda, 1'b0})
-  ) - $signed(
-      ExpShiftW'($signed(job.row_h[norm_row]) <<< 1)
-  ) - ExpShiftW'(29);
-
-  ilm_order_front_scale #(
-      .Layers   (Layers),
-      .Paired   (Lanes > 1),
-      .AccW     (AccW),
-      .ExpShiftW(ExpShiftW)
-  ) u_scale (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start         (start),
-      .inv_r_mant    (job.inv_r_mant),
-      .inv_r_exp     (job.inv_r_exp),
-      .fin_req       (s5_valid && s5.op == OP_INV && s5.fin),
-      .fin_req_row   (s5.row),
-      .fin_req_pos   (s5.pos),
-      .fin_req_re    (acc_re[lane_of(LaneW'(s5.pos))]),
-      .fin_req_im    (acc_im[lane_of(LaneW'(s5.pos))]),
-      .q_req         (q_request),
-      .sigma_norm    (sigma_norm),
-      .mu_req        (norm_valid),
-      .mu_req_row    (norm_row),
-      .mu_req_norm   ((AccW - 19)'(norm_sum >> 19)),
-      .mu_req_shift  (mu_shift),
-      .mu_req_closing(norm_closing),
-      .fin_valid     (fin_valid),
-      .fin_row       (fin_row),
-      .fin_pos       (fin_pos),
-      .t_value       (t_value),
-      .t_last        (t_last),
-      .t_sat         (t_sat),
-      .headroom      (headroom),
-      .mu_valid      (mu_valid),
-      .mu_row        (mu_row),
-      .mu_value      (mu_value),
-      .mu_closing    (mu_closing)
-  );
-
-  // stage 5 on: D, corrected rows, norms and Psi
-
+  logic                              gram_read;
+  logic [      RowW-1:0]             gram_row;
+  logic [           1:0]             t_sat;
   logic                              row_ready;
   logic [    Layers-1:0][EntryW-1:0] row_data;
   logic                              psi_ready;
@@ -740,63 +524,73 @@ module ilm_order_front
   logic [WeightIncW-1:0]             result_sat;
   logic                              result_done;
 
-  assign gram_re    = s4_valid && s4.op == OP_DEV;
-  assign gram_raddr = RAddrW'(r_slot) * RAddrW'(Layers) + RAddrW'(s4.row);
-
-  ilm_order_front_result #(
-      .Layers(Layers),
-      .Lanes (Lanes),
-      .AccW  (AccW),
-      .GramW (GramW)
-  ) u_result (
+  ilm_order_front_stages #(
+      .Layers  (Layers),
+      .Lanes   (Lanes),
+      .GramW   (GramW),
+      .AccWords(AccWords),
+      .SatW    (WeightIncW),
+      .CtlW    ($bits(ctl_t))
+  ) u_stages (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (start),
       .layers      (count),
-      .acc_re      (acc_re),
-      .acc_im      (acc_im),
-      .own         (own),
-      .gram        (gram_rdata),
-      .s5_valid    (s5_valid),
-      .s5_zeta     (s5.op == OP_ZETA),
-      .s5_shift    (zeta_shift(s5.row)),
-      .s5_dev      (s5.op == OP_DEV),
-      .s5_correct  (s5.op == OP_CORRECT),
-      .s5_norm     (s5.op == OP_NORM),
-      .s5_psi      (s5.op == OP_PSI),
-      .s5_row      (s5.row),
-      .s5_col      (s5.col),
-      .s5_chunk    (s5.chunk),
-      .s5_last     (s5.last),
-      .s5_closing  (s5.closing),
+      .lmmse       (lmmse),
+      .lambda      (lambda),
+      .sigma       (job.sigma),
+      .sigma_norm  (sigma_norm),
+      .inv_r_mant  (job.inv_r_mant),
+      .inv_r_exp   (job.inv_r_exp),
+      .row_h       (job.row_h),
+      .q_request   (q_request),
+      .s0_valid    (s0_valid),
+      .s0_bits     (s0),
+      .r_rdata     (r_rdata),
+      .t_rdata     (t_rdata),
+      .vec_rdata   (vec_rdata),
+      .zeta_rdata  (zeta_rdata),
+      .dev_rdata   (dev_rdata),
+      .gram_rdata  (gram_rdata),
+      .gram_re     (gram_read),
+      .gram_row    (gram_row),
+      .fin_valid   (fin_valid),
+      .fin_row     (fin_row),
+      .fin_pos     (fin_pos),
+      .t_value     (t_value),
+      .t_sat       (t_sat),
+      .headroom    (headroom),
+      .mu_valid    (mu_valid),
+      .mu_row      (mu_row),
+      .mu_value    (mu_value),
+      .mu_closing  (mu_closing),
       .zeta_we     (zeta_we),
-      .zeta_row    (zeta_wrow),
-      .zeta_chunk  (zeta_wchunk),
-      .zeta_data   (zeta_wdata),
+      .zeta_wrow   (zeta_wrow),
+      .zeta_wchunk (zeta_wchunk),
+      .zeta_wdata  (zeta_wdata),
       .zeta_ready  (zeta_ready),
       .dev_we      (dev_we),
-      .dev_row     (dev_wrow),
-      .dev_chunk   (dev_wchunk),
-      .dev_data    (dev_wdata),
-      .dev_lower   (dev_wlower),
+      .dev_wrow    (dev_wrow),
+      .dev_wchunk  (dev_wchunk),
+      .dev_wdata   (dev_wdata),
+      .dev_wlower  (dev_wlower),
       .dev_done    (dev_done),
       .omega_we    (omega_we),
-      .omega_row   (omega_wrow),
-      .omega_chunk (omega_wchunk),
-      .omega_data  (omega_wdata),
-      .row_we      (row_ready),
-      .row_data    (row_data),
+      .omega_wrow  (omega_wrow),
+      .omega_wchunk(omega_wchunk),
+      .omega_wdata (omega_wdata),
       .omega_ready (omega_ready),
-      .psi_we      (psi_ready),
+      .row_ready   (row_ready),
+      .row_data    (row_data),
+      .psi_ready   (psi_ready),
       .psi_row     (psi_row),
-      .psi_data    (psi_wdata),
-      .norm_valid  (norm_valid),
-      .norm_row    (norm_row),
-      .norm_sum    (norm_sum),
-      .norm_closing(norm_closing),
-      .sat_count   (result_sat),
-      .done        (result_done)
+      .psi_wdata   (psi_wdata),
+      .result_sat  (result_sat),
+      .result_done (result_done)
   );
+
+  assign gram_re    = gram_read;
+  assign gram_raddr = RAddrW'(r_slot) * RAddrW'(Layers) + RAddrW'(gram_row);
 
   assign row_we    = row_ready;
   assign row_waddr = RowAddrW'(row_slot) * RowAddrW'(Layers) + RowAddrW'(omega_wrow);

@@ -12,10 +12,10 @@ module ilm_order_front_operand
 ) (
     input logic clk,
 
-    input logic [       RowW:0]          layers,
-    input logic                          lmmse,
-    input logic [MaxLayers-1:0][QrW-1:0] inv_r_mant,
-    input logic [      QrW-1:0]          sigma,
+    input logic [    RowW:0]          layers,
+    input logic                       lmmse,
+    input logic [Layers-1:0][QrW-1:0] inv_r_mant,
+    input logic [   QrW-1:0]          sigma,
 
     input logic              valid,
     input logic              inv,

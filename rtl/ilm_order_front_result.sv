@@ -6,6 +6,7 @@ module ilm_order_front_result
     parameter  int unsigned AccW   = 60,
     parameter  int unsigned GramW  = 54,
     parameter  int unsigned ShiftW = 10,
+    parameter  int unsigned SatW   = 8,
     localparam int unsigned Chunks = (Layers + Lanes - 1) / Lanes,
     localparam int unsigned RowW   = $clog2(Layers),
     localparam int unsigned ChunkW = (Chunks > 1) ? $clog2(Chunks) : 1,
@@ -66,8 +67,8 @@ module ilm_order_front_result
     output logic [AccW-1:0] norm_sum,
     output logic            norm_closing,
 
-    output logic [WeightIncW-1:0] sat_count,
-    output logic                  done
+    output logic [SatW-1:0] sat_count,
+    output logic            done
 );
 
   // H, the corrected-row sums, zeta, the norms and Psi hold at most L products of 24-bit parts
@@ -433,10 +434,9 @@ module ilm_order_front_result
   // saturations of this cycle, and the end of the job
 
   always_comb begin
-    sat_count = WeightIncW'(psi_on && psi_clip_re) + WeightIncW'(psi_on && psi_clip_im);
+    sat_count = SatW'(psi_on && psi_clip_re) + SatW'(psi_on && psi_clip_im);
     for (int flag = 0; flag < 2 * Lanes; flag++) begin
-      sat_count = sat_count + WeightIncW'(zeta_sat[flag]) + WeightIncW'(dev_sat[flag])
-          + WeightIncW'(omega_sat[flag]);
+      sat_count = sat_count + SatW'(zeta_sat[flag]) + SatW'(dev_sat[flag]) + SatW'(omega_sat[flag]);
     end
   end
 

@@ -13,12 +13,12 @@ module ilm_order_front_row
     input logic clk,
     input logic rst_n,
 
-    input logic                           start,
-    input logic [       RowW:0]           layers,
-    input logic [MaxLayers-1:0][ QrW-1:0] inv_r_mant,
-    input logic [MaxLayers-1:0][ExpW-1:0] inv_r_exp,
-    input logic [   Layers-1:0]           row_complete,
-    input logic [   Layers-1:0][ HrW-1:0] headroom,
+    input logic                        start,
+    input logic [    RowW:0]           layers,
+    input logic [Layers-1:0][ QrW-1:0] inv_r_mant,
+    input logic [Layers-1:0][ExpW-1:0] inv_r_exp,
+    input logic [Layers-1:0]           row_complete,
+    input logic [Layers-1:0][ HrW-1:0] headroom,
 
     // t entry reads, granted when the inverse leaves the bank free
     output logic            rd_valid,

@@ -13,9 +13,9 @@ module ilm_order_front_scale
     input logic clk,
     input logic rst_n,
 
-    input logic                           start,
-    input logic [MaxLayers-1:0][ QrW-1:0] inv_r_mant,
-    input logic [MaxLayers-1:0][ExpW-1:0] inv_r_exp,
+    input logic                        start,
+    input logic [Layers-1:0][ QrW-1:0] inv_r_mant,
+    input logic [Layers-1:0][ExpW-1:0] inv_r_exp,
 
     // a finished sum A of the inverse
     input logic                   fin_req,

@@ -1,10 +1,12 @@
 module ilm_order_select
   import ilm_pkg::*;
 #(
-    parameter  ilm_cfg_t    Cfg      = IlmCfgRef,
-    localparam int unsigned Layers   = Cfg.layers,
-    localparam int unsigned PsiWordW = order_psi_word_w(Cfg),
-    localparam int unsigned PsiAddrW = $clog2(OrderPsiSlots * Layers)
+    parameter  ilm_cfg_t    Cfg         = IlmCfgRef,
+    parameter  type         OrderTokenT,
+    localparam int unsigned Layers      = Cfg.layers,
+    localparam int unsigned WeightIncW  = weight_inc_w(Cfg),
+    localparam int unsigned PsiWordW    = order_psi_word_w(Cfg),
+    localparam int unsigned PsiAddrW    = $clog2(OrderPsiSlots * Layers)
 ) (
     input logic clk,
     // verilator lint_off SYNCASYNCNET
@@ -12,9 +14,9 @@ module ilm_order_select
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  ilm_order_token_t in_token,
+    input  logic       in_valid,
+    output logic       in_ready,
+    input  OrderTokenT in_token,
 
     output logic                psi_re,
     output logic [PsiAddrW-1:0] psi_raddr,
@@ -26,14 +28,16 @@ module ilm_order_select
     input  logic           rsqrt_rsp_valid,
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
 
-    output logic             out_valid,
-    input  logic             out_ready,
-    output ilm_order_token_t out_token,
+    output logic       out_valid,
+    input  logic       out_ready,
+    output OrderTokenT out_token,
 
     output logic [WeightIncW-1:0] sat_inc
 );
 
   localparam int unsigned Lanes = Cfg.order_select_lanes;
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
   localparam int unsigned Engines = (Lanes < Layers) ? Lanes : Layers;
   localparam int unsigned EngineLanes = Lanes / Engines;
   localparam int unsigned Slots = (Layers + Engines - 1) / Engines;
@@ -83,7 +87,7 @@ module ilm_order_select
   endfunction
 
   sel_state_e state;
-  ilm_order_token_t token;
+  OrderTokenT token;
   logic [PsiSlotW-1:0] psi_slot;
   row_t load_row;
   logic start;

@@ -1,5 +1,6 @@
 module ilm_order_select_engine
   import ilm_pkg::*;
+  import ilm_order_codes_pkg::*;
 #(
     parameter  ilm_cfg_t    Cfg          = IlmCfgRef,
     parameter  int unsigned Engine       = 0,
@@ -11,6 +12,7 @@ module ilm_order_select_engine
     // registers between the beat choice and the lanes, for engines whose slot multiplexers are deep
     parameter  bit          OperandStage = 1'b0,
     localparam int unsigned Layers       = Cfg.layers,
+    localparam int unsigned LayerCntW    = layer_cnt_w(Cfg),
     localparam int unsigned RowW         = (Layers > 1) ? $clog2(Layers) : 1,
     localparam int unsigned PsiWordW     = Layers * 2 * OrderPsiW,
     localparam int unsigned PiW          = OrderPsiW - 1,
@@ -65,50 +67,15 @@ module ilm_order_select_engine
   localparam int unsigned MulBW = 25;
   localparam int unsigned ProductW = MulAW + MulBW;
   localparam int unsigned SumW = ProductW + 2;
-  localparam int unsigned DiffW = SumW + 1;
 
-  // X beats form the coefficients c_j, D beats the diagonal, U beats a row of the pass
-  typedef enum logic [1:0] {
-    OP_X,
-    OP_D,
-    OP_U
-  } op_e;
 
   typedef logic signed [PartW-1:0] part_t;
-
-  typedef struct packed {
-    logic signed [PartW-1:0] im;
-    logic signed [PartW-1:0] re;
-  } entry_t;
 
   typedef logic [RowW-1:0] row_t;
   typedef logic [Layers-1:0] mask_t;
 
-  function automatic entry_t psi_entry(logic [PsiWordW-1:0] word, int index);
-    return word[index*EntryW+:EntryW];
-  endfunction
-
   function automatic part_t psi_real(logic [PsiWordW-1:0] word, int index);
     return word[index*EntryW+:PartW];
-  endfunction
-
-  function automatic entry_t stored_entry(logic [StoreW-1:0] word, row_t index);
-    entry_t entry;
-    entry = '0;
-    for (int column = 1; column < Layers; column++) begin
-      if (index == row_t'(column)) begin
-        entry = word[(column-1)*EntryW+:EntryW];
-      end
-    end
-    return entry;
-  endfunction
-
-  function automatic part_t sat_part(logic signed [DiffW-1:0] value, output logic clamped);
-    clamped = !(&value[DiffW-1:PartW-1] || ~|value[DiffW-1:PartW-1]);
-    if (clamped) begin
-      return {value[DiffW-1], {(PartW - 1) {!value[DiffW-1]}}};
-    end
-    return PartW'(value);
   endfunction
 
   function automatic logic [BeatCntW-1:0] beats_of(logic [LayerCntW-1:0] count, int per_beat);
@@ -148,10 +115,6 @@ module ilm_order_select_engine
   logic [BeatW-1:0] d_beat[Slots];
   logic [IotaW-1:0] iota[Slots];
   logic signed [ExpW-1:0] exponent[Slots];
-  entry_t pivot_row[Slots][Layers];
-  logic signed [CoefPartW-1:0] coef_re[Slots][Layers];
-  logic signed [CoefPartW-1:0] coef_im[Slots][Layers];
-  logic [ShiftW-1:0] coef_shift[Slots][Layers];
   part_t diag[Slots][Layers];
 
   // candidate rows, one RAM per slot
@@ -183,7 +146,7 @@ module ilm_order_select_engine
   logic [Slots-1:0] x_want;
   logic [Slots-1:0] d_want;
   logic issue_valid;
-  op_e issue_op;
+  ilm_order_select_op_e issue_op;
   logic [SlotW-1:0] issue_slot;
   logic [BeatW-1:0] issue_beat;
   logic issue_last;
@@ -253,118 +216,10 @@ module ilm_order_select_engine
     issue_last = 32'(issue_beat) + 1 == ((issue_op == OP_X) ? 32'(x_beats) : 32'(d_beats));
   end
 
-  // lane operands
-
-  entry_t issue_pivot_row[Layers];
-  logic signed [CoefPartW-1:0] issue_coef_re[Layers];
-  logic signed [CoefPartW-1:0] issue_coef_im[Layers];
-  logic [ShiftW-1:0] issue_coef_shift[Layers];
-  logic [IotaW-1:0] issue_iota;
-  row_t issue_pivot;
-  logic [Lanes-1:0][3:0][MulAW-1:0] lane_a;
-  logic [Lanes-1:0][3:0][MulBW-1:0] lane_b;
-  logic [Lanes-1:0][1:0] lane_negate;
-  logic [Lanes-1:0][1:0][ShiftW-1:0] lane_shift;
-  logic [Lanes-1:0][1:0][RowW-1:0] lane_column;
-  logic [Lanes-1:0][1:0] lane_column_valid;
-
-  // the issuing slot's rows, from which each lane then picks its entries
-  always_comb begin
-    issue_iota  = iota[0];
-    issue_pivot = pivot[0];
-    for (int slot = 1; slot < Slots; slot++) begin
-      if (issue_slot == SlotW'(slot)) begin
-        issue_iota  = iota[slot];
-        issue_pivot = pivot[slot];
-      end
-    end
-    for (int column = 0; column < Layers; column++) begin
-      issue_pivot_row[column] = pivot_row[0][column];
-      issue_coef_re[column] = coef_re[0][column];
-      issue_coef_im[column] = coef_im[0][column];
-      issue_coef_shift[column] = coef_shift[0][column];
-      for (int slot = 1; slot < Slots; slot++) begin
-        if (issue_slot == SlotW'(slot)) begin
-          issue_pivot_row[column] = pivot_row[slot][column];
-          issue_coef_re[column] = coef_re[slot][column];
-          issue_coef_im[column] = coef_im[slot][column];
-          issue_coef_shift[column] = coef_shift[slot][column];
-        end
-      end
-    end
-  end
-
-  // Row i of a pass takes conj(W_pi) c_j, and W_pi is the stored entry conjugated for i < p. An
-  // X or D beat takes W_pj, the stored entry conjugated for j < p.
-  always_comb begin
-    entry_t entry;
-    entry_t second;
-    logic conjugate;
-    int column;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      lane_a[lane] = '0;
-      lane_b[lane] = '0;
-      lane_negate[lane] = '0;
-      lane_shift[lane] = '0;
-      for (int h = 0; h < 2; h++) begin
-        if (issue_op == OP_U) begin
-          column = int'(pass_pick[lane]);
-        end else if (issue_op == OP_X && XPerLane == 1) begin
-          column = int'(issue_beat) * XEntries + lane;
-        end else begin
-          column = int'(issue_beat) * Halves + 2 * lane + h;
-        end
-        lane_column[lane][h] = row_t'(column);
-        lane_column_valid[lane][h] = column < Layers;
-      end
-      // a U beat takes the pass row's entry, other beats the entries of their columns
-      entry = issue_pivot_row[(issue_op==OP_U)?pass_row : lane_column[lane][0]];
-      second = issue_pivot_row[lane_column[lane][1]];
-      conjugate = pass_row > issue_pivot;
-      if (issue_op == OP_U) begin
-        lane_a[lane][0] = entry.re;
-        lane_a[lane][1] = entry.im;
-        lane_a[lane][2] = entry.re;
-        lane_a[lane][3] = entry.im;
-        lane_b[lane][0] = MulBW'(issue_coef_re[lane_column[lane][0]]);
-        lane_b[lane][1] = MulBW'(issue_coef_im[lane_column[lane][0]]);
-        lane_b[lane][2] = MulBW'(issue_coef_im[lane_column[lane][0]]);
-        lane_b[lane][3] = MulBW'(issue_coef_re[lane_column[lane][0]]);
-        lane_negate[lane][0] = !conjugate;
-        lane_negate[lane][1] = conjugate;
-        lane_shift[lane][0] = issue_coef_shift[lane_column[lane][0]];
-        lane_shift[lane][1] = issue_coef_shift[lane_column[lane][0]];
-      end else if (issue_op == OP_X && XPerLane == 1) begin
-        // x_j through the pair sums: W_pj.re * iota, then +-W_pj.im * iota
-        lane_a[lane][0] = entry.re;
-        lane_a[lane][3] = entry.im;
-        lane_b[lane][0] = MulBW'(issue_iota);
-        lane_b[lane][3] = MulBW'(issue_iota);
-        lane_negate[lane][1] = lane_column[lane][0] < issue_pivot;
-      end else begin
-        lane_a[lane][0] = entry.re;
-        lane_a[lane][1] = entry.im;
-        lane_a[lane][2] = second.re;
-        lane_a[lane][3] = second.im;
-        for (int h = 0; h < 2; h++) begin
-          lane_negate[lane][h] = lane_column[lane][h] < issue_pivot;
-          if (issue_op == OP_X) begin
-            lane_b[lane][2*h]   = MulBW'(issue_iota);
-            lane_b[lane][2*h+1] = MulBW'(issue_iota);
-          end else begin
-            lane_b[lane][2*h]   = MulBW'(issue_coef_re[lane_column[lane][h]]);
-            lane_b[lane][2*h+1] = MulBW'(issue_coef_im[lane_column[lane][h]]);
-            lane_shift[lane][h] = issue_coef_shift[lane_column[lane][h]];
-          end
-        end
-      end
-    end
-  end
-
-  // beat as it enters the lanes, a cycle after its choice where the operand stage is kept
+  // beat as it enters the lanes, from the operand section at the end
 
   logic s0_valid;
-  op_e s0_op;
+  ilm_order_select_op_e s0_op;
   logic [SlotW-1:0] s0_slot;
   logic [BeatW-1:0] s0_beat;
   logic s0_last;
@@ -378,57 +233,7 @@ module ilm_order_select_engine
   logic [Lanes-1:0][3:0][MulBW-1:0] s0_b;
   logic [Lanes-1:0][1:0] s0_negate;
   logic [Lanes-1:0][1:0][ShiftW-1:0] s0_shift;
-  logic [Lanes-1:0][1:0] issue_column_valid;
 
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      issue_column_valid[lane] = (issue_op == OP_U) ? {2{pass_pick_valid[lane]}}
-          : lane_column_valid[lane];
-    end
-  end
-
-  if (OperandStage) begin : g_operand_stage
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        s0_valid <= 1'b0;
-      end else begin
-        s0_valid <= issue_valid;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      s0_op <= issue_op;
-      s0_slot <= issue_slot;
-      s0_beat <= issue_beat;
-      s0_last <= issue_last;
-      s0_row <= pass_row;
-      s0_first <= pass_first;
-      s0_last_row <= pass_last_row;
-      s0_pass_last <= pass_last;
-      s0_column <= lane_column;
-      s0_column_valid <= issue_column_valid;
-      s0_a <= lane_a;
-      s0_b <= lane_b;
-      s0_negate <= lane_negate;
-      s0_shift <= lane_shift;
-    end
-  end else begin : g_operand_direct
-    assign s0_valid = issue_valid;
-    assign s0_op = issue_op;
-    assign s0_slot = issue_slot;
-    assign s0_beat = issue_beat;
-    assign s0_last = issue_last;
-    assign s0_row = pass_row;
-    assign s0_first = pass_first;
-    assign s0_last_row = pass_last_row;
-    assign s0_pass_last = pass_last;
-    assign s0_column = lane_column;
-    assign s0_column_valid = issue_column_valid;
-    assign s0_a = lane_a;
-    assign s0_b = lane_b;
-    assign s0_negate = lane_negate;
-    assign s0_shift = lane_shift;
-  end
 
   logic [Lanes-1:0][1:0][SumW-1:0] lane_pair;
   logic [Lanes-1:0][3:0][ProductW-1:0] lane_single;
@@ -453,7 +258,7 @@ module ilm_order_select_engine
   // beat side data beside the lanes
 
   logic s1_valid;
-  op_e s1_op;
+  ilm_order_select_op_e s1_op;
   logic [SlotW-1:0] s1_slot;
   logic [BeatW-1:0] s1_beat;
   logic s1_last;
@@ -466,7 +271,7 @@ module ilm_order_select_engine
   logic [Lanes-1:0][1:0][ShiftW-1:0] s1_shift;
 
   logic s2_valid;
-  op_e s2_op;
+  ilm_order_select_op_e s2_op;
   logic [SlotW-1:0] s2_slot;
   logic [BeatW-1:0] s2_beat;
   logic s2_last;
@@ -525,78 +330,34 @@ module ilm_order_select_engine
   // third stage: old - rnd(product, s), saturated, on two parts a lane. A U beat updates the
   // real and imaginary part of one row entry, a D beat two diagonal entries.
 
-  logic [StoreW-1:0] row_old;
-  part_t diag_old[Lanes][2];
   part_t update[Lanes][2];
-  logic [Lanes-1:0][1:0] update_clamped;
-  logic [Lanes-1:0][1:0] update_counts;
-  logic [StoreW-1:0] row_merged;
   logic [StoreW-1:0] row_acc;
 
-  // a D beat's old diagonal entries, by slot and beat as each half has its own columns
-  always_comb begin
-    row_old = ram_rdata[0];
-    for (int slot = 1; slot < Slots; slot++) begin
-      if (s2_slot == SlotW'(slot)) begin
-        row_old = ram_rdata[slot];
-      end
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int u = 0; u < 2; u++) begin
-        diag_old[lane][u] = '0;
-        for (int slot = 0; slot < Slots; slot++) begin
-          for (int column = 2 * lane + u; column < Layers; column += Halves) begin
-            if (s2_slot == SlotW'(slot) && 32'(s2_beat) == column / Halves) begin
-              diag_old[lane][u] = diag[slot][column];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int u = 0; u < 2; u++) begin
-        entry_t entry;
-        part_t old;
-        logic signed [SumW-1:0] step;
-        entry = stored_entry(row_old, s2_column[lane][0]);
-        old   = diag_old[lane][u];
-        if (s2_op == OP_U) begin
-          old = (u == 0) ? entry.re : entry.im;
-        end
-        step = $signed(lane_pair[lane][u]) >>> s2_shift[lane][u];
-        update[lane][u] = sat_part(DiffW'(old) - DiffW'(step), update_clamped[lane][u]);
-        update_counts[lane][u] = s2_valid && update_clamped[lane][u] && s2_column_valid[lane][u]
-            && (s2_op == OP_U || (s2_op == OP_D && open_rows[s2_slot][s2_column[lane][u]]));
-      end
-    end
-  end
-
-  always_comb begin
-    row_merged = s2_first ? row_old : row_acc;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      for (int column = 1; column < Layers; column++) begin
-        if (s2_column_valid[lane][0] && s2_column[lane][0] == row_t'(column)) begin
-          row_merged[(column-1)*EntryW+:EntryW] = {update[lane][1], update[lane][0]};
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s2_valid && s2_op == OP_U) begin
-      row_acc <= row_merged;
-    end
-  end
-
-  always_comb begin
-    sat_count = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      sat_count = sat_count + SatW'(update_counts[lane][0]) + SatW'(update_counts[lane][1]);
-    end
-  end
+  ilm_order_select_update #(
+      .Layers(Layers),
+      .Slots (Slots),
+      .Lanes (Lanes),
+      .BeatW (BeatW),
+      .ShiftW(ShiftW),
+      .SumW  (SumW)
+  ) u_update (
+      .clk            (clk),
+      .s2_valid       (s2_valid),
+      .s2_op          (s2_op),
+      .s2_slot        (s2_slot),
+      .s2_beat        (s2_beat),
+      .s2_first       (s2_first),
+      .s2_column      (s2_column),
+      .s2_column_valid(s2_column_valid),
+      .s2_shift       (s2_shift),
+      .lane_pair      (lane_pair),
+      .ram_rdata      (ram_rdata),
+      .diag           (diag),
+      .open_rows      (open_rows),
+      .update         (update),
+      .row_acc        (row_acc),
+      .sat_count      (sat_count)
+  );
 
   // x values of an X beat
 
@@ -620,7 +381,7 @@ module ilm_order_select_engine
   // fourth stage side data
 
   logic s3_valid;
-  op_e s3_op;
+  ilm_order_select_op_e s3_op;
   logic [SlotW-1:0] s3_slot;
   logic [BeatW-1:0] s3_beat;
   logic s3_last;
@@ -762,6 +523,7 @@ module ilm_order_select_engine
     if (K < Layers) begin : g_used
       ilm_order_select_slot #(
           .Layers   (Layers),
+          .LayerCntW(LayerCntW),
           .Candidate(K),
           .Beats    (XBeats)
       ) u_slot (
@@ -823,93 +585,78 @@ module ilm_order_select_engine
     end
   end
 
-  // RAM writes: Psi rows at load, then each row of a pass
+  // candidate rows, coefficients and diagonal, and the lane operands they give
 
-  logic pass_write;
-  row_t write_row;
-  logic [StoreW-1:0] write_word;
-
-  assign pass_write = s3_valid && s3_op == OP_U && s3_last_row;
-  assign write_row  = pass_write ? s3_row : row_index;
-  assign write_word = pass_write ? row_acc : row_data[PsiWordW-1-:StoreW];
-
-  always_comb begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      ram_we[slot] = (row_valid && active[slot]) || (pass_write && s3_slot == SlotW'(slot));
-      ram_waddr[slot] = write_row;
-      ram_wdata[slot] = write_word;
-    end
-  end
-
-  // coefficients
-
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      if (s3_slot == SlotW'(slot)) begin
-        for (int entry = 0; entry < XEntries; entry++) begin
-          for (int column = 0; column < Layers; column++) begin
-            if (coef_written[column] && int'(s3_beat) * XEntries + entry == column) begin
-              coef_re[slot][column] <= coef_next_re[entry];
-              coef_im[slot][column] <= coef_next_im[entry];
-              coef_shift[slot][column] <= coef_next_shift[entry];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // diagonal: Psi at load, then the D beats of the open rows
-
-  // a D beat puts column j on lane (j mod Halves) / 2, half j mod 2, so each entry has one source
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      for (int column = 0; column < Layers; column++) begin
-        if (row_valid && active[slot] && row_index == row_t'(column)) begin
-          diag[slot][column] <= psi_real(row_data, column);
-        end
-        if (s2_valid && s2_op == OP_D && s2_slot == SlotW'(slot)
-            && 32'(s2_beat) == column / Halves && open_rows[slot][column]) begin
-          diag[slot][column] <= update[(column%Halves)/2][column%2];
-        end
-      end
-    end
-  end
-
-  // pivot row: column k and row k of Psi at load, then column p' and row p' of each row written
-  // by the pass
-
-  entry_t capture_entry;
-
-  always_comb begin
-    row_t capture_pivot;
-    capture_pivot = next_pivot[0];
-    for (int slot = 1; slot < Slots; slot++) begin
-      if (s3_slot == SlotW'(slot)) begin
-        capture_pivot = next_pivot[slot];
-      end
-    end
-    capture_entry = stored_entry(row_acc, capture_pivot);
-  end
-
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < Slots; slot++) begin
-      row_t   target;
-      entry_t column_entry;
-      logic   writes;
-      writes = (row_valid && active[slot]) || (pass_write && s3_slot == SlotW'(slot));
-      target = pass_write ? next_pivot[slot] : row_t'(slot * Engines + Engine);
-      column_entry = pass_write ? capture_entry : psi_entry(row_data, slot * Engines + Engine);
-      for (int column = 0; column < Layers; column++) begin
-        if (writes && write_row == row_t'(column) && write_row < target) begin
-          pivot_row[slot][column] <= column_entry;
-        end
-        if (writes && write_row == target && row_t'(column) > write_row) begin
-          pivot_row[slot][column] <= stored_entry(write_word, row_t'(column));
-        end
-      end
-    end
-  end
+  ilm_order_select_operand #(
+      .Layers      (Layers),
+      .Engine      (Engine),
+      .Engines     (Engines),
+      .Slots       (Slots),
+      .Lanes       (Lanes),
+      .XPerLane    (XPerLane),
+      .OperandStage(OperandStage),
+      .BeatW       (BeatW),
+      .CoefPartW   (CoefPartW),
+      .ShiftW      (ShiftW),
+      .MulBW       (MulBW)
+  ) u_operand (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .issue_valid    (issue_valid),
+      .issue_op       (issue_op),
+      .issue_slot     (issue_slot),
+      .issue_beat     (issue_beat),
+      .issue_last     (issue_last),
+      .pass_row       (pass_row),
+      .pass_pick      (pass_pick),
+      .pass_pick_valid(pass_pick_valid),
+      .pass_first     (pass_first),
+      .pass_last_row  (pass_last_row),
+      .pass_last      (pass_last),
+      .iota           (iota),
+      .pivot          (pivot),
+      .next_pivot     (next_pivot),
+      .open_rows      (open_rows),
+      .active         (active),
+      .row_valid      (row_valid),
+      .row_index      (row_index),
+      .row_data       (row_data),
+      .s2_valid       (s2_valid),
+      .s2_op          (s2_op),
+      .s2_slot        (s2_slot),
+      .s2_beat        (s2_beat),
+      .update         (update),
+      .s3_valid       (s3_valid),
+      .s3_op          (s3_op),
+      .s3_slot        (s3_slot),
+      .s3_beat        (s3_beat),
+      .s3_row         (s3_row),
+      .s3_last_row    (s3_last_row),
+      .row_acc        (row_acc),
+      .coef_written   (coef_written),
+      .coef_next_re   (coef_next_re),
+      .coef_next_im   (coef_next_im),
+      .coef_next_shift(coef_next_shift),
+      .ram_we         (ram_we),
+      .ram_waddr      (ram_waddr),
+      .ram_wdata      (ram_wdata),
+      .diag           (diag),
+      .s0_valid       (s0_valid),
+      .s0_op          (s0_op),
+      .s0_slot        (s0_slot),
+      .s0_beat        (s0_beat),
+      .s0_last        (s0_last),
+      .s0_row         (s0_row),
+      .s0_first       (s0_first),
+      .s0_last_row    (s0_last_row),
+      .s0_pass_last   (s0_pass_last),
+      .s0_column      (s0_column),
+      .s0_column_valid(s0_column_valid),
+      .s0_a           (s0_a),
+      .s0_b           (s0_b),
+      .s0_negate      (s0_negate),
+      .s0_shift       (s0_shift)
+  );
 
 `ifndef SYNTHESIS
   // assertions

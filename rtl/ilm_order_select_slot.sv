@@ -2,6 +2,7 @@ module ilm_order_select_slot
   import ilm_pkg::*;
 #(
     parameter  int unsigned Layers    = 8,
+    parameter  int unsigned LayerCntW = 4,
     parameter  int unsigned Candidate = 0,
     parameter  int unsigned Beats     = 1,
     localparam int unsigned RowW      = (Layers > 1) ? $clog2(Layers) : 1,

@@ -2,7 +2,9 @@ module ilm_order_sort
   import ilm_pkg::*;
 #(
     parameter ilm_cfg_t Cfg = IlmCfgRef,
+    parameter type OrderTokenT,
     localparam int unsigned Layers = Cfg.layers,
+    localparam int unsigned WeightIncW = weight_inc_w(Cfg),
     localparam int unsigned RowAddrW = $clog2(OrderRowSlots * Layers),
     localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Layers),
     localparam int unsigned QWordW = order_q_word_w(Cfg),
@@ -14,9 +16,9 @@ module ilm_order_sort
     input logic rst_n,
     // verilator lint_on SYNCASYNCNET
 
-    input  logic             in_valid,
-    output logic             in_ready,
-    input  ilm_order_token_t in_token,
+    input  logic       in_valid,
+    output logic       in_ready,
+    input  OrderTokenT in_token,
 
     output logic                row_re,
     output logic [RowAddrW-1:0] row_raddr,
@@ -36,9 +38,9 @@ module ilm_order_sort
     input  logic           rsqrt_rsp_valid,
     input  ilm_rsqrt_rsp_t rsqrt_rsp,
 
-    output logic             out_valid,
-    input  logic             out_ready,
-    output ilm_order_token_t out_token,
+    output logic       out_valid,
+    input  logic       out_ready,
+    output OrderTokenT out_token,
 
     output logic [WeightIncW-1:0] sat_inc
 );
@@ -51,6 +53,8 @@ module ilm_order_sort
   localparam int unsigned LaneBeatW = $clog2(LaneBeats + 1);
   localparam int unsigned RowW = (Layers > 1) ? $clog2(Layers) : 1;
   localparam int unsigned CountW = $clog2(Layers + 1);
+  localparam int unsigned LayerW = layer_w(Cfg);
+  localparam int unsigned LayerCntW = layer_cnt_w(Cfg);
   localparam int unsigned RowSlotW = $clog2(OrderRowSlots);
   localparam int unsigned StageSlotW = (OrderStageSlots > 1) ? $clog2(OrderStageSlots) : 1;
   localparam int unsigned NormW = 2 * QrW - 1 + $clog2(2 * Layers);
@@ -60,22 +64,7 @@ module ilm_order_sort
   localparam logic [OrderMuW-1:0] LiveFloor = OrderMuW'(1) << QrW;
   localparam logic [OrderXiW-1:0] XiOne = OrderXiW'(1) << 16;
 
-  // step program, in cycles from the pivot decision. The pivot request may wait one cycle for
-  // the arbiter and is answered ten cycles after its grant, so iota is ready at IotaAt. A dot
-  // product is complete DotLat cycles after the read of its last beat, a coefficient CoefLat
-  // cycles after its issue, and the lanes are free LaneSpare cycles before a step's xi updates end.
-  // With one lane the coefficients come from one multiplier in CoefPasses passes a row, and the
-  // lane takes two beats an entry, as it forms a product from one part of the row entry at a time.
-  localparam int unsigned IotaAt = 13;
-  localparam int unsigned DotLat = 4;
-  localparam bit CoefSerial = Lanes == 1;
-  localparam int unsigned CoefLat = CoefSerial ? 7 : 3;
-  localparam int unsigned CoefPasses = 4;
-  localparam int unsigned CoefBeatW = $clog2(
-      ((LaneBeats > CoefPasses) ? LaneBeats : CoefPasses) + 1
-  );
-  localparam int unsigned DotFirst = 2;
-  localparam int unsigned LaneSpare = 5;
+  // request ticks of a post-sort step, and the spacing of LMMSE rows
   localparam int unsigned AlphaAt = 2;
   localparam int unsigned BetaAt = 4;
   localparam int unsigned RowSpacing = 6;
@@ -93,12 +82,6 @@ module ilm_order_sort
     return code >= ILM_MOD_QPSK && code <= ILM_MOD_QAM256;
   endfunction
 
-  function automatic logic [OrderMuW-1:0] mse_of(logic [NormW-1:0] norm);
-    logic [NormW:0] rounded;
-    rounded = ({1'b0, norm} + (NormW + 1)'(1 << 11)) >> 12;
-    return (rounded > (NormW + 1)'(MuOne)) ? MuOne : OrderMuW'(rounded);
-  endfunction
-
   function automatic logic [BeatW-1:0] beats_for(logic [CountW-1:0] entries);
     logic [BeatW-1:0] count;
     count = BeatW'(Beats);
@@ -112,33 +95,20 @@ module ilm_order_sort
     return LaneBeatW'(beats_for(entries)) * LaneBeatW'(LaneBeats / Beats);
   endfunction
 
-  function automatic tick_t tick_max(tick_t a, tick_t b);
-    return (a > b) ? a : b;
-  endfunction
-
-  function automatic tick_t tick_less(tick_t a, tick_t b);
-    return (a > b) ? a - b : '0;
-  endfunction
-
-  // the token's fields have MaxLayers entries whatever the configured layer count
-  function automatic logic [LayerW-1:0] entry(logic [RowW-1:0] row);
-    return LayerW'(row);
-  endfunction
-
   // job
 
-  sort_state_e                       state;
-  ilm_order_token_t                  tok;
-  logic             [    CountW-1:0] layers;
-  logic             [ LaneBeatW-1:0] beats;
-  logic             [  RowSlotW-1:0] row_slot;
-  logic             [StageSlotW-1:0] stage_slot;
-  logic                              accept;
-  logic                              detect_in;
-  logic                              skip_in;
-  logic             [    CountW-1:0] layers_in;
-  logic             [    Layers-1:0] rows_in;
-  logic             [           3:0] codes      [Layers];
+  sort_state_e                  state;
+  OrderTokenT                   tok;
+  logic        [    CountW-1:0] layers;
+  logic        [ LaneBeatW-1:0] beats;
+  logic        [  RowSlotW-1:0] row_slot;
+  logic        [StageSlotW-1:0] stage_slot;
+  logic                         accept;
+  logic                         detect_in;
+  logic                         skip_in;
+  logic        [    CountW-1:0] layers_in;
+  logic        [    Layers-1:0] rows_in;
+  logic        [           3:0] codes      [Layers];
 
   // the next job may enter in the cycle the finished one leaves
   assign in_ready = state == SORT_IDLE || (state == SORT_DONE && out_ready);
@@ -151,211 +121,84 @@ module ilm_order_sort
   always_comb begin
     for (int row = 0; row < Layers; row++) begin
       rows_in[row] = CountW'(row) < layers_in;
-      codes[row]   = tok.job.layer_code[tok.perm[entry(RowW'(row))]];
+      codes[row]   = tok.job.layer_code[tok.perm[RowW'(row)]];
     end
   end
 
   // program state
 
-  tick_t                           tick;
-  logic  [   CountW-1:0]           taken_count;
-  logic  [     RowW-1:0]           stage;
-  logic  [   Layers-1:0]           remain;
-  logic  [   Layers-1:0]           taken;
-  logic  [   Layers-1:0][RowW-1:0] pivots;
-  logic  [     RowW-1:0]           pivot_row;
-  logic  [ OrderMuW-1:0]           pivot_mu;
-  logic                            pivot_final;
-  logic                            skip;
-  logic  [   CountW-1:0]           step_rows;
-  logic  [LaneBeatW-1:0]           xi_beats;
-  tick_t                           dot_at;
-  tick_t                           coef_at;
-  logic  [CoefBeatW-1:0]           coef_beats;
-  tick_t                           update_at;
-  tick_t                           xi_at;
-  tick_t                           xi_read_at;
-  tick_t                           xi_span_prev;
-  logic                            stepping;
-  logic                            work;
-
-  assign stepping = state == SORT_DETECT && taken_count != '0;
+  tick_t                          tick;
+  logic  [  CountW-1:0]           taken_count;
+  logic  [    RowW-1:0]           stage;
+  logic  [  Layers-1:0]           taken;
+  logic  [  Layers-1:0][RowW-1:0] pivots;
+  logic  [    RowW-1:0]           pivot_row;
+  logic  [OrderMuW-1:0]           pivot_mu;
+  logic                           pivot_final;
+  logic                           skip;
+  tick_t                          xi_read_at;
+  logic                           stepping;
+  logic                           pivot_event;
+  logic                           pick_final;
+  logic  [    RowW-1:0]           pick_row;
+  logic  [   NormW-1:0]           pick_norm;
+  logic  [OrderMuW-1:0]           pick_mu;
 
   // a stage asks for its weights after its pivot request, the last stage at once, and step 0
   // then asks for the noise level, squared by the weight multiplier two cycles before
-  logic  alpha_tick;
-  tick_t beta_at;
-  tick_t noise_at;
-  logic  noise_tick;
+  logic                           alpha_tick;
+  tick_t                          beta_at;
+  tick_t                          noise_at;
+  logic                           noise_tick;
 
   assign alpha_tick = stepping && !pivot_final && tick == tick_t'(AlphaAt);
   assign beta_at = pivot_final ? tick_t'(BetaAt - AlphaAt) : tick_t'(BetaAt);
   assign noise_at = beta_at + tick_t'(BetaAt - AlphaAt);
   assign noise_tick = stepping && taken_count == CountW'(1) && tick == noise_at;
-  assign work = stepping && step_rows != '0;
 
   // row walks: the job's rows into the norms, and per step the dot products, coefficients,
   // omega updates and xi updates of the rows left
 
-  logic                 load_start;
   logic                 load_active;
   logic [     RowW-1:0] load_row;
-  logic [    BeatW-1:0] load_beat;
-  logic                 load_first_row;
-  logic                 load_first_beat;
-  logic                 load_last_beat;
-  logic                 load_last_row;
-  logic                 dot_start;
   logic                 dot_active;
   logic [     RowW-1:0] dot_row;
   logic [LaneBeatW-1:0] dot_beat;
   logic                 dot_last_beat;
-  logic                 coef_start;
   logic                 coef_active;
   logic [     RowW-1:0] coef_row;
   logic                 coef_first_beat;
-  logic                 update_start;
   logic                 update_active;
   logic [     RowW-1:0] update_row;
   logic [LaneBeatW-1:0] update_beat;
   logic                 update_first_row;
   logic                 update_last_beat;
   logic                 update_last_row;
-  logic                 xi_start;
   logic                 xi_active;
   logic [     RowW-1:0] xi_row;
   logic [LaneBeatW-1:0] xi_beat;
   logic                 xi_last_beat;
   logic [     RowW-1:0] xi_stage;
 
-  assign load_start = accept && detect_in && !skip_in;
-  assign dot_start = work && tick == dot_at - 1'b1;
-  assign coef_start = work && tick == coef_at - 1'b1;
-  assign update_start = work && tick == update_at - 1'b1;
-  assign xi_start = work && tick == xi_at - 1'b1;
-
-  ilm_order_sort_walk #(
-      .Layers   (Layers),
-      .BeatW    (BeatW),
-      .Immediate(1'b1)
-  ) u_load_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (load_start),
-      .rows      (rows_in),
-      .beats     (beats_for(layers_in)),
-      .active    (load_active),
-      .row       (load_row),
-      .beat      (load_beat),
-      .first_row (load_first_row),
-      .first_beat(load_first_beat),
-      .last_beat (load_last_beat),
-      .last_row  (load_last_row)
-  );
-
-  // verilator lint_off PINCONNECTEMPTY
-  // these walks have no use for some of the position outputs
-
-  ilm_order_sort_walk #(
-      .Layers(Layers),
-      .BeatW (LaneBeatW)
-  ) u_dot_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (dot_start),
-      .rows      (remain),
-      .beats     (beats),
-      .active    (dot_active),
-      .row       (dot_row),
-      .beat      (dot_beat),
-      .first_row (),
-      .first_beat(),
-      .last_beat (dot_last_beat),
-      .last_row  ()
-  );
-
-  ilm_order_sort_walk #(
-      .Layers(Layers),
-      .BeatW (CoefBeatW)
-  ) u_coef_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (coef_start),
-      .rows      (remain),
-      .beats     (coef_beats),
-      .active    (coef_active),
-      .row       (coef_row),
-      .beat      (),
-      .first_row (),
-      .first_beat(coef_first_beat),
-      .last_beat (),
-      .last_row  ()
-  );
-
-  ilm_order_sort_walk #(
-      .Layers(Layers),
-      .BeatW (LaneBeatW)
-  ) u_xi_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (xi_start),
-      .rows      (remain),
-      .beats     (xi_beats),
-      .active    (xi_active),
-      .row       (xi_row),
-      .beat      (xi_beat),
-      .first_row (),
-      .first_beat(),
-      .last_beat (xi_last_beat),
-      .last_row  ()
-  );
-
-  ilm_order_sort_walk #(
-      .Layers(Layers),
-      .BeatW (LaneBeatW)
-  ) u_update_walk (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .start     (update_start),
-      .rows      (remain),
-      .beats     (beats),
-      .active    (update_active),
-      .row       (update_row),
-      .beat      (update_beat),
-      .first_row (update_first_row),
-      .first_beat(),
-      .last_beat (update_last_beat),
-      .last_row  (update_last_row)
-  );
-
-  // verilator lint_on PINCONNECTEMPTY
-
-  // a step's xi updates may run past the next pivot, so they keep their own step index
-  always_ff @(posedge clk) begin
-    if (xi_start) begin
-      xi_stage <= stage;
-    end
-  end
-
   // rows read from the shared row RAM: loaded for the post-sort, or copied in LMMSE
 
-  logic                load_valid;
-  logic [    RowW-1:0] load_row_1;
-  logic [   BeatW-1:0] load_beat_1;
-  logic                load_first_row_1;
-  logic                load_first_beat_1;
-  logic                load_last_beat_1;
-  logic                load_last_row_1;
-  logic [RowAddrW-1:0] row_base;
-  logic [    RowW-1:0] copy_row;
-  logic                copy_read;
-  logic                copy_valid;
-  logic [    RowW-1:0] copy_row_1;
+  logic                 load_valid;
+  logic [     RowW-1:0] load_row_1;
+  logic [    BeatW-1:0] load_beat_1;
+  logic                 load_first_row_1;
+  logic                 load_first_beat_1;
+  logic                 load_last_beat_1;
+  logic                 load_last_row_1;
+  logic [ RowAddrW-1:0] row_base;
+  logic [     RowW-1:0] copy_row;
+  logic                 copy_read;
+  logic                 copy_valid;
+  logic [     RowW-1:0] copy_row_1;
 
   // the first row is read in the cycle of acceptance, before a job leaving the step has moved
   // the slot on
-  logic [RowSlotW-1:0] row_slot_next;
-  logic [RowSlotW-1:0] row_slot_now;
+  logic [ RowSlotW-1:0] row_slot_next;
+  logic [ RowSlotW-1:0] row_slot_now;
 
   assign row_slot_next = (row_slot == RowSlotW'(OrderRowSlots - 1)) ? '0 : row_slot + 1'b1;
   assign row_slot_now = (state == SORT_DONE && out_ready) ? row_slot_next : row_slot;
@@ -370,30 +213,18 @@ module ilm_order_sort
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_valid <= 1'b0;
       copy_valid <= 1'b0;
     end else begin
-      load_valid <= load_active;
       copy_valid <= copy_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    load_row_1 <= load_row;
-    load_beat_1 <= load_beat;
-    load_first_row_1 <= load_first_row;
-    load_first_beat_1 <= load_first_beat;
-    load_last_beat_1 <= load_last_beat;
-    load_last_row_1 <= load_last_row;
     copy_row_1 <= copy_row;
   end
 
   // shared reciprocal square root
 
-  logic                       pivot_event;
-  logic                       pick_final;
-  logic        [   NormW-1:0] pick_norm;
-  logic        [OrderMuW-1:0] pick_mu;
   logic                       alpha_valid;
   logic        [RsqrtInW-1:0] alpha_value;
   logic                       beta_valid;
@@ -430,11 +261,11 @@ module ilm_order_sort
     end
     if (copy_more && copy_phase == '0) begin
       alpha_valid = 1'b1;
-      alpha_value = RsqrtInW'(tok.row_mu[entry(RowW'(copy_next))]);
+      alpha_value = RsqrtInW'(tok.row_mu[RowW'(copy_next)]);
     end
     if (copy_more && copy_phase == 3'(BetaAt - AlphaAt)) begin
       beta_valid = 1'b1;
-      beta_value = RsqrtInW'(MuOne - tok.row_mu[entry(RowW'(copy_next))]);
+      beta_value = RsqrtInW'(MuOne - tok.row_mu[RowW'(copy_next)]);
     end
   end
 
@@ -528,97 +359,73 @@ module ilm_order_sort
       .coef_clip       (coef_clip)
   );
 
-  // pivot: least norm of the rows left, lowest row on a tie, or the selected first row. Each
-  // norm's MSE is formed as it arrives, beside the compare, so that the last stage's weight request
-  // leaves in the pivot cycle.
+  // pivot choice and the step program
 
-  logic [    RowW-1:0] best_row;
-  logic [   NormW-1:0] best_norm;
-  logic [OrderMuW-1:0] best_mu;
-  logic [   NormW-1:0] first_norm;
-  logic [OrderMuW-1:0] first_mu;
-  logic [    RowW-1:0] first_row;
-  logic [OrderMuW-1:0] norm_mu;
-  logic                better;
-  logic                first_now;
-  logic [    RowW-1:0] lead_row;
-  logic [   NormW-1:0] lead_norm;
-  logic [OrderMuW-1:0] lead_mu;
-  logic [   NormW-1:0] first_norm_now;
-  logic [OrderMuW-1:0] first_mu_now;
-  logic                pick_first;
-  logic [    RowW-1:0] pick_row;
-
-  assign first_row = RowW'(tok.first);
-  assign norm_mu = mse_of(norm);
-  assign better = norm_first_row || norm < best_norm;
-  assign first_now = norm_row == first_row;
-  assign lead_row = better ? norm_row : best_row;
-  assign lead_norm = better ? norm : best_norm;
-  assign lead_mu = better ? norm_mu : best_mu;
-  assign first_norm_now = first_now ? norm : first_norm;
-  assign first_mu_now = first_now ? norm_mu : first_mu;
-  assign pick_first = taken_count == '0 && tok.first_valid;
-  assign pivot_event = state == SORT_DETECT && norm_valid && norm_last_row;
-  assign pick_row = pick_first ? first_row : lead_row;
-  assign pick_norm = pick_first ? first_norm_now : lead_norm;
-  assign pick_mu = pick_first ? first_mu_now : lead_mu;
-  assign pick_final = taken_count == layers - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (norm_valid) begin
-      best_row   <= lead_row;
-      best_norm  <= lead_norm;
-      best_mu    <= lead_mu;
-      first_norm <= first_norm_now;
-      first_mu   <= first_mu_now;
-    end
-    if (pivot_event) begin
-      pivot_row                  <= pick_row;
-      pivot_mu                   <= pick_mu;
-      pivot_final                <= pick_final;
-      skip                       <= pick_norm == '0;
-      pivots[RowW'(taken_count)] <= pick_row;
-    end
-  end
-
-  // the step program depends on the step and the layer count only
-
-  logic  [   CountW-1:0] rows_left;
-  logic  [LaneBeatW-1:0] xi_beats_next;
-  logic  [CoefBeatW-1:0] coef_beats_next;
-  tick_t                 step_span;
-  tick_t                 xi_span;
-  tick_t                 dot_next;
-  tick_t                 coef_next;
-  tick_t                 coef_lag;
-  tick_t                 update_next;
-
-  assign rows_left = layers - taken_count - 1'b1;
-  assign xi_beats_next = lane_beats_for(CountW'(taken_count + 1'b1));
-  assign coef_beats_next = (CoefSerial && CoefBeatW'(beats) < CoefBeatW'(CoefPasses))
-      ? CoefBeatW'(CoefPasses) : CoefBeatW'(beats);
-  assign step_span = tick_t'(rows_left) * tick_t'(beats);
-  assign xi_span = tick_t'(rows_left) * tick_t'(xi_beats_next);
-  assign coef_lag = (tick_t'(rows_left) - 1'b1) * (tick_t'(coef_beats_next) - tick_t'(beats));
-  assign dot_next = tick_max(tick_t'(DotFirst), tick_less(xi_span_prev, tick_t'(LaneSpare)));
-  assign coef_next = tick_max(tick_t'(IotaAt), dot_next + tick_t'(beats) + tick_t'(DotLat));
-  assign update_next = tick_max(
-      coef_next + tick_t'(CoefLat) + coef_lag, dot_next + step_span + 1'b1
+  ilm_order_sort_program #(
+      .Layers(Layers),
+      .Lanes (Lanes),
+      .TickW (TickW)
+  ) u_program (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .detecting        (state == SORT_DETECT),
+      .start            (accept),
+      .start_rows       (rows_in),
+      .tick             (tick),
+      .layers           (layers),
+      .beats            (beats),
+      .first_valid      (tok.first_valid),
+      .first            (RowW'(tok.first)),
+      .load_start       (accept && detect_in && !skip_in),
+      .load_beats       (beats_for(layers_in)),
+      .norm_valid       (norm_valid),
+      .norm             (norm),
+      .norm_row         (norm_row),
+      .norm_first_row   (norm_first_row),
+      .norm_last_row    (norm_last_row),
+      .stepping         (stepping),
+      .taken_count      (taken_count),
+      .stage            (stage),
+      .taken            (taken),
+      .pivot_event      (pivot_event),
+      .pick_final       (pick_final),
+      .pick_row         (pick_row),
+      .pick_norm        (pick_norm),
+      .pick_mu          (pick_mu),
+      .pivot_row        (pivot_row),
+      .pivot_mu         (pivot_mu),
+      .pivot_final      (pivot_final),
+      .skip             (skip),
+      .pivots           (pivots),
+      .xi_read_at       (xi_read_at),
+      .load_active      (load_active),
+      .load_row         (load_row),
+      .load_valid       (load_valid),
+      .load_row_1       (load_row_1),
+      .load_beat_1      (load_beat_1),
+      .load_first_row_1 (load_first_row_1),
+      .load_first_beat_1(load_first_beat_1),
+      .load_last_beat_1 (load_last_beat_1),
+      .load_last_row_1  (load_last_row_1),
+      .dot_active       (dot_active),
+      .dot_row          (dot_row),
+      .dot_beat         (dot_beat),
+      .dot_last_beat    (dot_last_beat),
+      .coef_active      (coef_active),
+      .coef_row         (coef_row),
+      .coef_first_beat  (coef_first_beat),
+      .update_active    (update_active),
+      .update_row       (update_row),
+      .update_beat      (update_beat),
+      .update_first_row (update_first_row),
+      .update_last_beat (update_last_beat),
+      .update_last_row  (update_last_row),
+      .xi_active        (xi_active),
+      .xi_row           (xi_row),
+      .xi_beat          (xi_beat),
+      .xi_last_beat     (xi_last_beat),
+      .xi_stage         (xi_stage)
   );
-
-  always_ff @(posedge clk) begin
-    if (pivot_event) begin
-      step_rows  <= rows_left;
-      xi_beats   <= xi_beats_next;
-      coef_beats <= coef_beats_next;
-      dot_at     <= dot_next;
-      coef_at    <= coef_next;
-      update_at  <= update_next;
-      xi_at      <= update_next + step_span;
-      xi_read_at <= tick_max(tick_t'(1), tick_less(xi_span_prev, tick_t'(1)));
-    end
-  end
 
   // stage RAM rows: omega^s and xi^s of the pivot as taken, or the LMMSE rows as they are
 
@@ -683,9 +490,9 @@ module ilm_order_sort
     if (copy_read) begin
       ctx_we = 1'b1;
       ctx_row = copy_row;
-      ctx_d = MuOne - tok.row_mu[entry(copy_row)];
+      ctx_d = MuOne - tok.row_mu[copy_row];
       ctx_code = codes[copy_row];
-      ctx_h = $signed(tok.row_h[entry(copy_row)]);
+      ctx_h = $signed(tok.row_h[copy_row]);
     end
   end
 
@@ -757,13 +564,8 @@ module ilm_order_sort
     if (!rst_n) begin
       state <= SORT_IDLE;
       tick <= '0;
-      taken_count <= '0;
-      stage <= '0;
-      remain <= '0;
-      taken <= '0;
       row_slot <= '0;
       stage_slot <= '0;
-      xi_span_prev <= '0;
       copy_next <= '0;
       copy_phase <= '0;
       layers <= '0;
@@ -780,10 +582,6 @@ module ilm_order_sort
       if (accept) begin
         layers <= layers_in;
         beats <= lane_beats_for(layers_in);
-        taken_count <= '0;
-        remain <= rows_in;
-        taken <= '0;
-        xi_span_prev <= '0;
         tick <= tick_t'(1);
         copy_next <= '0;
         copy_phase <= '0;
@@ -799,11 +597,6 @@ module ilm_order_sort
         SORT_DETECT: begin
           if (pivot_event) begin
             tick <= tick_t'(1);
-            stage <= RowW'(taken_count);
-            taken_count <= taken_count + 1'b1;
-            remain[pick_row] <= 1'b0;
-            taken[pick_row] <= 1'b1;
-            xi_span_prev <= xi_span;
           end
           if (last_row_done) begin
             state <= SORT_DONE;
@@ -840,37 +633,37 @@ module ilm_order_sort
       tok.v_shift <= '0;
       tok.fb_gain <= '0;
       tok.fb_exp <= '0;
-      for (int row = 0; row < MaxLayers; row++) begin
+      for (int row = 0; row < Layers; row++) begin
         tok.row_layer[row] <= (row < int'(layers_in) && (skip_in || !detect_in))
             ? in_token.perm[row] : '0;
       end
     end else begin
       if (pivot_event) begin
-        tok.pivot[entry(RowW'(taken_count))] <= LayerW'(pick_row);
-        tok.row_layer[entry(RowW'(taken_count))] <= tok.perm[entry(pick_row)];
+        tok.pivot[RowW'(taken_count)] <= LayerW'(pick_row);
+        tok.row_layer[RowW'(taken_count)] <= tok.perm[pick_row];
       end
       if (ctx_we) begin
-        tok.row_live[entry(ctx_row)] <= code_valid(ctx_code) && ctx_d >= LiveFloor;
+        tok.row_live[ctx_row] <= code_valid(ctx_code) && ctx_d >= LiveFloor;
       end
-      if (v_valid && tok.row_live[entry(v_row)] && state == SORT_DETECT) begin
-        tok.v_mant[entry(v_row)]  <= v_mant;
-        tok.v_shift[entry(v_row)] <= v_shift;
+      if (v_valid && tok.row_live[v_row] && state == SORT_DETECT) begin
+        tok.v_mant[v_row]  <= v_mant;
+        tok.v_shift[v_row] <= v_shift;
       end
-      if (w_valid && tok.row_live[entry(w_row)]) begin
-        tok.w_mant[entry(w_row)]  <= w_mant;
-        tok.w_shift[entry(w_row)] <= w_shift;
+      if (w_valid && tok.row_live[w_row]) begin
+        tok.w_mant[w_row]  <= w_mant;
+        tok.w_shift[w_row] <= w_shift;
       end
-      if (g_valid && tok.row_live[entry(g_row)]) begin
-        tok.row_exp[entry(g_row)] <= g_row_exp;
+      if (g_valid && tok.row_live[g_row]) begin
+        tok.row_exp[g_row] <= g_row_exp;
         if (state == SORT_DETECT) begin
-          tok.fb_gain[entry(g_row)] <= g_gain;
-          tok.fb_exp[entry(g_row)]  <= g_exp;
+          tok.fb_gain[g_row] <= g_gain;
+          tok.fb_exp[g_row]  <= g_exp;
         end else begin
-          tok.row_gain[entry(g_row)] <= g_gain;
+          tok.row_gain[g_row] <= g_gain;
         end
       end
-      if (big_g_valid && tok.row_live[entry(big_g_row)] && state == SORT_DETECT) begin
-        tok.row_gain[entry(big_g_row)] <= big_g;
+      if (big_g_valid && tok.row_live[big_g_row] && state == SORT_DETECT) begin
+        tok.row_gain[big_g_row] <= big_g;
       end
     end
   end
@@ -883,7 +676,7 @@ module ilm_order_sort
   logic [SatW-1:0] sat_count;
 
   always_comb begin
-    sat_count = SatW'(coef_clip) + SatW'(w_valid && w_clamp && tok.row_live[entry(w_row)]);
+    sat_count = SatW'(coef_clip) + SatW'(w_valid && w_clamp && tok.row_live[w_row]);
     for (int flag = 0; flag < 2 * Lanes; flag++) begin
       sat_count = sat_count + SatW'(update_clip[flag]) + SatW'(xi_clip[flag]);
     end

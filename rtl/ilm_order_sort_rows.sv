@@ -480,103 +480,13 @@ module ilm_order_sort_rows
 
   // updates: omega_jb - rnd(omega_pb c_j, s_j) and xi_jb - rnd(xi_pb c_j, s_j), saturated
 
-  // A step of one more bit than the value has a difference of two more bits. A wider step
-  // always saturates, toward the sign opposite to its own, so the subtraction stays narrow.
-  function automatic logic signed [QrW-1:0] sat_omega(
-      logic signed [QrW-1:0] value, logic signed [LanePW-1:0] step, output logic clipped);
-    logic signed [QrW+1:0] diff;
-    if (!(&step[LanePW-1:QrW] || ~|step[LanePW-1:QrW])) begin
-      clipped = 1'b1;
-      return {!step[LanePW-1], {(QrW - 1) {step[LanePW-1]}}};
-    end
-    diff = (QrW + 2)'(value) - (QrW + 2)'($signed(step[QrW:0]));
-    clipped = !(&diff[QrW+1:QrW-1] || ~|diff[QrW+1:QrW-1]);
-    if (clipped) return {diff[QrW+1], {(QrW - 1) {!diff[QrW+1]}}};
-    return QrW'(diff);
-  endfunction
-
-  function automatic logic signed [OrderXiW-1:0] sat_xi(
-      logic signed [OrderXiW-1:0] value, logic signed [LanePW-1:0] step, output logic clipped);
-    logic signed [OrderXiW+1:0] diff;
-    if (!(&step[LanePW-1:OrderXiW] || ~|step[LanePW-1:OrderXiW])) begin
-      clipped = 1'b1;
-      return {!step[LanePW-1], {(OrderXiW - 1) {step[LanePW-1]}}};
-    end
-    diff = (OrderXiW + 2)'(value) - (OrderXiW + 2)'($signed(step[OrderXiW:0]));
-    clipped = !(&diff[OrderXiW+1:OrderXiW-1] || ~|diff[OrderXiW+1:OrderXiW-1]);
-    if (clipped) return {diff[OrderXiW+1], {(OrderXiW - 1) {!diff[OrderXiW+1]}}};
-    return OrderXiW'(diff);
-  endfunction
-
-  logic signed [LanePW-1:0] step_re[Lanes];
-  logic signed [LanePW-1:0] step_im[Lanes];
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_step
-    assign step_re[lane] = lane_re[lane] >>> lane_tag_2.shift;
-    assign step_im[lane] = lane_im[lane] >>> lane_tag_2.shift;
-  end
-
-  logic                              update_2;
-  logic                              xi_2;
-  entry_t    [  Lanes-1:0]           omega_beat;
-  xi_entry_t [  Lanes-1:0]           xi_beat_value;
-  logic      [  Lanes-1:0]           xi_beat_write;
-  logic      [  Lanes-1:0][RowW-1:0] xi_beat_column;
-  logic      [2*Lanes-1:0]           update_flags;
-  logic      [2*Lanes-1:0]           xi_flags;
-
-  assign update_2 = lane_tag_2.valid && lane_tag_2.op == OP_UPDATE;
-  assign xi_2 = lane_tag_2.valid && lane_tag_2.op == OP_XI;
-
-  always_comb begin
-    int index;
-    entry_t updated;
-    xi_entry_t xi_old;
-    xi_entry_t xi_updated;
-    logic clip_re;
-    logic clip_im;
-    index = 0;
-    updated = '0;
-    xi_old = '0;
-    xi_updated = '0;
-    clip_re = 1'b0;
-    clip_im = 1'b0;
-    update_flags = '0;
-    xi_flags = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      index = int'(lane_tag_2.beat) * Lanes + lane;
-      omega_beat[lane] = '0;
-      if (index < Layers) begin
-        updated.re = sat_omega(omega_row[index].re, step_re[lane], clip_re);
-        updated.im = sat_omega(omega_row[index].im, step_im[lane], clip_im);
-        omega_beat[lane] = updated;
-        if (update_2) begin
-          update_flags[2*lane+:2] = {clip_im, clip_re};
-        end
-      end
-      xi_old = '0;
-      if (index < int'(lane_tag_2.stage)) begin
-        xi_old = xi_row_data[pivots[index]];
-      end
-      xi_updated.re = sat_xi(xi_old.re, step_re[lane], clip_re);
-      xi_updated.im = sat_xi(xi_old.im, step_im[lane], clip_im);
-      xi_beat_value[lane] = xi_updated;
-      xi_beat_write[lane] = 1'b0;
-      xi_beat_column[lane] = '0;
-      if (index < Layers) begin
-        xi_beat_column[lane] = pivots[index];
-      end
-      if (xi_2 && index <= int'(lane_tag_2.stage)) begin
-        xi_beat_write[lane] = 1'b1;
-        xi_flags[2*lane+:2] = {clip_im, clip_re};
-      end
-    end
-  end
-
   logic                            update_c_valid;
   logic                            update_c_first;
   logic                            update_c_last;
   logic      [BeatW-1:0]           update_c_index;
+  logic                            update_c_first_row;
+  logic                            update_c_last_row;
+  logic      [ RowW-1:0]           update_c_row;
   norm_tag_t                       update_c_tag;
   entry_t    [Lanes-1:0]           update_c_beat;
   logic      [Lanes-1:0]           xi_c_write;
@@ -584,34 +494,51 @@ module ilm_order_sort_rows
   xi_entry_t [Lanes-1:0]           xi_c_value;
   logic      [ RowW-1:0]           xi_c_row;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_c_valid <= 1'b0;
-      xi_c_write     <= '0;
-      update_clip    <= '0;
-      xi_clip        <= '0;
-    end else begin
-      update_c_valid <= update_2;
-      xi_c_write     <= xi_beat_write;
-      update_clip    <= update_flags;
-      xi_clip        <= xi_flags;
-    end
-  end
+  ilm_order_sort_update #(
+      .Layers(Layers),
+      .Lanes (Lanes),
+      .BeatW (BeatW),
+      .LanePW(LanePW),
+      .ShiftW(ShiftW)
+  ) u_update (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .update_2          (lane_tag_2.valid && lane_tag_2.op == OP_UPDATE),
+      .xi_2              (lane_tag_2.valid && lane_tag_2.op == OP_XI),
+      .beat_2            (lane_tag_2.beat),
+      .stage_2           (lane_tag_2.stage),
+      .row_2             (lane_tag_2.row),
+      .first_beat_2      (lane_tag_2.first_beat),
+      .last_beat_2       (lane_tag_2.last_beat),
+      .first_row_2       (lane_tag_2.first_row),
+      .last_row_2        (lane_tag_2.last_row),
+      .shift_2           (lane_tag_2.shift),
+      .lane_re           (lane_re),
+      .lane_im           (lane_im),
+      .omega_row         (omega_row),
+      .xi_row            (xi_row_data),
+      .pivots            (pivots),
+      .update_c_valid    (update_c_valid),
+      .update_c_first    (update_c_first),
+      .update_c_last     (update_c_last),
+      .update_c_index    (update_c_index),
+      .update_c_first_row(update_c_first_row),
+      .update_c_last_row (update_c_last_row),
+      .update_c_row      (update_c_row),
+      .update_c_beat     (update_c_beat),
+      .xi_c_write        (xi_c_write),
+      .xi_c_column       (xi_c_column),
+      .xi_c_value        (xi_c_value),
+      .xi_c_row          (xi_c_row),
+      .update_clip       (update_clip),
+      .xi_clip           (xi_clip)
+  );
 
-  always_ff @(posedge clk) begin
-    update_c_beat <= omega_beat;
-    update_c_first <= lane_tag_2.first_beat;
-    update_c_last <= lane_tag_2.last_beat;
-    update_c_index <= lane_tag_2.beat;
-    update_c_tag <= '{
-        first_row: lane_tag_2.first_row,
-        last_row: lane_tag_2.last_row,
-        row: lane_tag_2.row
-    };
-    xi_c_column <= xi_beat_column;
-    xi_c_value <= xi_beat_value;
-    xi_c_row <= lane_tag_2.row;
-  end
+  assign update_c_tag = '{
+          first_row: update_c_first_row,
+          last_row: update_c_last_row,
+          row: update_c_row
+      };
 
   // working RAM ports
 

@@ -21,7 +21,11 @@ using ilm::wide;
 
 // configuration
 
-#ifdef ILM_CFG_IMPL
+#if defined(ILM_CFG_WIDE)
+constexpr int kPorts = 64;
+constexpr int kLayers = 16;
+const char* const kConfigName = "wide";
+#elif defined(ILM_CFG_IMPL)
 constexpr int kPorts = 8;
 constexpr int kLayers = 4;
 const char* const kConfigName = "impl";
@@ -31,7 +35,15 @@ constexpr int kLayers = 8;
 const char* const kConfigName = "ref";
 #endif
 
-inline ilm::Config config() { return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref(); }
+inline ilm::Config config() {
+  if (kPorts == 64) return ilm::cfg_wide();
+  return kPorts == 8 ? ilm::cfg_impl() : ilm::cfg_ref();
+}
+
+// layer fields of the bench ports, eight at the smaller configurations
+constexpr int kFields = kLayers > 8 ? kLayers : 8;
+constexpr int kLayerW = kLayers > 8 ? 4 : 3;
+constexpr int kLayerCntW = kLayers > 8 ? 5 : 4;
 
 enum Mode { kLmmse = 0, kDf = 1, kChase = 2, kSpare = 3 };
 
@@ -41,7 +53,7 @@ constexpr int kXiW = 32;
 constexpr int kPsiW = 32;
 constexpr int kHW = 10;
 constexpr int kMuW = 33;
-constexpr int kGramW = 2 * kQrW + 1 + (kPorts == 32 ? 5 : 3);
+constexpr int kGramW = 2 * kQrW + 1 + (kPorts == 64 ? 6 : kPorts == 32 ? 5 : 3);
 
 // job slots of the row RAMs
 constexpr int kQSlots = 5;
@@ -50,14 +62,27 @@ constexpr int kRowSlots = 3;
 constexpr int kStageSlots = 2;
 constexpr int kPsiSlots = 2;
 
-// weight store words of one group, as ilm_pkg defines them
-constexpr int kBeats = kPorts / 8;
-constexpr int kFilterWords = kLayers * kBeats;
+// weight store words of one group, as ilm_pkg defines them. Filter entry l x ports + p is entry
+// e mod kEntries of word e / kEntries. Feedback row s and the layer records take kRowWords
+// detector words of 8 entries each, in the low bits of a store word.
+constexpr int kWordEntries = 8;
+constexpr int kEntries = std::max(kWordEntries, kPorts * kLayers / 32);
+constexpr int kBlocks = kPorts / kEntries;
+constexpr int kFilterWords = kLayers * kBlocks;
+constexpr int kRowWords = (kLayers + kWordEntries - 1) / kWordEntries;
 constexpr int kFeedbackBase = kFilterWords;
-constexpr int kRecordBase = kFilterWords + kLayers;
-constexpr int kDataWords = 9;
+constexpr int kRecordBase = kFilterWords + kLayers * kRowWords;
+constexpr int kGroupRecordWord = kRecordBase + kRowWords;
+constexpr int kDataWords = kEntries * 36 / 32;
+// group record fields from bit 0: valid, filter shift, mode, layers, list size, list layer, perm,
+// feedback shift
+constexpr int kRecordLayersBit = 11;
+constexpr int kRecordListBit = kRecordLayersBit + kLayerCntW;
+constexpr int kRecordListLayerBit = kRecordListBit + 4;
+constexpr int kRecordPermBit = kRecordListLayerBit + kLayerW;
+constexpr int kFeedbackShiftBit = kRecordPermBit + kLayerW * kLayers;
 
-using Word288 = std::array<uint32_t, kDataWords>;
+using StoreWord = std::array<uint32_t, kDataWords>;
 
 constexpr int kJobCycleLimit = 190;
 constexpr int kMessages = 12;
@@ -89,7 +114,7 @@ inline int64_t sign_extend(uint64_t value, int width) {
   return int64_t(value);
 }
 
-inline std::string hex(const Word288& word) {
+inline std::string hex(const StoreWord& word) {
   std::string text;
   char part[12];
   for (int n = kDataWords - 1; n >= 0; --n) {
@@ -131,7 +156,7 @@ inline wide shift_right(wide x, int n) { return n >= 0 ? ilm::rnd(x, n) : ilm::s
 struct QrWord {
   int kind = 0;
   int row = 0;
-  cint data[8];
+  cint data[kFields];
   bool last = false;
 };
 
@@ -140,14 +165,16 @@ inline cint random_entry(ilm::Rng& rng) {
 }
 
 // a row permutation with its first L entries shuffled
-inline void shuffled_rows(int (&perm)[8], int layers, ilm::Rng& rng) {
-  for (int k = 0; k < 8; ++k) perm[k] = k;
+template <size_t N>
+void shuffled_rows(int (&perm)[N], int layers, ilm::Rng& rng) {
+  for (int k = 0; k < int(N); ++k) perm[k] = k;
   for (int k = layers - 1; k > 0; --k) std::swap(perm[k], perm[rng.uniform(0, k)]);
 }
 
 // codes 1 to 4, and now and then any 4-bit value
-inline void random_codes(int (&codes)[8], ilm::Rng& rng) {
-  for (int m = 0; m < 8; ++m) codes[m] = rng.uniform(0, 9) == 0 ? rng.uniform(0, 15) : rng.uniform(1, 4);
+template <size_t N>
+void random_codes(int (&codes)[N], ilm::Rng& rng) {
+  for (int m = 0; m < std::min(int(N), std::max(8, kLayers)); ++m) codes[m] = rng.uniform(0, 9) == 0 ? rng.uniform(0, 15) : rng.uniform(1, 4);
 }
 
 // channels
@@ -214,6 +241,7 @@ struct Arguments {
   uint64_t seed = 1;
   std::string only;  // --case=NAME runs that case alone
   bool first_fail = false;
+  bool full = false;  // --full runs the whole case list at the wide configuration
 };
 
 inline Arguments parse_arguments(int argc, char** argv) {
@@ -223,6 +251,7 @@ inline Arguments parse_arguments(int argc, char** argv) {
     if (arg.rfind("--seed=", 0) == 0) out.seed = std::stoull(arg.substr(7));
     if (arg.rfind("--case=", 0) == 0) out.only = arg.substr(7);
     if (arg == "--first-fail") out.first_fail = true;
+    if (arg == "--full") out.full = true;
   }
   return out;
 }

@@ -9,9 +9,9 @@ passed=0
 failed=0
 declare -A configs=()
 # ORDER_CONFIGS keeps the seeds of the configurations it names
-wanted=" ${ORDER_CONFIGS:-ref impl} "
+wanted=" ${ORDER_CONFIGS:-ref impl wide} "
 for config in $wanted; do
-  [[ "$config" =~ ^(ref|impl)$ ]] || { echo "order: no such test configuration '$config'"; exit 1; }
+  [[ "$config" =~ ^(ref|impl|wide)$ ]] || { echo "order: no such test configuration '$config'"; exit 1; }
 done
 # a failing case listed in the known-issues file as CONFIG/SEED/CASE is reported but not counted
 known_file=$(dirname "$0")/../../tests/known_issues.txt
@@ -30,7 +30,7 @@ fi
 
 while read -r config seed rest; do
   case "$config" in ''|'#'*) continue ;; esac
-  if [[ ! "$config" =~ ^(ref|impl)$ || ! "$seed" =~ ^[0-9]+$ || -n "$rest" ]]; then
+  if [[ ! "$config" =~ ^(ref|impl|wide)$ || ! "$seed" =~ ^[0-9]+$ || -n "$rest" ]]; then
     echo "FAIL $cases: cannot parse line '$config $seed $rest'"
     failed=$((failed + 1))
     continue

@@ -1,11 +1,8 @@
 module ilm_order_fill_tb
   import ilm_pkg::*;
+  import ilm_order_bench_pkg::*;
 #(
-`ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl,
-`else
-    parameter ilm_cfg_t Cfg = IlmCfgRef,
-`endif
+    parameter ilm_cfg_t Cfg = BenchCfg,
     localparam int unsigned QAddrW = $clog2(OrderQSlots * Cfg.ports),
     localparam int unsigned RAddrW = $clog2(OrderRSlots * Cfg.layers),
     localparam int unsigned QWordW = order_q_word_w(Cfg),
@@ -14,30 +11,30 @@ module ilm_order_fill_tb
     input logic clk,
     input logic rst_n,
 
-    input  logic                        qr_valid,
-    output logic                        qr_ready,
-    input  logic [                 1:0] qr_kind,
-    input  logic [                 5:0] qr_row,
-    input  logic [ MaxLayers*2*QrW-1:0] qr_data,
-    input  logic                        qr_last,
-    input  logic [            SeqW-1:0] job_seq,
-    input  logic [            TagW-1:0] job_tag,
-    input  logic                        job_dir,
-    input  logic [          GroupW-1:0] job_group,
-    input  logic [                 2:0] job_prb_count,
-    input  logic [       LayerCntW-1:0] job_layers,
-    input  logic [                 1:0] job_mode,
-    input  logic [                 3:0] job_list_size,
-    input  logic [   MaxLayers*UeW-1:0] job_layer_ue,
-    input  logic [     MaxLayers*4-1:0] job_layer_code,
-    input  logic [                15:0] job_sigma_mant,
-    input  logic [                 5:0] job_sigma_exp,
-    input  logic [            ExpW-1:0] head_exponent,
-    input  logic [MaxLayers*LayerW-1:0] head_perm,
-    input  logic [             QrW-1:0] head_sigma,
-    input  logic [   MaxLayers*QrW-1:0] head_inv_mant,
-    input  logic [  MaxLayers*ExpW-1:0] head_inv_exp,
-    input  logic                        head_saturated,
+    input  logic                          qr_valid,
+    output logic                          qr_ready,
+    input  logic [                   1:0] qr_kind,
+    input  logic [                   5:0] qr_row,
+    input  logic [ BenchLayers*2*QrW-1:0] qr_data,
+    input  logic                          qr_last,
+    input  logic [              SeqW-1:0] job_seq,
+    input  logic [              TagW-1:0] job_tag,
+    input  logic                          job_dir,
+    input  logic [            GroupW-1:0] job_group,
+    input  logic [                   2:0] job_prb_count,
+    input  logic [         LayerCntW-1:0] job_layers,
+    input  logic [                   1:0] job_mode,
+    input  logic [                   3:0] job_list_size,
+    input  logic [   BenchLayers*UeW-1:0] job_layer_ue,
+    input  logic [     BenchLayers*4-1:0] job_layer_code,
+    input  logic [                  15:0] job_sigma_mant,
+    input  logic [                   5:0] job_sigma_exp,
+    input  logic [              ExpW-1:0] head_exponent,
+    input  logic [BenchLayers*LayerW-1:0] head_perm,
+    input  logic [               QrW-1:0] head_sigma,
+    input  logic [   BenchLayers*QrW-1:0] head_inv_mant,
+    input  logic [  BenchLayers*ExpW-1:0] head_inv_exp,
+    input  logic                          head_saturated,
 
     output logic                 q_we,
     output logic [   QAddrW-1:0] q_waddr,
@@ -49,27 +46,27 @@ module ilm_order_fill_tb
     output logic [   RAddrW-1:0] gram_waddr,
     output logic [GramWordW-1:0] gram_wdata,
 
-    output logic                        out_valid,
-    input  logic                        out_ready,
-    output logic [            SeqW-1:0] tok_seq,
-    output logic [            TagW-1:0] tok_tag,
-    output logic                        tok_dir,
-    output logic [          GroupW-1:0] tok_group,
-    output logic [                 2:0] tok_prb_count,
-    output logic [       LayerCntW-1:0] tok_layers,
-    output logic [                 1:0] tok_mode,
-    output logic [                 3:0] tok_list_size,
-    output logic [   MaxLayers*UeW-1:0] tok_layer_ue,
-    output logic [     MaxLayers*4-1:0] tok_layer_code,
-    output logic [                15:0] tok_sigma_mant,
-    output logic [                 5:0] tok_sigma_exp,
-    output logic [            ExpW-1:0] tok_exponent,
-    output logic [MaxLayers*LayerW-1:0] tok_perm,
-    output logic [             QrW-1:0] tok_sigma,
-    output logic [   MaxLayers*QrW-1:0] tok_inv_mant,
-    output logic [  MaxLayers*ExpW-1:0] tok_inv_exp,
-    output logic                        tok_singular,
-    output logic                        tok_rest_zero
+    output logic                          out_valid,
+    input  logic                          out_ready,
+    output logic [              SeqW-1:0] tok_seq,
+    output logic [              TagW-1:0] tok_tag,
+    output logic                          tok_dir,
+    output logic [            GroupW-1:0] tok_group,
+    output logic [                   2:0] tok_prb_count,
+    output logic [         LayerCntW-1:0] tok_layers,
+    output logic [                   1:0] tok_mode,
+    output logic [                   3:0] tok_list_size,
+    output logic [   BenchLayers*UeW-1:0] tok_layer_ue,
+    output logic [     BenchLayers*4-1:0] tok_layer_code,
+    output logic [                  15:0] tok_sigma_mant,
+    output logic [                   5:0] tok_sigma_exp,
+    output logic [              ExpW-1:0] tok_exponent,
+    output logic [BenchLayers*LayerW-1:0] tok_perm,
+    output logic [               QrW-1:0] tok_sigma,
+    output logic [   BenchLayers*QrW-1:0] tok_inv_mant,
+    output logic [  BenchLayers*ExpW-1:0] tok_inv_exp,
+    output logic                          tok_singular,
+    output logic                          tok_rest_zero
 );
 
   ilm_qr_word_t     word;
@@ -103,7 +100,9 @@ module ilm_order_fill_tb
   end
 
   ilm_order_fill #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .QrWordT    (ilm_qr_word_t),
+      .OrderTokenT(ilm_order_token_t)
   ) u_fill (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -368,13 +368,15 @@ class Bench {
     std::string name = "job " + std::to_string(index) + " token ";
     uint32_t perm = 0;
     uint64_t inv_exp = 0;
-    for (int m = 0; m < 8; ++m) perm |= uint32_t(job.qr.perm[m] & 7) << (3 * m);
+    // the token holds the configuration's layers, so fields of higher entries are not carried
+    const uint32_t entry_mask = kLayers >= 8 ? 0xffffffffu : (1u << (4 * kLayers)) - 1;
+    for (int m = 0; m < std::min(8, kLayers); ++m) perm |= uint32_t(job.qr.perm[m] & 7) << (3 * m);
     for (int m = 0; m < job.layers; ++m) inv_exp |= uint64_t(job.qr.inv_r_exp[m] & 0xff) << (8 * m);
     if (int(top_->tok_seq) != job.seq || int(top_->tok_tag) != job.tag || int(top_->tok_dir) != job.dir ||
         int(top_->tok_group) != job.group || int(top_->tok_prb_count) != job.prb_count ||
         int(top_->tok_layers) != job.layers || int(top_->tok_mode) != job.mode ||
-        int(top_->tok_list_size) != job.list_size || uint32_t(top_->tok_layer_ue) != job.layer_ue ||
-        uint32_t(top_->tok_layer_code) != job.layer_code || int(top_->tok_sigma_mant) != job.sigma_mant ||
+        int(top_->tok_list_size) != job.list_size || uint32_t(top_->tok_layer_ue) != (job.layer_ue & entry_mask) ||
+        uint32_t(top_->tok_layer_code) != (job.layer_code & entry_mask) || int(top_->tok_sigma_mant) != job.sigma_mant ||
         int(top_->tok_sigma_exp) != job.sigma_exp)
       check.fail(name + "job fields differ");
     if (int(top_->tok_exponent) != (job.qr.exponent & 0xff)) check.fail(name + "exponent differs");

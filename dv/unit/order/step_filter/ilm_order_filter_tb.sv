@@ -1,11 +1,8 @@
 module ilm_order_filter_tb
   import ilm_pkg::*;
+  import ilm_order_bench_pkg::*;
 #(
-`ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl,
-`else
-    parameter ilm_cfg_t Cfg = IlmCfgRef,
-`endif
+    parameter ilm_cfg_t Cfg = BenchCfg,
     localparam int unsigned QWordW = order_q_word_w(Cfg),
     localparam int unsigned XiWordW = order_xi_word_w(Cfg),
     localparam int unsigned StageAddrW = $clog2(OrderStageSlots * Cfg.layers),
@@ -14,7 +11,7 @@ module ilm_order_filter_tb
     localparam int unsigned Lanes = Cfg.order_filter_lanes,
     localparam int unsigned Cols = (Lanes < Cfg.layers) ? Lanes : Cfg.layers,
     localparam int unsigned Rows = Lanes / Cols,
-    localparam int unsigned Group = (Lanes < PortsPerBeat) ? Lanes : PortsPerBeat,
+    localparam int unsigned Group = (Lanes < ws_entries(Cfg)) ? Lanes : ws_entries(Cfg),
     localparam int unsigned PhiWords = 2 * ((Cfg.layers + Rows - 1) / Rows) * (Cfg.ports / Group),
     localparam int unsigned EtaWords = 2 * Cfg.layers * ((Cfg.layers + Group - 1) / Group),
     localparam int unsigned ValueWordW = Group * 2 * 33
@@ -22,29 +19,29 @@ module ilm_order_filter_tb
     input logic clk,
     input logic rst_n,
 
-    input  logic                              in_valid,
-    output logic                              in_ready,
-    input  logic [                  SeqW-1:0] tok_seq,
-    input  logic [                GroupW-1:0] tok_group,
-    input  logic [             LayerCntW-1:0] tok_layers,
-    input  logic [                       1:0] tok_mode,
-    input  logic [                       3:0] tok_list_size,
-    input  logic [         MaxLayers*UeW-1:0] tok_layer_ue,
-    input  logic [           MaxLayers*4-1:0] tok_layer_code,
-    input  logic [      MaxLayers*LayerW-1:0] tok_perm,
-    input  logic                              tok_singular,
-    input  logic [      MaxLayers*LayerW-1:0] tok_pivot,
-    input  logic [             MaxLayers-1:0] tok_row_live,
-    input  logic [      MaxLayers*LayerW-1:0] tok_row_layer,
-    input  logic [  MaxLayers*OrderGainW-1:0] tok_row_gain,
-    input  logic [MaxLayers*OrderRowExpW-1:0] tok_row_exp,
-    input  logic [ MaxLayers*WeightMantW-1:0] tok_w_mant,
-    input  logic [MaxLayers*WeightShiftW-1:0] tok_w_shift,
-    input  logic [ MaxLayers*WeightMantW-1:0] tok_v_mant,
-    input  logic [MaxLayers*WeightShiftW-1:0] tok_v_shift,
-    input  logic [  MaxLayers*OrderGainW-1:0] tok_fb_gain,
-    input  logic [        MaxLayers*ExpW-1:0] tok_fb_exp,
-    input  logic [                 JunkW-1:0] tok_junk,
+    input  logic                                in_valid,
+    output logic                                in_ready,
+    input  logic [                    SeqW-1:0] tok_seq,
+    input  logic [                  GroupW-1:0] tok_group,
+    input  logic [               LayerCntW-1:0] tok_layers,
+    input  logic [                         1:0] tok_mode,
+    input  logic [                         3:0] tok_list_size,
+    input  logic [         BenchLayers*UeW-1:0] tok_layer_ue,
+    input  logic [           BenchLayers*4-1:0] tok_layer_code,
+    input  logic [      BenchLayers*LayerW-1:0] tok_perm,
+    input  logic                                tok_singular,
+    input  logic [      BenchLayers*LayerW-1:0] tok_pivot,
+    input  logic [             BenchLayers-1:0] tok_row_live,
+    input  logic [      BenchLayers*LayerW-1:0] tok_row_layer,
+    input  logic [  BenchLayers*OrderGainW-1:0] tok_row_gain,
+    input  logic [BenchLayers*OrderRowExpW-1:0] tok_row_exp,
+    input  logic [ BenchLayers*WeightMantW-1:0] tok_w_mant,
+    input  logic [BenchLayers*WeightShiftW-1:0] tok_w_shift,
+    input  logic [ BenchLayers*WeightMantW-1:0] tok_v_mant,
+    input  logic [BenchLayers*WeightShiftW-1:0] tok_v_shift,
+    input  logic [  BenchLayers*OrderGainW-1:0] tok_fb_gain,
+    input  logic [        BenchLayers*ExpW-1:0] tok_fb_exp,
+    input  logic [                   JunkW-1:0] tok_junk,
 
     input logic                  stage_we,
     input logic [StageAddrW-1:0] stage_waddr,
@@ -154,7 +151,10 @@ module ilm_order_filter_tb
   ilm_ws_write_t write;
 
   ilm_order_filter #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(ilm_order_token_t),
+      .WsWriteT   (ilm_ws_write_t),
+      .GroupRecT  (ilm_group_rec_t)
   ) u_filter (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -82,7 +82,7 @@ struct StepJob {
   // expected result
   int64_t phi[8][32][2] = {};
   int64_t eta[8][8][2] = {};
-  std::vector<Word288> words;
+  std::vector<StoreWord> words;
   std::vector<int> offsets;
   int saturations = 0;
   bool clamp_f = false;
@@ -113,7 +113,7 @@ struct StepResult {
   bool any_b = false;
   int raw_f = 0;  // shifts before the clamp
   int raw_b = 0;
-  std::vector<Word288> words;
+  std::vector<StoreWord> words;
   std::vector<int> offsets;
 };
 
@@ -124,7 +124,7 @@ int64_t big_j(int code) {
   return code == 1 ? 11863283 : code == 2 ? 10610843 : code == 3 ? 10355123 : 10294030;
 }
 
-void pack_coef(Word288& word, int field, wide re, wide im) {
+void pack_coef(StoreWord& word, int field, wide re, wide im) {
   put_bits(word.data(), 36 * field, 18, uint64_t(int64_t(re)) & 0x3ffff);
   put_bits(word.data(), 36 * field + 18, 18, uint64_t(int64_t(im)) & 0x3ffff);
 }
@@ -244,18 +244,18 @@ StepResult step_reference(const StepJob& job) {
       }
   }
   for (int n = 0; n < kLayers; ++n)
-    for (int b = 0; b < kBeats; ++b) {
-      Word288 word{};
+    for (int b = 0; b < kBlocks; ++b) {
+      StoreWord word{};
       int r = source[n];
       if (r >= 0 && live[r])
         for (int i = 0; i < 8; ++i)
           pack_coef(word, i, out.filter[r][8 * b + i][0], out.filter[r][8 * b + i][1]);
-      out.offsets.push_back(n * kBeats + b);
+      out.offsets.push_back(n * kBlocks + b);
       out.words.push_back(word);
     }
   if (detect)
     for (int s = 0; s < kLayers; ++s) {
-      Word288 word{};
+      StoreWord word{};
       if (s < layers) {
         for (int t = 0; t < s; ++t) pack_coef(word, t, out.feedback[s][t][0], out.feedback[s][t][1]);
         if (live[s])
@@ -265,7 +265,7 @@ StepResult step_reference(const StepJob& job) {
       out.offsets.push_back(kFeedbackBase + s);
       out.words.push_back(word);
     }
-  Word288 layer_records{};
+  StoreWord layer_records{};
   for (int n = 0; n < std::min(layers, kLayers); ++n) {
     int r = source[n];
     bool weight = r >= 0 && live[r];
@@ -276,30 +276,30 @@ StepResult step_reference(const StepJob& job) {
   }
   out.offsets.push_back(kRecordBase);
   out.words.push_back(layer_records);
-  Word288 group{};
+  StoreWord group{};
   put_bits(group.data(), 0, 1, 1);
   put_bits(group.data(), 1, 8, uint64_t(out.filter_shift) & 0xff);
   put_bits(group.data(), 9, 2, detect ? uint64_t(job.mode) : 0);
   put_bits(group.data(), 11, 4, uint64_t(layers));
   put_bits(group.data(), 15, 4, uint64_t(job.list_size & 0xf));
   put_bits(group.data(), 19, 3, detect ? uint64_t(job.row_layer[0] & 7) : 0);
-  for (int m = 0; m < 8; ++m)
+  for (int m = 0; m < kLayers; ++m)
     put_bits(group.data(), 22 + 3 * m, 3,
              detect ? (m < layers ? uint64_t(job.row_layer[m] & 7) : 0) : uint64_t(job.perm[m] & 7));
-  put_bits(group.data(), 46, 8, detect ? uint64_t(out.feedback_shift) & 0xff : 0);
-  out.offsets.push_back(kRecordBase + 1);
+  put_bits(group.data(), kFeedbackShiftBit, 8, detect ? uint64_t(out.feedback_shift) & 0xff : 0);
+  out.offsets.push_back(kGroupRecordWord);
   out.words.push_back(group);
   return out;
 }
 
 // words of the model's result, packed as the weight store holds them
-std::vector<Word288> model_words(const ilm::OrderResult& order, const StepJob& job) {
+std::vector<StoreWord> model_words(const ilm::OrderResult& order, const StepJob& job) {
   const int layers = job.layers;
   const bool detect = job.mode == kDf || job.mode == kChase;
-  std::vector<Word288> words;
+  std::vector<StoreWord> words;
   for (int n = 0; n < kLayers; ++n)
-    for (int b = 0; b < kBeats; ++b) {
-      Word288 word{};
+    for (int b = 0; b < kBlocks; ++b) {
+      StoreWord word{};
       for (int i = 0; i < 8; ++i) {
         cint f(0, 0);
         if (n < layers) f = order.filter[size_t(n) * kPorts + size_t(8 * b + i)];
@@ -309,7 +309,7 @@ std::vector<Word288> model_words(const ilm::OrderResult& order, const StepJob& j
     }
   if (detect)
     for (int s = 0; s < kLayers; ++s) {
-      Word288 word{};
+      StoreWord word{};
       if (s < layers) {
         for (int t = 0; t < s; ++t) pack_coef(word, t, order.feedback[s][t].real(), order.feedback[s][t].imag());
         put_bits(word.data(), 36 * s, 22,
@@ -317,23 +317,23 @@ std::vector<Word288> model_words(const ilm::OrderResult& order, const StepJob& j
       }
       words.push_back(word);
     }
-  Word288 layer_records{};
+  StoreWord layer_records{};
   for (int n = 0; n < std::min(layers, kLayers); ++n) {
     uint64_t record = (uint64_t(order.w_m[n]) << 20) | (uint64_t(order.w_s[n] & 0x3f) << 14) |
                       (uint64_t(job.layer_ue[n] & 0xf) << 10) | (uint64_t(job.layer_code[n] & 0xf) << 6);
     put_bits(layer_records.data(), 36 * n, 36, record);
   }
   words.push_back(layer_records);
-  Word288 group{};
+  StoreWord group{};
   put_bits(group.data(), 0, 1, 1);
   put_bits(group.data(), 1, 8, uint64_t(order.filter_shift) & 0xff);
   put_bits(group.data(), 9, 2, detect ? uint64_t(job.mode) : 0);
   put_bits(group.data(), 11, 4, uint64_t(layers));
   put_bits(group.data(), 15, 4, uint64_t(job.list_size & 0xf));
   put_bits(group.data(), 19, 3, detect ? uint64_t(order.list_layer & 7) : 0);
-  for (int m = 0; m < 8; ++m)
+  for (int m = 0; m < kLayers; ++m)
     put_bits(group.data(), 22 + 3 * m, 3, uint64_t(detect ? order.perm[m] & 7 : job.perm[m] & 7));
-  put_bits(group.data(), 46, 8, detect ? uint64_t(order.feedback_shift) & 0xff : 0);
+  put_bits(group.data(), kFeedbackShiftBit, 8, detect ? uint64_t(order.feedback_shift) & 0xff : 0);
   words.push_back(group);
   return words;
 }
@@ -458,7 +458,7 @@ StepJob model_job(const Source& src, ilm::Rng& rng) {
       agree = agree && ref.eta_exp[s][t] == trace.eta_exp[s][t];
     }
   if (!agree) checks.error("step reference disagrees with the model's trace for a " + where);
-  std::vector<Word288> words = model_words(order, job);
+  std::vector<StoreWord> words = model_words(order, job);
   if (words != ref.words) checks.error("step reference words differ from the model's for a " + where);
   int total_sat = trace.sat_front + trace.sat_select + trace.sat_sort + trace.sat_filter;
   if (total_sat != order.saturations)
@@ -760,7 +760,7 @@ class Bench {
       if (!top_->ws_valid) {
         checks.error("ws_write_valid dropped without ws_write_ready");
       } else {
-        Word288 data;
+        StoreWord data;
         for (int n = 0; n < kDataWords; ++n) data[size_t(n)] = top_->ws_data[n];
         if (data != held_data_ || top_->ws_word != held_word_ || top_->ws_seq != held_seq_ ||
             bool(top_->ws_last) != held_last_)
@@ -818,7 +818,7 @@ class Bench {
   }
 
   void check_write() {
-    Word288 data;
+    StoreWord data;
     for (int n = 0; n < kDataWords; ++n) data[size_t(n)] = top_->ws_data[n];
     if (expected_.empty()) {
       checks.error("unexpected write of word " + std::to_string(top_->ws_word));
@@ -856,7 +856,7 @@ class Bench {
   std::vector<long> sat_;
   std::vector<long> accepts_;
   bool held_ = false;
-  Word288 held_data_{};
+  StoreWord held_data_{};
   uint32_t held_word_ = 0;
   uint32_t held_seq_ = 0;
   bool held_last_ = false;

@@ -1,11 +1,8 @@
 module ilm_order_front_tb
   import ilm_pkg::*;
+  import ilm_order_bench_pkg::*;
 #(
-`ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl,
-`else
-    parameter ilm_cfg_t Cfg = IlmCfgRef,
-`endif
+    parameter ilm_cfg_t Cfg = BenchCfg,
     localparam int unsigned TokenW = $bits(ilm_order_token_t),
     localparam int unsigned RAddrW = $clog2(OrderRSlots * Cfg.layers),
     localparam int unsigned RowAddrW = $clog2(OrderRowSlots * Cfg.layers),
@@ -17,16 +14,16 @@ module ilm_order_front_tb
     input logic clk,
     input logic rst_n,
 
-    input  logic                      in_valid,
-    output logic                      in_ready,
-    input  logic [        TokenW-1:0] tok_bits,
-    input  logic [     LayerCntW-1:0] tok_layers,
-    input  logic [               1:0] tok_mode,
-    input  logic [               3:0] tok_list_size,
-    input  logic [           QrW-1:0] tok_sigma,
-    input  logic [ MaxLayers*QrW-1:0] tok_inv_mant,
-    input  logic [MaxLayers*ExpW-1:0] tok_inv_exp,
-    input  logic                      tok_singular,
+    input  logic                        in_valid,
+    output logic                        in_ready,
+    input  logic [          TokenW-1:0] tok_bits,
+    input  logic [       LayerCntW-1:0] tok_layers,
+    input  logic [                 1:0] tok_mode,
+    input  logic [                 3:0] tok_list_size,
+    input  logic [             QrW-1:0] tok_sigma,
+    input  logic [ BenchLayers*QrW-1:0] tok_inv_mant,
+    input  logic [BenchLayers*ExpW-1:0] tok_inv_exp,
+    input  logic                        tok_singular,
 
     input logic                 r_we,
     input logic [   RAddrW-1:0] r_waddr,
@@ -42,11 +39,11 @@ module ilm_order_front_tb
     output logic [PsiAddrW-1:0] psi_waddr,
     output logic [PsiWordW-1:0] psi_wdata,
 
-    output logic                          out_valid,
-    input  logic                          out_ready,
-    output logic [ MaxLayers*OrderHW-1:0] out_row_h,
-    output logic [MaxLayers*OrderMuW-1:0] out_row_mu,
-    output logic                          out_rest_same,
+    output logic                            out_valid,
+    input  logic                            out_ready,
+    output logic [ BenchLayers*OrderHW-1:0] out_row_h,
+    output logic [BenchLayers*OrderMuW-1:0] out_row_mu,
+    output logic                            out_rest_same,
 
     output logic [WeightIncW-1:0] sat_inc
 );
@@ -108,7 +105,8 @@ module ilm_order_front_tb
   );
 
   ilm_order_front #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(ilm_order_token_t)
   ) u_front (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -1,19 +1,14 @@
 module ilm_order_select_tb
   import ilm_pkg::*;
+  import ilm_order_bench_pkg::*;
 #(
-`ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Base = IlmCfgImpl,
-`else
-    parameter ilm_cfg_t Base = IlmCfgRef,
-`endif
+    parameter ilm_cfg_t Base = BenchCfg,
     // The reference configuration needs 16 selection lanes to finish a job at 8 layers within 190
     // cycles. ILM_SELECT_LANES builds the bench with another lane count.
 `ifdef ILM_SELECT_LANES
     parameter int unsigned SelectLanes = `ILM_SELECT_LANES,
-`elsif ILM_CFG_IMPL
-    parameter int unsigned SelectLanes = 1,
 `else
-    parameter int unsigned SelectLanes = 16,
+    parameter int unsigned SelectLanes = Base.order_select_lanes,
 `endif
     localparam int unsigned Layers = Base.layers,
     localparam int unsigned PsiWordW = order_psi_word_w(Base),
@@ -24,15 +19,15 @@ module ilm_order_select_tb
     input logic clk,
     input logic rst_n,
 
-    input  logic                        in_valid,
-    output logic                        in_ready,
-    input  logic [          TokenW-1:0] tok_fill,
-    input  logic [       LayerCntW-1:0] tok_layers,
-    input  logic [                 1:0] tok_mode,
-    input  logic [                 3:0] tok_list_size,
-    input  logic [     MaxLayers*4-1:0] tok_layer_code,
-    input  logic [MaxLayers*LayerW-1:0] tok_perm,
-    input  logic                        tok_singular,
+    input  logic                          in_valid,
+    output logic                          in_ready,
+    input  logic [            TokenW-1:0] tok_fill,
+    input  logic [         LayerCntW-1:0] tok_layers,
+    input  logic [                   1:0] tok_mode,
+    input  logic [                   3:0] tok_list_size,
+    input  logic [     BenchLayers*4-1:0] tok_layer_code,
+    input  logic [BenchLayers*LayerW-1:0] tok_perm,
+    input  logic                          tok_singular,
 
     input logic                psi_we,
     input logic [PsiAddrW-1:0] psi_waddr,
@@ -43,14 +38,14 @@ module ilm_order_select_tb
     input  logic [RsqrtInW-1:0] other_value,
     output logic                other_rsp_valid,
 
-    output logic                     out_valid,
-    input  logic                     out_ready,
-    output logic                     out_first_valid,
-    output logic [       LayerW-1:0] out_first,
-    output logic                     out_rest_same,
-    output logic [MaxLayers*PiW-1:0] cand_metric,
-    output logic [       Layers-1:0] cand_done,
-    output logic                     psi_read,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output logic                       out_first_valid,
+    output logic [         LayerW-1:0] out_first,
+    output logic                       out_rest_same,
+    output logic [BenchLayers*PiW-1:0] cand_metric,
+    output logic [         Layers-1:0] cand_done,
+    output logic                       psi_read,
 
     output logic [WeightIncW-1:0] sat_inc,
     output logic [           7:0] select_lanes
@@ -62,11 +57,13 @@ module ilm_order_select_tb
       prbs: Base.prbs,
       ues: Base.ues,
       qr_lanes: Base.qr_lanes,
+      qr_lane_macs: Base.qr_lane_macs,
       order_fill_lanes: Base.order_fill_lanes,
       order_front_lanes: Base.order_front_lanes,
       order_select_lanes: SelectLanes,
       order_sort_lanes: Base.order_sort_lanes,
       order_filter_lanes: Base.order_filter_lanes,
+      order_rsqrt_units: Base.order_rsqrt_units,
       prec_macs: Base.prec_macs
   };
 
@@ -136,7 +133,8 @@ module ilm_order_select_tb
   );
 
   ilm_order_select #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(ilm_order_token_t)
   ) u_select (
       .clk            (clk),
       .rst_n          (rst_n),

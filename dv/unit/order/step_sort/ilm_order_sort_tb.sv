@@ -1,11 +1,8 @@
 module ilm_order_sort_tb
   import ilm_pkg::*;
+  import ilm_order_bench_pkg::*;
 #(
-`ifdef ILM_CFG_IMPL
-    parameter ilm_cfg_t Cfg = IlmCfgImpl,
-`else
-    parameter ilm_cfg_t Cfg = IlmCfgRef,
-`endif
+    parameter ilm_cfg_t Cfg = BenchCfg,
     localparam int unsigned Layers = Cfg.layers,
     localparam int unsigned QWordW = order_q_word_w(Cfg),
     localparam int unsigned XiWordW = order_xi_word_w(Cfg),
@@ -16,20 +13,20 @@ module ilm_order_sort_tb
     input logic clk,
     input logic rst_n,
 
-    input  logic                          in_valid,
-    output logic                          in_ready,
-    input  logic [             JunkW-1:0] tok_junk,
-    input  logic [         LayerCntW-1:0] tok_layers,
-    input  logic [                   1:0] tok_mode,
-    input  logic [       MaxLayers*4-1:0] tok_layer_code,
-    input  logic [  MaxLayers*LayerW-1:0] tok_perm,
-    input  logic                          tok_singular,
-    input  logic [ MaxLayers*OrderHW-1:0] tok_row_h,
-    input  logic [MaxLayers*OrderMuW-1:0] tok_row_mu,
-    input  logic                          tok_first_valid,
-    input  logic [            LayerW-1:0] tok_first,
-    input  logic [               QrW-1:0] tok_sigma,
-    input  logic [              ExpW-1:0] tok_exponent,
+    input  logic                            in_valid,
+    output logic                            in_ready,
+    input  logic [               JunkW-1:0] tok_junk,
+    input  logic [           LayerCntW-1:0] tok_layers,
+    input  logic [                     1:0] tok_mode,
+    input  logic [       BenchLayers*4-1:0] tok_layer_code,
+    input  logic [  BenchLayers*LayerW-1:0] tok_perm,
+    input  logic                            tok_singular,
+    input  logic [ BenchLayers*OrderHW-1:0] tok_row_h,
+    input  logic [BenchLayers*OrderMuW-1:0] tok_row_mu,
+    input  logic                            tok_first_valid,
+    input  logic [              LayerW-1:0] tok_first,
+    input  logic [                 QrW-1:0] tok_sigma,
+    input  logic [                ExpW-1:0] tok_exponent,
 
     input logic                row_we,
     input logic [RowAddrW-1:0] row_waddr,
@@ -47,20 +44,20 @@ module ilm_order_sort_tb
     input  logic [RsqrtInW-1:0] other_value,
     output logic                other_ready,
 
-    output logic                              out_valid,
-    input  logic                              out_ready,
-    output logic [      MaxLayers*LayerW-1:0] out_pivot,
-    output logic [             MaxLayers-1:0] out_row_live,
-    output logic [      MaxLayers*LayerW-1:0] out_row_layer,
-    output logic [  MaxLayers*OrderGainW-1:0] out_row_gain,
-    output logic [MaxLayers*OrderRowExpW-1:0] out_row_exp,
-    output logic [ MaxLayers*WeightMantW-1:0] out_w_mant,
-    output logic [MaxLayers*WeightShiftW-1:0] out_w_shift,
-    output logic [ MaxLayers*WeightMantW-1:0] out_v_mant,
-    output logic [MaxLayers*WeightShiftW-1:0] out_v_shift,
-    output logic [  MaxLayers*OrderGainW-1:0] out_fb_gain,
-    output logic [        MaxLayers*ExpW-1:0] out_fb_exp,
-    output logic                              out_rest_kept,
+    output logic                                out_valid,
+    input  logic                                out_ready,
+    output logic [      BenchLayers*LayerW-1:0] out_pivot,
+    output logic [             BenchLayers-1:0] out_row_live,
+    output logic [      BenchLayers*LayerW-1:0] out_row_layer,
+    output logic [  BenchLayers*OrderGainW-1:0] out_row_gain,
+    output logic [BenchLayers*OrderRowExpW-1:0] out_row_exp,
+    output logic [ BenchLayers*WeightMantW-1:0] out_w_mant,
+    output logic [BenchLayers*WeightShiftW-1:0] out_w_shift,
+    output logic [ BenchLayers*WeightMantW-1:0] out_v_mant,
+    output logic [BenchLayers*WeightShiftW-1:0] out_v_shift,
+    output logic [  BenchLayers*OrderGainW-1:0] out_fb_gain,
+    output logic [        BenchLayers*ExpW-1:0] out_fb_exp,
+    output logic                                out_rest_kept,
 
     output logic [WeightIncW-1:0] sat_inc
 );
@@ -130,7 +127,8 @@ module ilm_order_sort_tb
   ilm_order_token_t result;
 
   ilm_order_sort #(
-      .Cfg(Cfg)
+      .Cfg        (Cfg),
+      .OrderTokenT(ilm_order_token_t)
   ) u_sort (
       .clk            (clk),
       .rst_n          (rst_n),
