@@ -1,7 +1,7 @@
 Illimani-MIMO interface specification
 =====================================
 
-Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every other port is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs) and the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration.
+Illimani-MIMO has one clock, ``clk``, and one active-low asynchronous reset, ``rst_n``. Every other port is synchronous to ``clk``. The block takes channel estimates and received samples on AXI4-Stream slave ports, returns soft bits and precoded samples on AXI4-Stream master ports, and is programmed over APB4. Figures are given for the reference configuration (32 ports, 8 layers, 273 PRBs, 16 UEs), the implementation configuration (8 ports, 4 layers, 24 PRBs, 16 UEs) and the wide configuration (64 ports, 16 layers, 273 PRBs, 16 UEs). ``P`` is the port count, ``Lmax`` the layer count and ``N`` the PRB count of the configuration. ``B``, ``D`` and ``K`` are the widths of a beat in ports, layers and LLRs, given in Port widths.
 
 Every uplink allocation is detected in the mode its descriptor names (LMMSE, BLAST-ordered MMSE decision feedback or Chase list), and every downlink allocation is precoded from its own estimates.
 
@@ -46,10 +46,10 @@ The In reset column gives what an output shows, and what becomes of an input, wh
      - Estimate beat taken.
    * - ``s_axis_ce_tdata``
      - in
-     - 256
+     - ``32B``
      - ``clk``
      - ignored
-     - Eight complex estimates (Sample packing).
+     - ``B`` complex estimates (Sample packing).
    * - ``s_axis_ce_tuser``
      - in
      - 24
@@ -76,10 +76,10 @@ The In reset column gives what an output shows, and what becomes of an input, wh
      - Uplink sample beat taken.
    * - ``s_axis_rx_tdata``
      - in
-     - 256
+     - ``32B``
      - ``clk``
      - ignored
-     - Eight complex received samples (Sample packing).
+     - ``B`` complex received samples (Sample packing).
    * - ``s_axis_rx_tuser``
      - in
      - 8
@@ -106,7 +106,7 @@ The In reset column gives what an output shows, and what becomes of an input, wh
      - Downlink layer beat taken.
    * - ``s_axis_dl_tdata``
      - in
-     - 256
+     - ``32D``
      - ``clk``
      - ignored
      - Layer symbols of one subcarrier (Sample packing).
@@ -136,13 +136,13 @@ The In reset column gives what an output shows, and what becomes of an input, wh
      - LLR beat taken by the decoder.
    * - ``m_axis_llr_tdata``
      - out
-     - 128
+     - ``8K``
      - ``clk``
      - not valid
-     - Sixteen LLRs (LLR stream).
+     - ``K`` LLRs (LLR stream).
    * - ``m_axis_llr_tkeep``
      - out
-     - 16
+     - ``K``
      - ``clk``
      - not valid
      - One bit per LLR of the beat that is valid.
@@ -178,10 +178,10 @@ The In reset column gives what an output shows, and what becomes of an input, wh
      - Precoded sample beat taken by the radio.
    * - ``m_axis_tx_tdata``
      - out
-     - 256
+     - ``32B``
      - ``clk``
      - not valid
-     - Eight complex port samples (Sample packing).
+     - ``B`` complex port samples (Sample packing).
    * - ``m_axis_tx_tuser``
      - out
      - 8
@@ -261,14 +261,82 @@ The In reset column gives what an output shows, and what becomes of an input, wh
      - low
      - Level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
 
-Port widths do not depend on the configuration.
-
 Every stream follows AXI4-Stream: a beat transfers in a cycle where ``tvalid`` and ``tready`` are both high, a source holds ``tvalid`` and its payload until the transfer, and ``tready`` may change at any time.
+
+Port widths
+~~~~~~~~~~~
+
+The data and LLR streams are as wide as the configuration needs, and every other port has the width given above at every configuration. A beat of ``s_axis_ce``, ``s_axis_rx`` or ``m_axis_tx`` carries ``B = max(8, P/4)`` ports, so a 32-port or 64-port vector is 4 beats and an 8-port vector is one. A beat of ``s_axis_dl`` carries one vector of ``D = max(8, Lmax)`` layers. A beat of ``m_axis_llr`` carries ``K = max(16, 2 Lmax)`` LLRs, and one vector yields at most ``8 Lmax`` LLRs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 12 12 12
+
+   * - Quantity
+     - Rule
+     - Reference
+     - Implementation
+     - Wide
+   * - Ports per beat, ``B``
+     - ``max(8, P/4)``
+     - 8
+     - 8
+     - 16
+   * - ``s_axis_ce_tdata``, ``s_axis_rx_tdata``, ``m_axis_tx_tdata``
+     - ``32B`` bits
+     - 256
+     - 256
+     - 512
+   * - Beats per vector on ``s_axis_rx`` and ``m_axis_tx``
+     - ``P/B``
+     - 4
+     - 1
+     - 4
+   * - Layers per beat of ``s_axis_dl``, ``D``
+     - ``max(8, Lmax)``
+     - 8
+     - 8
+     - 16
+   * - ``s_axis_dl_tdata``
+     - ``32D`` bits
+     - 256
+     - 256
+     - 512
+   * - LLRs per beat, ``K``
+     - ``max(16, 2 Lmax)``
+     - 16
+     - 16
+     - 32
+   * - ``m_axis_llr_tdata``
+     - ``8K`` bits
+     - 128
+     - 128
+     - 256
+   * - ``m_axis_llr_tkeep``
+     - ``K`` bits
+     - 16
+     - 16
+     - 32
+   * - LLRs of one vector, at most
+     - ``8 Lmax``
+     - 64
+     - 32
+     - 128
+   * - Estimate block of a PRB with ``Lmax`` layers
+     - ``Lmax * P/B`` beats
+     - 32
+     - 4
+     - 64
+   * - TX beats per symbol
+     - ``12N * P/B``
+     - 13,104
+     - 288
+     - 13,104
 
 Sample packing
 ~~~~~~~~~~~~~~
 
-A 256-bit beat holds eight complex values. Value ``i`` occupies bits ``[32i+31:32i]``, with the in-phase part in ``[32i+15:32i]`` and the quadrature part in ``[32i+31:32i+16]``, both two's complement. On ``s_axis_rx`` and ``m_axis_tx`` value ``i`` of beat ``b`` of a vector is port ``8b+i``, and a vector is ``P/8`` beats (4 in the reference configuration, 1 in the implementation configuration). On ``s_axis_dl`` a vector is one beat, and value ``i`` is the symbol of layer ``i`` of the downlink allocation group that owns the subcarrier's PRB, in the group's layer order (UE index, then the UE's own layer index). Values at or above the group's layer count are ignored, and so is every value of a subcarrier whose PRB has no downlink allocation. A symbol is ``12N`` vectors in ascending subcarrier order on every data port.
+A beat of ``s_axis_ce``, ``s_axis_rx`` or ``m_axis_tx`` holds ``B`` complex values, and a beat of ``s_axis_dl`` holds ``D``. Value ``i`` occupies bits ``[32i+31:32i]``, with the in-phase part in ``[32i+15:32i]`` and the quadrature part in ``[32i+31:32i+16]``, both two's complement. On ``s_axis_rx`` and ``m_axis_tx`` value ``i`` of beat ``b`` of a vector is port ``Bb+i``, and a vector is ``P/B`` beats. On ``s_axis_dl`` a vector is one beat, and value ``i`` is the symbol of layer ``i`` of the downlink allocation group that owns the subcarrier's PRB, in the group's layer order (UE index, then the UE's own layer index). Values at or above the group's layer count are ignored, and so is every value of a subcarrier whose PRB has no downlink allocation. A symbol is ``12N`` vectors in ascending subcarrier order on every data port.
 
 Data stream framing
 ~~~~~~~~~~~~~~~~~~~
@@ -298,7 +366,7 @@ A beat with ``sos`` set is always taken as the first beat of a new symbol, so a 
 Channel-estimate blocks
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Each estimate block carries the estimates of one PRB for one slot and one direction. The block is ``L`` layer columns of ``P/8`` beats, column by column, where ``L`` is the layer count of the allocation group that owns the PRB. Value ``i`` of beat ``b`` of column ``c`` is the estimate of port ``8b+i`` for column ``c``. Columns follow the allocation group's layer order (UE index, then the UE's own layer index). ``tlast`` marks the last beat. ``tuser`` is read on the first beat of a block:
+Each estimate block carries the estimates of one PRB for one slot and one direction. The block is ``L`` layer columns of ``P/B`` beats, column by column, where ``L`` is the layer count of the allocation group that owns the PRB. Value ``i`` of beat ``b`` of column ``c`` is the estimate of port ``Bb+i`` for column ``c``. Columns follow the allocation group's layer order (UE index, then the UE's own layer index). ``tlast`` marks the last beat. ``tuser`` is read on the first beat of a block:
 
 .. list-table::
    :header-rows: 1
@@ -322,14 +390,14 @@ Each estimate block carries the estimates of one PRB for one slot and one direct
 LLR stream
 ~~~~~~~~~~
 
-``m_axis_llr`` carries sixteen signed 8-bit LLRs per beat. LLR ``j`` occupies ``tdata[8j+7:8j]`` and is valid where ``tkeep[j]`` is set. Every beat is full except a UE's last beat of a slot, which may be partial. A partial beat keeps its LLRs in the low bytes, so ``tkeep`` is a run of ones from bit 0. ``tdest`` is the UE index, ``tuser`` the slot tag, and ``tlast`` is set on each UE's last beat of the slot and nowhere else.
+``m_axis_llr`` carries ``K`` signed 8-bit LLRs per beat. LLR ``j`` occupies ``tdata[8j+7:8j]`` and is valid where ``tkeep[j]`` is set. Every beat is full except a UE's last beat of a slot, which may be partial. A partial beat keeps its LLRs in the low bytes, so ``tkeep`` is a run of ones from bit 0. ``tdest`` is the UE index, ``tuser`` the slot tag, and ``tlast`` is set on each UE's last beat of the slot and nowhere else.
 
 A positive LLR favours bit value 0. The bits of a UE leave in this order: symbols in slot order, subcarriers ascending within a symbol, the UE's layers in its own layer order at each subcarrier, and each QAM symbol's bits ``b(0)`` to ``b(Qm-1)`` in the order of TS 38.211 Section 5.1. Beats of one UE leave in order. Beats of different UEs interleave in an order that is not specified.
 
 TX stream
 ~~~~~~~~~
 
-Every downlink symbol of the active slot's map leaves ``m_axis_tx`` as one packet of exactly ``12N * P/8`` beats, in map order, whether it was received, padded or zero-filled. ``tlast`` is set on the last beat of each symbol and nowhere else. Samples of a subcarrier whose PRB has no downlink allocation are zero. The samples of an allocated subcarrier are defined in the numerics specification (Downlink combining). A symbol that ``s_axis_dl`` discards produces no beat.
+Every downlink symbol of the active slot's map leaves ``m_axis_tx`` as one packet of exactly ``12N * P/B`` beats, in map order, whether it was received, padded or zero-filled. ``tlast`` is set on the last beat of each symbol and nowhere else. Samples of a subcarrier whose PRB has no downlink allocation are zero. The samples of an allocated subcarrier are defined in the numerics specification (Downlink combining). A symbol that ``s_axis_dl`` discards produces no beat.
 
 Reset
 -----
@@ -463,7 +531,7 @@ Descriptor ``n`` (0 to 15) describes UE ``n``. Its words are at ``0x100 + 8n`` (
      - Number of PRBs, at least 1.
    * - ``[21:18]``
      - ``layers``
-     - Layer count, 1 to ``Lmax``.
+     - Layer count, 1 to ``min(8, Lmax)``.
    * - ``[23:22]``
      - ``mode``
      - 0 LMMSE, 1 decision feedback, 2 Chase list; 3 is reserved.
@@ -494,7 +562,7 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
      - Rule
    * - 1
      - LAYERS
-     - ``layers`` is 0 or above ``Lmax``.
+     - ``layers`` is 0, above 8, or above ``Lmax``.
    * - 2
      - MOD
      - Uplink, and a layer below ``layers`` has a code other than 1 to 4.
@@ -518,13 +586,15 @@ At commit the valid descriptors are checked in index order. A descriptor is drop
      - The range is identical to that of an earlier surviving descriptor of the same direction, and mode or list size differ from it. This never applies to downlink.
    * - 9
      - LAYER_SUM
-     - As for COSCHED, and the layers of the descriptors sharing the range would total more than ``Lmax``.
+     - The range is identical to that of earlier surviving descriptors of the same direction, and the layers of those descriptors and this one would total more than ``Lmax``.
    * - 14
      - SYMMAP
      - ``SYMBOL_MAP`` holds code 3, or an uplink symbol comes before a downlink symbol.
    * - 15
      - GROUP
      - ``GROUP_SIZE`` is 3, and the symbol map is legal.
+
+A UE has 1 to 8 layers at every configuration, and the descriptor format is the same at every configuration. The layer count of a group is bounded by ``Lmax`` through LAYERS for a UE alone and LAYER_SUM for co-scheduled UEs, so no job ever has more layers than the configuration. In the implementation configuration a UE of 5 or 6 layers is dropped with LAYERS, and in the wide configuration a group of two 8-layer UEs is full, so a third UE on the same range is dropped with LAYER_SUM.
 
 Codes 10 to 13 are reserved and never recorded. Ranges of different directions never conflict, so an uplink and a downlink descriptor may cover the same PRBs.
 
@@ -545,7 +615,7 @@ Channel estimates
 * A block whose tag is the pending slot's and whose position is earlier in the walk, or not allocated, is discarded with FRAMING (UNMATCHED).
 * A block whose tag is older than the pending slot's (tag minus pending tag, modulo 256, is 128 or more) is discarded with FRAMING (STALE).
 * A block whose tag is newer than the pending slot's (tag minus pending tag, modulo 256, from 1 to 127) ends the walk: every PRB not yet loaded is loaded as zero estimates with FRAMING (MISSING). The block is not taken, and waits until a slot with its tag is pending.
-* A block that is shorter or longer than ``L * P/8`` beats raises FRAMING (LENGTH) and is padded with zeros or truncated at ``tlast``.
+* A block that is shorter or longer than ``L * P/B`` beats raises FRAMING (LENGTH) and is padded with zeros or truncated at ``tlast``.
 
 A group whose PRBs are all zero estimates yields zero weights, so its LLRs are zero.
 
@@ -582,7 +652,7 @@ Downlink symbols
 
 The active slot expects its downlink symbols on ``s_axis_dl`` in symbol-map order, one beat per vector. After reset, and after each swap, ``s_axis_dl`` discards beats with FRAMING (DL_NO_SOS) until a beat with ``sos`` set. The slot has then started, and each symbol is handled by its index:
 
-* The expected index: the symbol is processed, and each vector leaves ``m_axis_tx`` as ``P/8`` beats.
+* The expected index: the symbol is processed, and each vector leaves ``m_axis_tx`` as ``P/B`` beats.
 * A later downlink index of the map: each skipped symbol is zero-filled (FRAMING, DL_INDEX), then the symbol is processed in its own place.
 * An earlier index, or an index that is not a downlink symbol of the map: the symbol is discarded up to its ``tlast`` with FRAMING (DL_INDEX).
 * A symbol with ``sos`` set after the slot has started: the slot's downlink part is closed (FRAMING, DL_EARLY_SOS). Every downlink symbol not yet taken is zero-filled, and the beat is held until the next slot takes it as its first beat.
@@ -621,7 +691,7 @@ In a slot whose map holds both directions, ``s_axis_rx_tready`` stays low until 
 Throughput
 ~~~~~~~~~~
 
-The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/8`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/8)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/8`` beats in every 4 cycles, one beat per cycle in the reference configuration. Weights are ready in this sense for groups as small as one PRB in every detection mode, because the combiner and the list detector fetch the next group's terms while the current group streams, each on a weight-store port of its own.
+The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/B`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/B)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/B`` beats in every 4 cycles, one beat per cycle in the reference and wide configurations. A vector can complete one LLR beat for each of up to 16 UEs at once (16 one-layer 256QAM UEs at 16 layers, each filling its 32-LLR beat every 4 vectors), and the LLR FIFO takes such a vector without holding ``s_axis_rx`` while ``m_axis_llr_tready`` is high. Weights are ready in this sense for groups as small as one PRB in every detection mode, because the combiner and the list detector fetch the next group's terms while the current group streams, each on a weight-store port of its own.
 
 After a swap the combiner and the list detector fetch the first group's terms before the slot's first vector can enter the datapath. Each data port keeps taking beats at line rate in that time, into a buffer of 51 beats on ``s_axis_rx`` and 14 on ``s_axis_dl`` in the reference configuration (8 and 7 in the implementation configuration). A source that sends faster than line rate sees ``tready`` fall once its port's buffer is full.
 
@@ -690,32 +760,32 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - Receive ports.
    * - 
      - 
-     - ``[11:8]``
+     - ``[12:8]``
      - LAYERS
      - RO
      - ``Lmax``
      - Layers.
    * - 
      - 
-     - ``[20:12]``
+     - ``[21:13]``
      - PRBS
      - RO
      - ``N``
      - PRBs.
    * - 
      - 
-     - ``[25:21]``
+     - ``[26:22]``
      - UES
      - RO
      - 16
      - Descriptors, one per UE.
    * - 
      - 
-     - ``[27:26]``
+     - ``[29:27]``
      - QR_LANES
      - RO
-     - 2
-     - QR lanes.
+     - 2 or 4
+     - QR lanes, 2 in the reference and implementation configurations and 4 in the wide one.
    * - ``0x008``
      - ``CTRL``
      - ``[0]``
@@ -1025,7 +1095,7 @@ Registers are 32 bits wide at word addresses. Writes must have ``pstrb`` equal t
      - 0
      - Layer codes of descriptor ``n``.
 
-``CONFIG`` reads ``0x0A111820`` in the reference configuration and ``0x0A018408`` in the implementation configuration. Page registers take their reset values at reset and again whenever their page is freed. A counter saturates at ``2^32-1``.
+``CONFIG`` reads ``0x14222820`` in the reference configuration, ``0x14030408`` in the implementation configuration and ``0x24223040`` in the wide configuration. The register map and every field width are the same at every configuration. Page registers take their reset values at reset and again whenever their page is freed. A counter saturates at ``2^32-1``.
 
 Interrupts
 ~~~~~~~~~~

@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at three levels. The transaction-level model in ``dv/model`` is checked against NumPy, SciPy and py3gpp by ``make test-model``, and its accuracy against float64 by ``make accuracy`` and ``make accuracy-dl``. The QR lanes, the order unit, the precoder and the combining array have unit testbenches (``make test-qr``, ``make test-order``, ``make test-prec``, ``make test-sfa``). The top level runs under the Verilator harness in ``dv/tb``, which drives every AXI4-Stream port and APB with random backpressure and gaps, and compares every ``m_axis_llr`` and ``m_axis_tx`` beat with the bit-accurate model. Top-level tests are listed with their seeds in ``dv/tests/cases/top_impl.txt`` (``make test-top``) and ``dv/tests/cases/top_ref.txt`` (``make test-top-ref``). A test that fails on the current RTL is listed with its reason in ``dv/tests/known_issues.txt``, and the tables below name it all the same.
+The block is verified at three levels. The transaction-level model in ``dv/model`` is checked against NumPy, SciPy and py3gpp by ``make test-model``, and its accuracy against float64 by ``make accuracy`` and ``make accuracy-dl``. The QR lanes, the order unit, the precoder and the combining array have unit testbenches (``make test-qr``, ``make test-order``, ``make test-prec``, ``make test-sfa``). The top level runs under the Verilator harness in ``dv/tb``, which drives every AXI4-Stream port and APB with random backpressure and gaps, and compares every ``m_axis_llr`` and ``m_axis_tx`` beat with the bit-accurate model. Top-level tests are listed with their seeds in ``dv/tests/cases/top_impl.txt`` (``make test-top``), ``dv/tests/cases/top_ref.txt`` (``make test-top-ref``) and ``dv/tests/cases/top_wide.txt`` (``make test-top-wide``). A test that fails on the current RTL is listed with its reason in ``dv/tests/known_issues.txt``, and the tables below name it all the same.
 
 The tables map each requirement to the tests that show it. Test names are those of ``make test-top`` unless another target is given. A row that names no test is a gap.
 
@@ -106,8 +106,58 @@ Targets
    * - Downlink port EVM against float RZF at -45 dB or better at full load
      - EVM sweep of ``dv/tests/cases/accuracy_dl.txt``
      - ``make accuracy-dl``
+   * - Two full 273-PRB per-PRB Chase slots back to back at 16 layers, 256QAM, list size 8, no input wait
+     - ``wide_full_slot``
+     - ``make test-top-wide-full-slot``
+   * - Uplink weights within 64,000 cycles of the last and of the first accepted estimate beat at 16 layers, estimates at line rate, LATE_JOB not raised
+     - ``wide_weight_timing``
+     - ``make test-top-wide-weight-timing``
+   * - A DDDSU period at 16 layers and per-PRB groups with no input wait
+     - ``wide_dddsu``
+     - ``make test-top-wide-dddsu``
+   * - 128 LLRs a vector with the decoder ready, no input wait
+     - ``wide_llr_packing``
+     - ``make test-top-wide``
 
-The throughput tests run at the implementation configuration too, where they check the same rule at 24 PRBs. Only ``make test-top-ref`` runs the specification's full-size case.
+The throughput tests run at the implementation configuration too, where they check the same rule at 24 PRBs. Only ``make test-top-ref`` runs the specification's full-size case at 8 layers, and only the three wide targets above run it at 16.
+
+Wide configuration
+------------------
+
+The wide configuration (64 ports, 16 layers) has its own Verilator build, ``-DILM_TB_WIDE`` with ``rtl/ilm_wide.f``, shared by every case of ``make test-top-wide``. The harness takes the beat widths from the build and fails a run whose ports, model configuration or model records disagree with them (512-bit data beats, 16-layer downlink beats and 256-bit LLR beats at this configuration). The CI case list is short, because the wide build simulates several times slower than the reference build. Each case uses one or two symbols per slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - Stimulus and check
+   * - ``wide_cosched_two_ues``
+     - LMMSE, decision feedback and Chase with a list of 8, each on its own one-PRB-group range holding two 8-layer UEs, under LLR backpressure and estimate gaps.
+   * - ``wide_cosched_four_ues``
+     - The three modes on ranges of four 4-layer UEs each, two PRBs a group.
+   * - ``wide_cosched_sixteen_ues``
+     - Sixteen 1-layer UEs on one range, one slot per mode, group sizes 4, 1 and 2.
+   * - ``wide_llr_packing``
+     - Sixteen 1-layer 256QAM UEs over all 273 PRBs, so every vector yields 128 LLRs and completes a beat of every UE each fourth vector. The first slot runs under random LLR backpressure and rx gaps, and the second at line rate with the decoder always ready, where any input wait fails the test.
+   * - ``wide_dl_slot``
+     - Two 8-layer downlink UEs sharing a range (16 layers on 64 ports), a 4-layer UE and a 1-layer UE in the short last range, every amplitude code, backpressure on ``m_axis_tx`` and gaps on ``s_axis_dl``. The TX beat count of the two symbols is checked.
+   * - ``wide_special_slot``
+     - A processing slot of two downlink symbols and one uplink symbol, 16 layers each way, so the datapath switches direction inside the slot.
+   * - ``wide_framing_backpressure``
+     - A short and a long estimate block of 512-bit beats (LENGTH), a symbol cut inside a vector (SHORT) and one past its last beat (LONG), with random gaps on every source and LLR backpressure, then a clean slot with no framing event.
+   * - ``wide_reset_traffic``
+     - A reset in the middle of a 16-layer symbol with the sources still sending, a read of ``ID`` in the first cycle after the quiet cycles, and a slot of three co-scheduled UEs whose estimates are offered during the reset.
+   * - ``descriptor_layer_limit``
+     - A 9-layer and a 10-layer UE dropped with LAYERS, and a UE that takes a 15-layer group to 17 dropped with LAYER_SUM while the 1-layer UE after it fills the group to 16 (DR-28).
+   * - ``register_reset_values``
+     - The ``CONFIG`` value of the wide configuration, with the rest of the register map.
+
+Every output beat of these cases is compared with the bit-accurate model at the wide configuration. The three runs outside CI each have a make target of their own and a case in ``dv/tests/cases/top_wide_long.txt``. ``wide_full_slot`` commits the second slot while the first streams and sends the symbols of both at line rate, and counts the input wait over both. ``wide_weight_timing`` sends a full slot's 17,472 estimate beats as fast as ``s_axis_ce`` takes them and fails when the weights are ready more than 64,000 cycles after the last or the first accepted beat, or when LATE_JOB is raised. ``wide_dddsu`` commits three downlink slots, a 10-symbol downlink and a 2-symbol uplink processing slot for the special slot, and an uplink slot, all full-carrier per-PRB groups at 16 layers (Chase with a list of 8 for uplink). It sends every symbol on the radio's timetable, one symbol every 13,104 cycles from the moment the first slot is ACTIVE, and commits each later slot as soon as a page is free. A beat accepted after its due cycle counts as input wait, which the test requires to be zero on both data ports, so every slot's weights must be retired by its swap.
+
+The cover points of the wide configuration are decided where they can be seen. The harness counts the first transfer of each port at its width, so each build hits its own five width points. The model counts a detected 16-layer group in each mode, which at the list detector means all 16 stages. ``wide_llr_packing`` counts the 16-beat completion when every one of its sixteen UEs has delivered a full beat, because by construction beat ``k`` of every UE is completed by the same vector. Four QR lanes cannot be seen at the ports, so the harness counts four consecutive one-PRB estimate blocks of one slot taken within 800 cycles, the job time of one lane at 80 x 16. This shows that the port offered the lanes four jobs at once, not which lane took each.
+
+The DR-28 case also runs at the implementation configuration (``make test-top``), where the dropped UEs have 5 and 6 layers and the co-scheduled group is 3 + 2 layers. The rule existed in the model and the tests already (``malformed_descriptors`` drops a 5-layer UE at the implementation configuration), so no expected value of an existing case changes. ``register_reset_values`` checks the new ``CONFIG`` values of the interface specification, which replace the earlier ones.
 
 Order unit
 ----------
@@ -137,7 +187,11 @@ A job starts when its header word is accepted. In every case that offers QR word
 
 ``list_one_equals_df_tie`` in ``make test-top`` places the same three-layer case, with the same tie condition, on a quarter of the PRBs of an implementation-configuration slot, detects the slot in decision-feedback mode and again as Chase with list size 1, and requires equal LLR beats besides the comparison of both slots with the model.
 
-Each step of the order unit also has a bench of its own, ``make test-order-STEP`` for ``fill``, ``front``, ``select``, ``sort`` and ``filter`` (``dv/unit/order/step_STEP``), which builds the step alone at both configurations, drives its token and the RAM rows it reads from the model's ``OrderTrace``, and compares every RAM write, every token field, the saturation total and the cycles per job with the trace. The benches add cases that real QR results rarely reach: saturating rows, clamped shifts, dead rows and stages, tied norms, rsqrt contention from a second requester and random backpressure. They run outside CI, because their ten Verilator builds would lengthen a two-core CI run that already takes most of its 90-minute aim. Their run time in CI was not measured. The six benches of the order unit share their configuration constants, bit helpers, channel generators and result checks through ``dv/unit/order/order_bench.h``. On the final tree every step bench passed at seed 1 in both configurations (fill 9 and 9 cases, front 14 and 14, select 9 and 9, sort 71 and 43, filter 74 and 58, reference and implementation).
+Each step of the order unit also has a bench of its own, ``make test-order-STEP`` for ``fill``, ``front``, ``select``, ``sort`` and ``filter`` (``dv/unit/order/step_STEP``), which builds the step alone at both configurations, drives its token and the RAM rows it reads from the model's ``OrderTrace``, and compares every RAM write, every token field, the saturation total and the cycles per job with the trace. The benches add cases that real QR results rarely reach: saturating rows, clamped shifts, dead rows and stages, tied norms, rsqrt contention from a second requester and random backpressure. They run outside CI, because their ten Verilator builds would lengthen a two-core CI run that already takes most of its 90-minute aim. Their run time in CI was not measured. The six benches of the order unit share their configuration constants, bit helpers, channel generators and result checks through ``dv/unit/order/order_bench.h``. On the current tree every step bench passes at seed 1 in both configurations (fill 9 and 9 cases, front 14 and 14, select 9 and 9, sort 71 and 43, filter 74 and 58, reference and implementation).
+
+The benches take the configuration's structs from ``dv/unit/order/ilm_order_bench_pkg.sv``, which invokes ``ILM_TYPEDEF_ALL`` for the configuration that ``ILM_CFG_IMPL`` or ``ILM_CFG_WIDE`` selects. Their layer fields keep eight entries at the reference and implementation configurations, so the harnesses drive the same bits at both. The token holds only the configuration's layers, so header entries at or above that count are not carried, and the group record has one ``perm`` entry per layer of the configuration. Its feedback shift therefore starts at bit 46 at the reference configuration and at bit 34 at the implementation configuration.
+
+``make order-interval-wide`` builds ``ilm_order`` at the wide configuration with a driver that checks timing only (``dv/unit/order/wide/tb_interval.cpp``). It sends ten jobs of each program at 16 layers, then twelve jobs of mixed modes and layer counts, with QR words of random value and the weight store always ready. It compares no word with the model, and it fails if a job does not retire or if an interval exceeds 200 cycles. It runs outside CI, and no bit-exact bench of the order unit at 16 layers exists yet.
 
 Seeds beyond ``dv/tests/cases/order.txt`` are run outside CI through ``dv/unit/order/run.sh`` with a case list of new seeds. A sweep of 400 implementation and 312 reference seeds, on the RTL before the present step changes, passed every case but ``exponent-extremes`` at two reference seeds, where the bench kept a channel whose job did not saturate after 64 draws and so failed its own check that the case saturates. The bench now draws until a job saturates, and stops with an error after 4,096 draws, and both seeds are in the case list. A second sweep on the final RTL, of 300 implementation and 200 reference seeds drawn from ``random.Random(20261222)``, passed all 65,700 cases, with worst intervals of 198 cycles at 8 layers and 168 at 4. ``dv/unit/order/run.sh`` reads the known-issues list like the top-level runner, with each case named ``CONFIG/SEED/CASE``.
 
@@ -214,6 +268,24 @@ Design review
    * - DR-22
      - ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full``, ``interval-random-mix-*``
      - ``make test-order``
+   * - DR-23
+     - ``wide_dddsu``. The 200-cycle job interval at 16 layers is measured by the QR, order and precoder benches.
+     - ``make test-top-wide-dddsu``, ``make test-qr``, ``make test-order``, ``make test-prec``
+   * - DR-24
+     - ``wide_weight_timing``
+     - ``make test-top-wide-weight-timing``
+   * - DR-25
+     - ``wide_full_slot``, ``wide_cosched_two_ues`` (distinct weights in every one-PRB group of each mode)
+     - ``make test-top-wide-full-slot``, ``make test-top-wide``
+   * - DR-26
+     - Order bench at 16 layers
+     - ``make test-order``
+   * - DR-27
+     - Order bench at 16 layers with the ring-slot assertions
+     - ``make test-order``
+   * - DR-28
+     - ``descriptor_layer_limit`` at the implementation and wide configurations, ``malformed_descriptors``
+     - ``make test-top``, ``make test-top-wide``
 
 Reset
 -----
@@ -454,6 +526,18 @@ The harness and the model count named cover points through ``cover_hit`` (``dv/t
    * - ``reset_ce_idle``, ``reset_ce_between_blocks``, ``reset_ce_mid_block``, and ``reset_rx_`` and ``reset_dl_`` followed by ``idle``, ``held``, ``wait_sos``, ``symbol_start``, ``in_symbol``, ``discard`` or ``finished``
      - ``rst_n`` falls with the port in that state, as the model sees it, or for a block in mid-transfer on ``s_axis_ce`` as the harness sees it. The reset at the start of every test is not counted.
      - ``reset_ports_*``, ``reset_traffic``, ``dl_reset_mid_symbol``, ``reset_port_states``, ``random_faults_*``
+   * - ``port_ce_256``, ``port_rx_256``, ``port_dl_256``, ``port_tx_256``, ``port_llr_128``, and ``port_ce_512``, ``port_rx_512``, ``port_dl_512``, ``port_tx_512``, ``port_llr_256``
+     - The harness sees the first transfer of the port in a run, at the width of the build.
+     - Any test with traffic on the port. The 512-bit and 256-bit LLR points need ``make test-top-wide``.
+   * - ``mode_lmmse_layers_16``, ``mode_df_layers_16``, ``mode_chase_layers_16``
+     - As for the other layer counts, at 16 layers.
+     - ``wide_cosched_two_ues``, ``wide_cosched_four_ues``, ``wide_cosched_sixteen_ues``
+   * - ``llr_vector_sixteen_beats``
+     - Each of sixteen co-scheduled 1-layer 256QAM UEs has delivered a full 32-LLR beat (see Wide configuration).
+     - ``wide_llr_packing``
+   * - ``qr_four_lanes_in_turn``
+     - Four consecutive one-PRB estimate blocks of one slot end within 800 cycles of each other in a build with four QR lanes.
+     - ``wide_cosched_two_ues``, ``wide_framing_backpressure``
 
 A short last group of 2 or 3 PRBs cannot occur and is not in the list. The reference configuration's 273 PRBs leave a last group of one PRB for group sizes 2 and 4, and the implementation configuration's 24 PRBs divide by every group size.
 

@@ -22,9 +22,9 @@ TB_VERILATOR_FLAGS := --cc --exe --build -j $(VERILATOR_JOBS) --assert --x-assig
 	-CFLAGS "-std=c++17 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-TOP_TESTS += test-top test-top-ref
+TOP_TESTS += test-top test-top-ref test-top-wide
 
-.PHONY: test-top test-top-ref tb-build
+.PHONY: test-top test-top-ref test-top-wide tb-build
 
 ifeq ($(TB_LIB_DIR),$(TB_BUILD)/lib)
 $(TB_LIB_DIR)/%.o: dv/tb/%.cpp $(wildcard dv/tb/*.h dv/model/*.h include/*.h)
@@ -52,7 +52,15 @@ $(TB_BUILD)/ref/Vilm_top: $(TB_DEPS) $(TB_LIB_OBJS)
 		--Mdir $(TB_BUILD)/ref/obj -o ../Vilm_top >$(TB_BUILD)/ref/build.log 2>&1 \
 		|| { tail -n 40 $(TB_BUILD)/ref/build.log; exit 1; }
 
-tb-build: $(TB_BUILD)/impl/Vilm_top $(TB_BUILD)/ref/Vilm_top
+$(TB_BUILD)/wide/Vilm_top: $(TB_DEPS) $(TB_LIB_OBJS)
+	@mkdir -p $(TB_BUILD)/wide
+	rm -f $@
+	$(VERILATOR) $(TB_VERILATOR_FLAGS) -CFLAGS -DILM_TB_WIDE -f rtl/ilm_wide.f $(TB_CPP) \
+		$(abspath $(TB_LIB_OBJS)) \
+		--Mdir $(TB_BUILD)/wide/obj -o ../Vilm_top >$(TB_BUILD)/wide/build.log 2>&1 \
+		|| { tail -n 40 $(TB_BUILD)/wide/build.log; exit 1; }
+
+tb-build: $(TB_BUILD)/impl/Vilm_top $(TB_BUILD)/ref/Vilm_top $(TB_BUILD)/wide/Vilm_top
 
 # TB_ONLY names one test of the case list, as the mutant table does
 TB_ONLY ?=
@@ -63,3 +71,16 @@ test-top: $(TB_BUILD)/impl/Vilm_top
 
 test-top-ref: $(TB_BUILD)/ref/Vilm_top
 	dv/tb/run_tests.sh $< $(call tb_cases,dv/tests/cases/top_ref.txt) $(TB_BUILD)/ref/logs test-top-ref
+
+test-top-wide: $(TB_BUILD)/wide/Vilm_top
+	dv/tb/run_tests.sh $< $(call tb_cases,dv/tests/cases/top_wide.txt) $(TB_BUILD)/wide/logs test-top-wide
+
+# Outside make test: the full-slot, weight-timing and DDDSU runs of the wide configuration, each a
+# case of its own from top_wide_long.txt, with a longer wall-clock limit
+WIDE_LONG := full-slot weight-timing dddsu
+
+.PHONY: $(addprefix test-top-wide-,$(WIDE_LONG))
+
+$(addprefix test-top-wide-,$(WIDE_LONG)): test-top-wide-%: $(TB_BUILD)/wide/Vilm_top
+	TB_TIMEOUT=$${TB_TIMEOUT:-36000} dv/tb/run_tests.sh $< \
+		<(grep -E "^wide_$(subst -,_,$*) " dv/tests/cases/top_wide_long.txt) $(TB_BUILD)/wide/$*/logs $@

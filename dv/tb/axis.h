@@ -9,8 +9,11 @@
 
 namespace tb {
 
+// words of the widest beat, 16 complex values of a 512-bit port
+constexpr int kBeatWords = 16;
+
 struct Beat {
-  std::array<uint32_t, 8> data{};
+  std::array<uint32_t, kBeatWords> data{};
   uint32_t user = 0;
   bool last = false;
   uint64_t not_before = 0;

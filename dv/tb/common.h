@@ -15,7 +15,7 @@ inline void enable_interrupts(Harness& h) { h.write(ILM_REG_IRQ_ENABLE, ILM_IRQ_
 inline void offer_downlink(Harness& h, int beats) {
   for (int b = 0; b < beats; ++b) {
     Beat beat;
-    for (int i = 0; i < 8; ++i) beat.data[i] = uint32_t(h.rng()());
+    for (int i = 0; i < h.dl_layers_per_beat(); ++i) beat.data[size_t(i)] = uint32_t(h.rng()());
     beat.user = b == 0 ? 0x10u : 0u;
     beat.last = b == beats - 1;
     h.dl.push(beat);

@@ -144,12 +144,12 @@ std::vector<Packet> layer_packets(Harness& h, const DlSlot& slot) {
       const int a = slot.owner[sc / ilm::kScPerPrb];
       const int layers = a >= 0 ? slot.allocations[a].layers : 0;
       Beat beat;
-      for (int l = 0; l < 8; ++l) {
+      for (int l = 0; l < h.dl_layers_per_beat(); ++l) {
         ilm::cint value(int32_t(rng.bits(16)) - 32768, int32_t(rng.bits(16)) - 32768);
         if (l < layers) {
           value = ilm::cint(part(rng.normal() * rms), part(rng.normal() * rms));
         }
-        beat.data[l] = pack_sample(value);
+        beat.data[size_t(l)] = pack_sample(value);
       }
       beat.user = uint32_t(packet.symbol);
       packet.beats.push_back(beat);

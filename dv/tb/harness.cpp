@@ -7,6 +7,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <sstream>
+#include <type_traits>
 
 #include "Vilm_top.h"
 #include "cover.h"
@@ -51,6 +52,30 @@ bool is_commit(uint32_t address, uint32_t data, bool write, uint8_t strobe) {
   return write && address == ILM_REG_CTRL && strobe == 0xf && (data & ILM_CTRL_COMMIT);
 }
 
+// the model's beat records are fixed arrays or vectors, so a vector is sized and an array checked
+template <class T, class = void>
+struct Resizable : std::false_type {};
+template <class T>
+struct Resizable<T, std::void_t<decltype(std::declval<T&>().resize(size_t(0)))>> : std::true_type {};
+
+template <class C>
+void size_to(C& items, size_t count) {
+  if constexpr (Resizable<C>::value) items.resize(count);
+}
+
+template <class P>
+constexpr int port_words() {
+  return int(std::remove_reference_t<P>::Words);
+}
+
+constexpr int kCeWords = port_words<decltype(std::declval<Vilm_top&>().s_axis_ce_tdata)>();
+constexpr int kRxWords = port_words<decltype(std::declval<Vilm_top&>().s_axis_rx_tdata)>();
+constexpr int kDlWords = port_words<decltype(std::declval<Vilm_top&>().s_axis_dl_tdata)>();
+constexpr int kTxWords = port_words<decltype(std::declval<Vilm_top&>().m_axis_tx_tdata)>();
+constexpr int kLlrWords = port_words<decltype(std::declval<Vilm_top&>().m_axis_llr_tdata)>();
+static_assert(kCeWords <= kBeatWords && kRxWords <= kBeatWords && kDlWords <= kBeatWords && kTxWords <= kBeatWords,
+              "a stream port is wider than a harness beat");
+
 }  // namespace
 
 uint32_t pack_sample(ilm::cint value) {
@@ -82,11 +107,14 @@ Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
   context_->assertOn(false);
   ilm::set_cover_hook(cover_hit);
   top_ = std::make_unique<Vilm_top>(context_.get(), "ilm_top");
-#ifdef ILM_TB_REFERENCE
+#if defined(ILM_TB_WIDE)
+  config_ = ilm::cfg_wide();
+#elif defined(ILM_TB_REFERENCE)
   config_ = ilm::cfg_ref();
 #else
   config_ = ilm::cfg_impl();
 #endif
+  check_widths();
   model_ = std::make_unique<ilm::Model>(config_, ilm::Arith::BitAccurate);
   tx.random_stalls(0.5, 0, 0, 0);
 
@@ -105,6 +133,38 @@ Harness::Harness(uint64_t seed, std::string target, int argc, char** argv)
   top_->eval();
   reset_asserted_ = true;
   forget_state();
+}
+
+// the build's port widths, the model's configuration and the model's records must agree
+void Harness::check_widths() {
+  std::ostringstream text;
+  auto expect = [&](const char* what, int seen, int wanted) {
+    if (seen != wanted) text << " " << what << " " << seen << ", expected " << wanted << ";";
+  };
+  auto room = [&](const char* what, size_t held, int wanted) {
+    if (held < size_t(wanted)) text << " " << what << " holds " << held << ", " << wanted << " needed;";
+  };
+  expect("s_axis_ce_tdata words", kCeWords, ports_per_beat());
+  expect("s_axis_rx_tdata words", kRxWords, ports_per_beat());
+  expect("m_axis_tx_tdata words", kTxWords, ports_per_beat());
+  expect("s_axis_dl_tdata words", kDlWords, dl_layers_per_beat());
+  expect("m_axis_llr_tdata words", kLlrWords, llr_per_beat() / 4);
+
+  const int rx_values = std::max(ports_per_beat(), dl_layers_per_beat());
+  ilm::RxBeat rx_probe{};
+  size_to(rx_probe.data, size_t(rx_values));
+  room("model RxBeat", rx_probe.data.size(), rx_values);
+  ilm::TxBeat tx_probe{};
+  size_to(tx_probe.data, size_t(ports_per_beat()));
+  room("model TxBeat", tx_probe.data.size(), ports_per_beat());
+  typename decltype(ilm::CeBlock::beats)::value_type ce_probe{};
+  size_to(ce_probe, size_t(ports_per_beat()));
+  room("model CeBlock beat", ce_probe.size(), ports_per_beat());
+  ilm::LlrBeat llr_probe{};
+  size_to(llr_probe.llr, size_t(llr_per_beat()));
+  room("model LlrBeat", llr_probe.llr.size(), llr_per_beat());
+  room("model LlrBeat keep bits", sizeof(llr_probe.keep) * 8, llr_per_beat());
+  if (!text.str().empty()) fail("configuration mismatch:" + text.str());
 }
 
 Harness::~Harness() {
@@ -140,6 +200,7 @@ void Harness::forget_state() {
   for (auto& base : counter_base_) base = 0;
   detect_sat_base_ = 0;
   ce_first_ = true;
+  block_ends_.clear();
   irq_check_ = false;
   irq_seen_set_ = 0;
   irq_cleared_ = 0;
@@ -197,30 +258,30 @@ void Harness::drive_source(Source& source, int port) {
   switch (port) {
     case 0:
       top_->s_axis_ce_tvalid = valid;
-      for (int i = 0; i < 8; ++i) top_->s_axis_ce_tdata[i] = beat.data[i];
+      for (int i = 0; i < kCeWords; ++i) top_->s_axis_ce_tdata[i] = beat.data[i];
       top_->s_axis_ce_tuser = beat.user;
       top_->s_axis_ce_tlast = beat.last;
       break;
     case 1:
       top_->s_axis_rx_tvalid = valid;
-      for (int i = 0; i < 8; ++i) top_->s_axis_rx_tdata[i] = beat.data[i];
+      for (int i = 0; i < kRxWords; ++i) top_->s_axis_rx_tdata[i] = beat.data[i];
       top_->s_axis_rx_tuser = beat.user;
       top_->s_axis_rx_tlast = beat.last;
       break;
     default:
       top_->s_axis_dl_tvalid = valid;
-      for (int i = 0; i < 8; ++i) top_->s_axis_dl_tdata[i] = beat.data[i];
+      for (int i = 0; i < kDlWords; ++i) top_->s_axis_dl_tdata[i] = beat.data[i];
       top_->s_axis_dl_tuser = beat.user;
       top_->s_axis_dl_tlast = beat.last;
       break;
   }
 }
 
-static std::vector<uint32_t> payload_of(const Source& source) {
+static std::vector<uint32_t> payload_of(const Source& source, int words) {
   std::vector<uint32_t> payload;
   if (!source.valid()) return payload;
   const Beat& beat = source.beat();
-  payload.assign(beat.data.begin(), beat.data.end());
+  payload.assign(beat.data.begin(), beat.data.begin() + words);
   payload.push_back(beat.user);
   payload.push_back(beat.last);
   return payload;
@@ -291,19 +352,20 @@ void Harness::tick() {
     fail("irq high while IRQ_ENABLE is zero");
 
   std::string fault;
-  if (!(fault = ce_check_.sample(ce.valid(), ce_ready, payload_of(ce))).empty()) fail(fault);
-  if (!(fault = rx_check_.sample(rx.valid(), rx_ready, payload_of(rx))).empty()) fail(fault);
-  if (!(fault = dl_check_.sample(dl.valid(), dl_ready, payload_of(dl))).empty()) fail(fault);
+  if (!(fault = ce_check_.sample(ce.valid(), ce_ready, payload_of(ce, kCeWords))).empty()) fail(fault);
+  if (!(fault = rx_check_.sample(rx.valid(), rx_ready, payload_of(rx, kRxWords))).empty()) fail(fault);
+  if (!(fault = dl_check_.sample(dl.valid(), dl_ready, payload_of(dl, kDlWords))).empty()) fail(fault);
 
   std::vector<uint32_t> llr_payload;
   ilm::LlrBeat llr_beat{};
   if (llr_valid) {
-    for (int i = 0; i < 4; ++i) {
+    size_to(llr_beat.llr, size_t(4 * kLlrWords));
+    for (int i = 0; i < kLlrWords; ++i) {
       uint32_t word = top_->m_axis_llr_tdata[i];
       llr_payload.push_back(word);
-      for (int b = 0; b < 4; ++b) llr_beat.llr[4 * i + b] = int8_t(word >> (8 * b));
+      for (int b = 0; b < 4; ++b) llr_beat.llr[size_t(4 * i + b)] = int8_t(word >> (8 * b));
     }
-    llr_beat.keep = top_->m_axis_llr_tkeep;
+    llr_beat.keep = decltype(llr_beat.keep)(top_->m_axis_llr_tkeep);
     llr_beat.dest = top_->m_axis_llr_tdest;
     llr_beat.tag = top_->m_axis_llr_tuser;
     llr_beat.last = top_->m_axis_llr_tlast;
@@ -318,9 +380,10 @@ void Harness::tick() {
   std::vector<uint32_t> tx_payload;
   ilm::TxBeat tx_beat{};
   if (tx_valid) {
-    for (int i = 0; i < 8; ++i) {
+    size_to(tx_beat.data, size_t(kTxWords));
+    for (int i = 0; i < kTxWords; ++i) {
       tx_payload.push_back(top_->m_axis_tx_tdata[i]);
-      tx_beat.data[i] = unpack_sample(top_->m_axis_tx_tdata[i]);
+      tx_beat.data[size_t(i)] = unpack_sample(top_->m_axis_tx_tdata[i]);
     }
     tx_beat.tuser = uint8_t(top_->m_axis_tx_tuser);
     tx_beat.tlast = top_->m_axis_tx_tlast;
@@ -409,6 +472,7 @@ void Harness::tick() {
     for (uint32_t word : llr_payload) digest(word);
     llr_accepted(llr_beat);
   }
+  cover_widths(ce_fire, rx_fire, dl_fire, llr_fire, tx_fire);
   if (tx_fire) {
     digest(cycle_);
     for (uint32_t word : tx_payload) digest(word);
@@ -638,8 +702,38 @@ void Harness::expect_irq(uint32_t expected, const std::string& what) {
 
 // stream acceptance
 
+void Harness::cover_widths(bool ce_fire, bool rx_fire, bool dl_fire, bool llr_fire, bool tx_fire) {
+  const bool fired[5] = {ce_fire, rx_fire, dl_fire, llr_fire, tx_fire};
+  const char* const ports[5] = {"ce", "rx", "dl", "llr", "tx"};
+  const int bits[5] = {32 * kCeWords, 32 * kRxWords, 32 * kDlWords, 32 * kLlrWords, 32 * kTxWords};
+  for (int p = 0; p < 5; ++p) {
+    if (!fired[p] || (widths_seen_ >> p) & 1) continue;
+    widths_seen_ |= 1u << p;
+    cover_hit(("port_" + std::string(ports[p]) + "_" + std::to_string(bits[p])).c_str());
+  }
+}
+
+// Four consecutive one-PRB jobs whose blocks end within one lane's job time at 80 x 16 (800 cycles) overlap
+// in the QR lanes, which take jobs in turn.
+void Harness::cover_lanes(const Beat& beat) {
+  if (ce_first_) block_header_ = beat.user;
+  if (!beat.last || config_.qr_lanes != 4) return;
+  block_ends_.push_back({cycle_, block_header_});
+  if (block_ends_.size() > 4) block_ends_.pop_front();
+  if (block_ends_.size() < 4 || cycle_ - block_ends_.front().cycle > 800) return;
+  const uint32_t header = block_ends_.front().header;
+  const ilm::SlotInfo* slot = model_->slot(int((header >> 16) & 0xff));
+  if (!slot || slot->group_size != 1) return;
+  for (size_t k = 1; k < 4; ++k) {
+    const uint32_t next = block_ends_[k].header;
+    if ((next & 0xff0200u) != (header & 0xff0200u) || (next & 0x1ff) != (header & 0x1ff) + k) return;
+  }
+  cover_hit("qr_four_lanes_in_turn");
+}
+
 void Harness::ce_accepted(const Beat& beat) {
   ce_accepts_.push_back(cycle_);
+  cover_lanes(beat);
   if (ce_first_) {
     ilm::CeBlock block;
     block.prb = int(beat.user & 0x1ff);
@@ -647,8 +741,9 @@ void Harness::ce_accepted(const Beat& beat) {
     block.exponent = signed_field(beat.user >> 10, 6);
     block.tag = int((beat.user >> 16) & 0xff);
     for (const Beat& part : ce_block_beats_) {
-      std::array<ilm::cint, 8> values;
-      for (int i = 0; i < 8; ++i) values[i] = unpack_sample(part.data[i]);
+      typename decltype(block.beats)::value_type values{};
+      size_to(values, size_t(ports_per_beat()));
+      for (int i = 0; i < ports_per_beat(); ++i) values[size_t(i)] = unpack_sample(part.data[size_t(i)]);
       block.beats.push_back(values);
     }
     model_->ce_block(block);
@@ -658,8 +753,9 @@ void Harness::ce_accepted(const Beat& beat) {
 
 void Harness::rx_accepted(const Beat& beat) {
   rx_accepts_.push_back(cycle_);
-  ilm::RxBeat item;
-  for (int i = 0; i < 8; ++i) item.data[i] = unpack_sample(beat.data[i]);
+  ilm::RxBeat item{};
+  size_to(item.data, size_t(ports_per_beat()));
+  for (int i = 0; i < ports_per_beat(); ++i) item.data[size_t(i)] = unpack_sample(beat.data[size_t(i)]);
   item.tuser = uint8_t(beat.user);
   item.tlast = beat.last;
   model_->rx_beat(item);
@@ -667,8 +763,9 @@ void Harness::rx_accepted(const Beat& beat) {
 
 void Harness::dl_accepted(const Beat& beat) {
   dl_accepts_.push_back(cycle_);
-  ilm::RxBeat item;
-  for (int i = 0; i < 8; ++i) item.data[i] = unpack_sample(beat.data[i]);
+  ilm::RxBeat item{};
+  size_to(item.data, size_t(dl_layers_per_beat()));
+  for (int i = 0; i < dl_layers_per_beat(); ++i) item.data[size_t(i)] = unpack_sample(beat.data[size_t(i)]);
   item.tuser = uint8_t(beat.user);
   item.tlast = beat.last;
   model_->dl_beat(item);
@@ -698,8 +795,8 @@ void Harness::match_tx() {
            << hex(expected.tuser) << " tlast " << expected.tlast;
       fail(text.str());
     }
-    for (int i = 0; i < 8; ++i)
-      if (beat.data[i] != expected.data[i]) {
+    for (int i = 0; i < ports_per_beat(); ++i)
+      if (beat.data[size_t(i)] != expected.data[size_t(i)]) {
         text << " (tuser " << hex(beat.tuser) << "): sample " << i << " is (" << beat.data[i].real() << ", "
              << beat.data[i].imag() << "), expected (" << expected.data[i].real() << ", "
              << expected.data[i].imag() << ")";
@@ -736,9 +833,9 @@ void Harness::match(int ue) {
            << expected.last;
       fail(text.str());
     }
-    for (int j = 0; j < 16; ++j) {
-      if (!((beat.keep >> j) & 1)) continue;
-      if (beat.llr[j] != expected.llr[j]) {
+    for (int j = 0; j < llr_per_beat(); ++j) {
+      if (!((uint64_t(beat.keep) >> j) & 1)) continue;
+      if (beat.llr[size_t(j)] != expected.llr[size_t(j)]) {
         text << ": LLR " << j << " is " << int(beat.llr[j]) << ", expected " << int(expected.llr[j]);
         fail(text.str());
       }
@@ -747,11 +844,11 @@ void Harness::match(int ue) {
     auto found = bit_checks_.find({beat.tag, ue});
     if (found == bit_checks_.end()) continue;
     BitCheck& check = found->second;
-    for (int j = 0; j < 16; ++j) {
-      if (!((beat.keep >> j) & 1)) continue;
+    for (int j = 0; j < llr_per_beat(); ++j) {
+      if (!((uint64_t(beat.keep) >> j) & 1)) continue;
       if (check.position >= check.bits.size()) fail(text.str() + ": more LLRs than the UE was sent bits");
-      const uint8_t decided = beat.llr[j] < 0 ? 1 : 0;
-      if (beat.llr[j] == 0)
+      const uint8_t decided = beat.llr[size_t(j)] < 0 ? 1 : 0;
+      if (beat.llr[size_t(j)] == 0)
         ++check.zeros;
       else if (decided != check.bits[check.position])
         ++check.errors;

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -31,13 +32,17 @@ class Harness {
 
   const ilm::Config& config() const { return config_; }
   bool reference() const { return config_.ports == 32; }
+  bool wide() const { return config_.ports == 64; }
   ilm::Model& model() { return *model_; }
   std::mt19937_64& rng() { return rng_; }
   int uniform(int low, int high) { return std::uniform_int_distribution<int>(low, high)(rng_); }
   double unit() { return std::uniform_real_distribution<double>(0, 1)(rng_); }
   uint64_t seed() const { return seed_; }
   const std::string& target() const { return target_; }
-  int beats_per_vector() const { return config_.ports / 8; }
+  int ports_per_beat() const { return std::max(8, config_.ports / 4); }
+  int beats_per_vector() const { return config_.ports / ports_per_beat(); }
+  int dl_layers_per_beat() const { return std::max(8, config_.layers); }
+  int llr_per_beat() const { return std::max(16, 2 * config_.layers); }
 
   // clock and reset
   void tick();
@@ -107,6 +112,7 @@ class Harness {
     double max_ber = 0;
   };
 
+  void check_widths();
   void drive_source(Source& source, int port);
   void apb_complete(bool error, uint32_t data);
   void ce_accepted(const Beat& beat);
@@ -119,6 +125,8 @@ class Harness {
   void digest(uint64_t value);
   void cover_irq_read(uint32_t status);
   void cover_reset();
+  void cover_widths(bool ce_fire, bool rx_fire, bool dl_fire, bool llr_fire, bool tx_fire);
+  void cover_lanes(const Beat& beat);
   void page_write(uint32_t address, uint32_t data);
   void forget_state();
 
@@ -169,6 +177,15 @@ class Harness {
   // estimate blocks as the block frames them
   bool ce_first_ = true;
   std::vector<Beat> ce_block_beats_;
+
+  // port widths seen in a transfer, and the ends of the last four estimate blocks
+  unsigned widths_seen_ = 0;
+  struct BlockEnd {
+    uint64_t cycle;
+    uint32_t header;
+  };
+  std::deque<BlockEnd> block_ends_;
+  uint32_t block_header_ = 0;
 
   std::vector<uint64_t> ce_accepts_;
   std::vector<uint64_t> rx_accepts_;

@@ -195,13 +195,15 @@ std::vector<Beat> estimate_block(Harness& h, const ilm::QuantizedPrb& est, int p
                                  int layers) {
   const ilm::Config& cfg = h.config();
   const int beats = h.beats_per_vector();
+  const int width = h.ports_per_beat();
   const uint32_t user = uint32_t(prb) | (uint32_t(dir) << 9) | ((uint32_t(est.exponent) & 63) << 10) |
                         (uint32_t(tag & 0xff) << 16);
   std::vector<Beat> block;
   for (int c = 0; c < layers; ++c)
     for (int b = 0; b < beats; ++b) {
       Beat beat;
-      for (int i = 0; i < 8; ++i) beat.data[i] = pack_sample(est.h[size_t(c) * cfg.ports + 8 * b + i]);
+      for (int i = 0; i < width; ++i)
+        beat.data[size_t(i)] = pack_sample(est.h[size_t(c) * cfg.ports + size_t(width * b + i)]);
       beat.user = user;
       block.push_back(beat);
     }
@@ -224,7 +226,7 @@ std::vector<Beat> raw_block(Harness& h, int prb, int dir, int tag, int columns) 
   std::vector<Beat> block;
   for (int c = 0; c < columns * h.beats_per_vector(); ++c) {
     Beat beat;
-    for (int i = 0; i < 8; ++i) beat.data[i] = uint32_t(h.rng()());
+    for (int i = 0; i < h.ports_per_beat(); ++i) beat.data[size_t(i)] = uint32_t(h.rng()());
     beat.user = user;
     block.push_back(beat);
   }
@@ -244,6 +246,7 @@ std::vector<Packet> symbol_packets(Harness& h, Slot& slot) {
   const ilm::Config& cfg = h.config();
   const int ports = cfg.ports;
   const int beats = h.beats_per_vector();
+  const int width = h.ports_per_beat();
   ilm::Rng rng(slot.rng_seed ^ 0x5eedull);
   std::vector<Packet> packets;
   slot.bits.clear();
@@ -270,7 +273,7 @@ std::vector<Packet> symbol_packets(Harness& h, Slot& slot) {
       }
       for (int b = 0; b < beats; ++b) {
         Beat beat;
-        for (int i = 0; i < 8; ++i) beat.data[i] = pack_sample(y[8 * b + i]);
+        for (int i = 0; i < width; ++i) beat.data[size_t(i)] = pack_sample(y[size_t(width * b + i)]);
         beat.user = uint32_t(symbol);
         packet.beats.push_back(beat);
       }

@@ -69,7 +69,7 @@ Slot plan_slot(Harness& h, const SlotSpec& spec);
 void program_slot(Harness& h, const Slot& slot);
 void commit_slot(Harness& h, Slot& slot);
 
-// one PRB's estimate block, columns of P/8 beats, tlast on the final beat
+// one PRB's estimate block, columns of P/B beats, tlast on the final beat
 std::vector<Beat> estimate_block(Harness& h, const ilm::QuantizedPrb& est, int prb, int dir, int tag,
                                  int layers);
 std::vector<std::vector<Beat>> estimate_blocks(Harness& h, const Slot& slot);

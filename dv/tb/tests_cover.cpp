@@ -97,7 +97,7 @@ const char* state_name(PortState state) {
 
 Beat data_beat(Harness& h, uint32_t user, bool last) {
   Beat beat;
-  for (int i = 0; i < 8; ++i) beat.data[i] = uint32_t(h.rng()());
+  for (int i = 0; i < h.ports_per_beat(); ++i) beat.data[size_t(i)] = uint32_t(h.rng()());
   beat.user = user;
   beat.last = last;
   return beat;

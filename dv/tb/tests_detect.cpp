@@ -180,10 +180,12 @@ ILM_TEST(detect_two_layer_ml) {
       for (const Packet& packet : packets)
         for (int sc = prb * 12; sc < prb * 12 + 12; ++sc) {
           std::vector<ilm::cint> y(size_t(cfg.ports));
+          const int width = h.ports_per_beat();
           for (int b = 0; b < h.beats_per_vector(); ++b)
-            for (int i = 0; i < 8; ++i)
-              y[size_t(8 * b + i)] = unpack_sample(packet.beats[size_t(sc * h.beats_per_vector() + b)].data[size_t(i)]);
-          const std::array<ilm::cint, 8> z = ilm::combine(order.filter, order.filter_shift, 2, cfg.ports, y.data(), nullptr);
+            for (int i = 0; i < width; ++i)
+              y[size_t(width * b + i)] =
+                  unpack_sample(packet.beats[size_t(sc * h.beats_per_vector() + b)].data[size_t(i)]);
+          const auto z = ilm::combine(order.filter, order.filter_shift, 2, cfg.ports, y.data(), nullptr);
           ilm::DetectTrace trace;
           ilm::detect_trace(order, codes, z.data(), 256, &trace);
           const std::array<ilm::cint, 2> ml = exhaustive_ml(channel, cfg.ports, codes, y);

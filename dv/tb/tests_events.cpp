@@ -276,7 +276,7 @@ ILM_TEST(event_framing_both_ports) {
   Slot pending = plan_slot(h, one_ue(map_of({5}), ILM_GROUP_SIZE_1, 1, 8, 4, 2, ILM_MOD_QPSK));
   const std::vector<Beat> stale = raw_block(h, 8, ILM_DIR_UL, 129, 2);
   Beat beat;
-  for (int i = 0; i < 8; ++i) beat.data[i] = uint32_t(h.rng()());
+  for (int i = 0; i < h.ports_per_beat(); ++i) beat.data[size_t(i)] = uint32_t(h.rng()());
   beat.user = uint32_t(active.ul_symbols[0]);
   beat.last = true;
   const std::vector<Beat> stray = {beat};

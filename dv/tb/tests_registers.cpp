@@ -652,7 +652,7 @@ std::vector<MapEntry> register_map(Harness& h) {
   const ilm::Config& cfg = h.config();
   const ilm::Config ref = ilm::cfg_ref();
   const bool reference = cfg.ports == ref.ports && cfg.layers == ref.layers && cfg.prbs == ref.prbs;
-  const uint32_t config_document = reference ? 0x0A111820u : 0x0A018408u;
+  const uint32_t config_document = h.wide() ? 0x24223040u : reference ? 0x14222820u : 0x14030408u;
   const uint32_t config_header = ilm_config(uint32_t(cfg.ports), uint32_t(cfg.layers), uint32_t(cfg.prbs),
                                             uint32_t(cfg.ues), uint32_t(cfg.qr_lanes));
   std::vector<MapEntry> map = {

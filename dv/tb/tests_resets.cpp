@@ -105,7 +105,7 @@ void advance_tags(Harness& h, int target) {
 // a non-sos beat of a symbol the block never saw, as a front end that was not reset still sends
 void push_stale(Harness& h, Source& source) {
   Beat beat;
-  for (int i = 0; i < 8; ++i) beat.data[i] = uint32_t(h.rng()());
+  for (int i = 0; i < h.ports_per_beat(); ++i) beat.data[size_t(i)] = uint32_t(h.rng()());
   beat.user = 0x3;
   source.push(beat);
 }
@@ -214,7 +214,7 @@ void cut_and_restart(Harness& h, const Flow& flow, Cut cut, int round) {
   for (Source* source : {&h.rx, &h.dl}) {
     if (!source->idle() || (source == &h.dl && !down) || (source == &h.rx && flow.downlink)) continue;
     Beat stale;
-    for (int i = 0; i < 8; ++i) stale.data[i] = uint32_t(h.rng()());
+    for (int i = 0; i < h.ports_per_beat(); ++i) stale.data[size_t(i)] = uint32_t(h.rng()());
     stale.user = 0x3;
     source->push(stale);
   }

@@ -127,8 +127,8 @@ ILM_TEST(reset_estimates_tag_zero) {
   h.llr_monitor = [&](const ilm::LlrBeat& beat) {
     if (beat.tag != 0) return;
     ++zero_beats;
-    for (int j = 0; j < 16; ++j)
-      if (((beat.keep >> j) & 1) && beat.llr[j] != 0) h.fail("an LLR of the slot on zero estimates is nonzero");
+    for (int j = 0; j < h.llr_per_beat(); ++j)
+      if (((uint64_t(beat.keep) >> j) & 1) && beat.llr[size_t(j)] != 0) h.fail("an LLR of the slot on zero estimates is nonzero");
   };
   wait_write_page(h, 100000);
   Slot c = plan_slot(h, two_ue_slot(h, 2));
