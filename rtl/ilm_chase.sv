@@ -96,6 +96,25 @@ module ilm_chase
   logic [     SlotW-1:0]            arrive_slot;
   logic [           1:0][SlotW-1:0] entry_slot;
   logic [     SlotW-1:0]            word_slot;
+  logic                             arrive_open;
+  logic                             arrived;
+  logic [    GroupW-1:0]            arrived_group;
+
+  // the fill sees only the first vector of each group, as an entry can move on to the group
+  // after next while the last vectors of the group before are still on their way here
+  assign arrive_open = !arrived || in_vec.tag.group != arrived_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrived <= 1'b0;
+      arrived_group <= '0;
+    end else if (swap) begin
+      arrived <= 1'b0;
+    end else if (in_valid) begin
+      arrived <= 1'b1;
+      arrived_group <= in_vec.tag.group;
+    end
+  end
 
   ilm_chase_fill #(
       .FeedbackWords(FeedbackWords),
@@ -112,7 +131,7 @@ module ilm_chase
       .ws_req           (ws_req),
       .ws_rsp_valid     (ws_rsp_valid),
       .ws_rsp           (ws_rsp),
-      .arrive           (in_valid),
+      .arrive           (in_valid && arrive_open),
       .arrive_group     (in_vec.tag.group),
       .arrive_next_valid(in_vec.tag.next_valid),
       .arrive_next_group(in_vec.tag.next_group),
@@ -137,6 +156,7 @@ module ilm_chase
       .start       (start),
       .start_entry (start_entry),
       .arrive      (in_valid),
+      .arrive_open (arrive_open),
       .arrive_entry(arrive_entry),
       .word_valid  (word_valid),
       .word_entry  (word_entry),

@@ -73,7 +73,9 @@ module ilm_chase_fill
   assign region_words = fill_record ? WordIndexW'(RecordWords) : WordIndexW'(FeedbackWords);
   assign region_done  = ws_rsp_valid && ws_rsp.last;
 
-  ilm_coef_entries u_entries (
+  ilm_coef_entries #(
+      .PrefetchReplaces(1'b1)
+  ) u_entries (
       .clk              (clk),
       .rst_n            (rst_n),
       .swap             (swap),

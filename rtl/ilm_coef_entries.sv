@@ -1,6 +1,8 @@
 module ilm_coef_entries
   import ilm_pkg::*;
 #(
+    // a prefetch with no free entry replaces the group in arrival, whose terms the caller keeps
+    parameter bit PrefetchReplaces = 1'b0,
     localparam int unsigned Entries = 2,
     localparam int unsigned WordIndexW = 7
 ) (
@@ -143,6 +145,11 @@ module ilm_coef_entries
       end else if (entry_state_next[1] == EntryFree) begin
         entry_state_next[1] = EntryWanted;
         entry_group_next[1] = prefetch.group;
+      end else if (PrefetchReplaces && current_valid_next &&
+                   entry_state_next[current_next] == EntryValid) begin
+        entry_state_next[current_next] = EntryWanted;
+        entry_group_next[current_next] = prefetch.group;
+        current_valid_next = 1'b0;
       end
     end
 

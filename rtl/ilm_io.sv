@@ -193,6 +193,8 @@ module ilm_io
   logic                           dl_vec_valid;
   VecBeatT                        dl_vec_beat;
   ilm_prefetch_t                  dl_prefetch;
+  ilm_prefetch_t                  slot_prefetch;
+  ilm_prefetch_t                  group_prefetch;
   logic          [ TxCreditW-1:0] tx_credit_free;
   logic                           dl_admit;
 
@@ -220,7 +222,8 @@ module ilm_io
       .wait_turn         (dl_mode),
       .vec_valid         (rx_vec_valid),
       .vec_beat          (rx_vec_beat),
-      .prefetch          (prefetch),
+      .prefetch          (slot_prefetch),
+      .group_prefetch    (group_prefetch),
       .sfa_cache         (sfa_cache),
       .llr_cache         (llr_cache),
       .credit_free       (credit_free),
@@ -317,7 +320,8 @@ module ilm_io
   // the two directions never admit vectors in one cycle
   assign vec_valid = rx_vec_valid || dl_vec_valid;
   assign vec_beat = dl_vec_valid ? dl_vec_beat : rx_vec_beat;
-  assign sfa_prefetch = dl_prefetch.valid ? dl_prefetch : prefetch;
+  assign sfa_prefetch = dl_prefetch.valid ? dl_prefetch : slot_prefetch;
+  assign prefetch = slot_prefetch.valid ? slot_prefetch : group_prefetch;
 
   // the estimate port wins when ports report in one cycle, then the uplink port
   always_comb begin
@@ -347,7 +351,7 @@ module ilm_io
         ul_prefetched <= 1'b0;
       end else begin
         ul_admitted   <= ul_admitted || rx_vec_valid;
-        ul_prefetched <= ul_prefetched || prefetch.valid;
+        ul_prefetched <= ul_prefetched || slot_prefetch.valid;
       end
     end
   end
@@ -355,7 +359,12 @@ module ilm_io
   ilm_io_one_direction :
   assert property (@(posedge clk) disable iff (!rst_n) !(rx_vec_valid && dl_vec_valid));
   ilm_io_prefetch_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(prefetch.valid && dl_prefetch.valid));
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_prefetch.valid && dl_prefetch.valid));
+  ilm_io_prefetch_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(slot_prefetch.valid && group_prefetch.valid));
+  ilm_io_group_prefetch_uplink :
+  assert property (@(posedge clk) disable iff (!rst_n) group_prefetch.valid |-> ul_admitted);
   ilm_io_dl_drained :
   assert property (@(posedge clk) disable iff (!rst_n) ul_start |-> !dl_running);
   ilm_io_tx_in_part :
@@ -365,7 +374,7 @@ module ilm_io
       sfa_prefetch.valid |-> sfa_flush_q && !sfa_flush && !vec_valid);
   ilm_io_llr_prefetch_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prefetch.valid |-> !swap && !ul_admitted && !ul_prefetched && !rx_vec_valid);
+      slot_prefetch.valid |-> !swap && !ul_admitted && !ul_prefetched && !rx_vec_valid);
   ilm_io_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n) events.framing == (events.cause != ILM_FRM_NONE));
 `endif

@@ -28,6 +28,7 @@ module ilm_io_rx
     output logic             vec_valid,
     output VecBeatT          vec_beat,
     output ilm_prefetch_t    prefetch,
+    output ilm_prefetch_t    group_prefetch,
     input  ilm_cache_state_t sfa_cache,
     input  ilm_cache_state_t llr_cache,
 
@@ -165,6 +166,20 @@ module ilm_io_rx
       .vec_valid    (vec_valid),
       .vec_beat     (vec_beat)
   );
+
+  // The list detector is asked for the next group as soon as a group's first vector leaves here.
+  // Its fill would otherwise wait for that vector to cross the combining array, and a 16-layer
+  // fill does not then end within the group.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_prefetch <= '0;
+    end else begin
+      group_prefetch.valid <= vec_valid && vec_beat.beat == '0 && !swap
+          && vec_beat.tag.first_of_group && vec_beat.tag.next_valid
+          && vec_beat.tag.next_group != vec_beat.tag.group;
+      group_prefetch.group <= vec_beat.tag.next_group;
+    end
+  end
 
 `ifndef SYNTHESIS
   ilm_io_rx_slot_idle :

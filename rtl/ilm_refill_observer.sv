@@ -73,7 +73,9 @@ module ilm_refill_observer
   end
 
 `ifndef SYNTHESIS
-  // a refill runs only for the group asked for last, until it is held, or is left from before a flush
+  // A refill runs only for the group asked for last, until it is held, or is left from before a
+  // flush. A held group is dropped only by a flush, by a new group arriving, or by a prefetch of
+  // another group, which the list detector takes in place of the group in arrival.
   ilm_refill_observer_drained :
   assert property (@(posedge clk) disable iff (!rst_n) refilling |-> stale || (asked && !cached(
       cache_state, asked_group
@@ -81,12 +83,14 @@ module ilm_refill_observer
   ilm_refill_observer_kept_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
       cache_state.valid[0] && !swap && !(opens && arrive_group != cache_state.group[0])
+      && !(prefetch.valid && prefetch.group != cache_state.group[0])
       |=> cached(
       cache_state, $past(cache_state.group[0])
   ));
   ilm_refill_observer_kept_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
       cache_state.valid[1] && !swap && !(opens && arrive_group != cache_state.group[1])
+      && !(prefetch.valid && prefetch.group != cache_state.group[1])
       |=> cached(
       cache_state, $past(cache_state.group[1])
   ));
