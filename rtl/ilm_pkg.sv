@@ -60,7 +60,7 @@ package ilm_pkg;
       qr_lanes: 4,
       qr_lane_macs: 40,
       order_fill_lanes: 32,
-      order_front_lanes: 32,
+      order_front_lanes: 16,
       order_select_lanes: 64,
       order_sort_lanes: 32,
       order_filter_lanes: 128,
