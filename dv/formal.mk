@@ -1,6 +1,6 @@
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_ORDER_STEPS := fill front select sort filter
-FORMAL_PROOFS := handover order route lanes write $(addprefix step_,$(FORMAL_ORDER_STEPS)) cache frame
+FORMAL_PROOFS := handover order route route3 route4 lanes write $(addprefix step_,$(FORMAL_ORDER_STEPS)) cache frame
 # step_<step>.sby proves the step contracts that write.sby assumes, and the write simulation runs
 # both.
 # The refill proofs (cache, frame) have no simulation of their own, because their rules are
@@ -40,6 +40,11 @@ FORMAL_BENCH_PROOFS := handover order route lanes
 
 $(addprefix formal-prove-,$(FORMAL_BENCH_PROOFS)): formal-prove-%: formal/%.sby formal/ilm_formal_%.sv \
 		$(FORMAL_RTL) $(FORMAL_BENCH) $(FORMAL_INCLUDE) syn/models/fakeram7_64x256.sv
+	formal/prove.sh $< $(FORMAL_BUILD)/$*
+
+# the route proof again with three and four lanes
+formal-prove-route3 formal-prove-route4: formal-prove-%: formal/%.sby formal/ilm_formal_route.sv \
+		$(FORMAL_RTL) $(FORMAL_BENCH) $(FORMAL_INCLUDE)
 	formal/prove.sh $< $(FORMAL_BUILD)/$*
 
 FORMAL_ORDER_PROOFS := write $(addprefix step_,$(FORMAL_ORDER_STEPS))
