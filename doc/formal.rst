@@ -72,7 +72,7 @@ The rules are those of the interface specification (Bank swap). ``ref_bank`` is 
    * - ``bookkeeping``
      - The reference counters agree with the scheduler's retire count, the environment's job count and the write pipeline.
 
-The route proof (``ilm_formal_route``) wraps ``ilm_qr_route`` alone, at ``FormalRouteCfg`` (two lanes), with a small result word that carries the fields the route reads (``kind``, the header's ``seq``, ``tag`` and ``dir``, ``last``) and, for the checks, the job's dispatch number (3 bits), the word's index in its job and the job's direction on every word. A dispatcher in the wrapper issues jobs in sequence order, one to four words each, with a free direction, alternately to two lane models from lane 0, as ``ilm_io`` assigns them, and starts a new slot (next tag, sequence from 0) at any time. Each lane model holds up to two jobs, offers its words in order at any time and holds a word until it is taken. Both output ports stall freely.
+The route proof (``ilm_formal_route``) wraps ``ilm_qr_route`` alone, at ``FormalRouteCfg`` (two lanes), with a small result word that carries the fields the route reads (``kind``, the header's ``seq``, ``tag`` and ``dir``, ``last``) and, for the checks, the job's dispatch number (3 bits), the word's index in its job and the job's direction on every word. A dispatcher in the wrapper issues jobs in sequence order, one to four words each, with a free direction, alternately to two lane models from lane 0, as ``ilm_io`` assigns them, and starts a new slot (next tag, sequence from 0) at any time. Each lane model holds up to two jobs, offers its words in order at any time and holds a word until it is taken. Both output ports stall freely. ``route3.sby`` and ``route4.sby`` prove the same assertions with three and four lane models, as the wide configuration has four lanes.
 
 .. list-table:: Route (``ilm_formal_route``)
    :header-rows: 1
@@ -89,7 +89,7 @@ The route proof (``ilm_formal_route``) wraps ``ilm_qr_route`` alone, at ``Formal
    * - ``lanes``, ``turn``, ``skids``
      - Lemmas that relate the lane models, the route's turn and current direction, and its skid buffers to the reference.
 
-The lane proof (``ilm_formal_lanes``) wraps ``ilm_io_ce`` alone at ``FormalRouteCfg``. The estimate port, the pending slot and configuration, the allocation entry and ``ce_ready`` are free, under three rules. An estimate beat is held until it is taken, the pending slot changes only in a cycle in which the walk is idle and does not restart, and every allocation has 1 or 2 layers, as the scheduler's descriptor checks give it. Most slots, allocations and block headers are folded into a few PRBs and two tags so that simulated walks end, and one stimulus in four passes them unchanged.
+The lane proof (``ilm_formal_lanes``) wraps ``ilm_io_ce`` alone at ``FormalRouteCfg``. The estimate port, the pending slot and configuration, the allocation entry and ``ce_ready`` are free, under three rules. An estimate beat is held until it is taken, the pending slot changes only in a cycle in which the walk is idle and does not restart, and every allocation has 1 or 2 layers, as the scheduler's descriptor checks give it. Most slots, allocations and block headers are folded into a few PRBs and two tags so that simulated walks end, and one stimulus in four passes them unchanged. A second walk of three lanes runs beside the first on the same stimulus, in lockstep, and is checked by the same rule.
 
 .. list-table:: Lanes (``ilm_formal_lanes``)
    :header-rows: 1
@@ -107,7 +107,7 @@ Write order of the order unit
 
 The write-order proof (``ilm_formal_write``) wraps ``ilm_order`` at ``FormalOrderCfg``: 8 ports, 4 layers and one lane in every step. The PRB count does not reach ``ilm_order``. A source in the wrapper sends whole jobs as ``ilm_qr_out`` does (a header, one R row per layer, then the eight Q rows, each word held until it is taken). Every header field is free except the layer count, which is 1 to 4. The weight-store port stalls freely. The source is built from registers and adds no assumption.
 
-The write order depends on how the five steps hand jobs on, not on what they compute. ``write.sby`` therefore makes every step a black box (``cutpoint -blackbox``), so that each step output is free in every cycle, and constrains each step only by a contract over its own ports. The contract of each step is proved on its RTL by its own proof, ``step_<step>.sby``.
+The write order depends on how the five steps hand jobs on, not on what they compute. ``write.sby`` therefore reads every step and cuts all of its outputs (``cutpoint``), so that each step output is free in every cycle, and constrains each step only by a contract over its own ports. The contract of each step is proved on its RTL by its own proof, ``step_<step>.sby``.
 
 The contract (``ilm_formal_step``) tracks the jobs a step holds from its handshakes alone. A step takes a job when its input is taken (the fill when it takes a header word) and gives it up when its token is taken. The filter gives up a job when the weight store takes a word with ``last``. The contract keeps the sequence number of each job and the token fields that the step passes on, as they were taken.
 
@@ -145,7 +145,7 @@ A second contract (``ilm_formal_slot``) covers the shared RAMs. A step reads or 
 
 ``write.sby`` assumes the 15 step contracts and proves the four assertions by k-induction with k = 2.
 
-``formal/order_sby.py`` writes ``write.sby`` and the step proofs from the list of order files, and their make targets fail if a step file has been added or removed since it last ran. Each step proof reads the same wrapper with ``ILM_FORMAL_STEPS`` and ``ILM_FORMAL_STEP_<STEP>`` defined. The other four steps are black boxes, so every input of the step under proof is free in every cycle, except that the fill sees the source. Only the step's own contracts and lemmas are asserted. The RAMs and the rsqrt table are black boxes in every proof, and each proof cuts the step's arithmetic as follows. A cut signal or black box covers every value the real one could give.
+``formal/order_sby.py`` writes ``write.sby`` and the step proofs from the list of order files, and their make targets fail if a step file has been added or removed since it last ran. Each step proof reads the same wrapper with ``ILM_FORMAL_STEPS`` and ``ILM_FORMAL_STEP_<STEP>`` defined. The other four steps are read and all their outputs cut, because the slang front end of Yosys cannot make a module with a type parameter a black box, so every input of the step under proof is free in every cycle, except that the fill sees the source. Only the step's own contracts and lemmas are asserted. The RAMs and the rsqrt table are black boxes in every proof, and each proof cuts the step's arithmetic as follows. A cut signal or black box covers every value the real one could give.
 
 .. list-table:: Step proofs
    :header-rows: 1
@@ -208,7 +208,7 @@ The rules use the following terms, counted at a cache's ports since its last flu
    * - A cache is refilling only while a group has been asked for since the flush and the cache does not hold the group asked for last, or while it is stale.
      - ``ilm_refill_observer_drained``, in ``ilm_coef_cache`` and in ``ilm_chase_fill``
      - ``cache.sby``
-   * - A group that a cache holds stays held until a flush or an opening vector of another group.
+   * - A group that a cache holds stays held until a flush, an opening vector of another group or, in the list detector, the prefetch of another group made when a group's first vector is admitted.
      - ``ilm_refill_observer_kept_0`` and ``_1``, in ``ilm_coef_cache`` and in ``ilm_chase_fill``
      - ``cache.sby``
    * - In each direction the slot's last allocated vector names no group but its own, and its group is the one the walk named last, by the prefetch or by an opening vector.
@@ -245,7 +245,7 @@ The composition takes the following on trust.
 * Every vector that ``ilm_io`` admits reaches the combiner's cache one cycle later and the list detector's cache later, in admission order, and none is lost or belongs to another slot. The requests a cache counts are then those that the walk counts. The last uplink vector leaves ``ilm_llr`` only after it reached both caches, and the last downlink vector is written to the transmit FIFO only after it reached the combiner's cache. These pipeline orders and latencies are not proved.
 * The arrival, prefetch and admission rules are assertions in simulation only. The arrival rule itself rests on admission, on ``kept`` and on the pipeline order.
 * The weight store answers each accepted request with one stream in order, ending with ``last`` and starting a cycle later at the earliest, as the environment models it. The caches' own assertions (``ilm_coef_cache_rsp_pending``, ``ilm_chase_fill_rsp_pending``) check this in simulation, and ``ilm_wstore`` is not proved against it.
-* The allocation rules of the walk proof are asserted, for the allocations a walk uses, by ``ilm_io_frame_alloc_legal`` and ``ilm_io_frame_alloc_order``, and not proved on the scheduler. The walk's group size (``group_size`` of the slot) and the expansion's (``group_code`` of the page) are assumed to agree, as ``ilm_sched`` derives one from the other.
+* The allocation rules of the walk proof are asserted, for the allocations a walk uses, by ``ilm_io_frame_walk_alloc_legal`` and ``ilm_io_frame_walk_alloc_order``, and not proved on the scheduler. The walk's group size (``group_size`` of the slot) and the expansion's (``group_code`` of the page) are assumed to agree, as ``ilm_sched`` derives one from the other.
 * Both proofs run at small sizes (regions of 2 words, 4 PRBs, 4 allocations, one or two beats per uplink vector). The walks of 24 and 32 ports (three and four beats) and of more PRBs are not proved.
 
 Assumptions
@@ -305,6 +305,10 @@ The handover, retirement, route, cache, walk and order-step proofs are unbounded
      - 7
      - proved, unbounded
      - ``make formal-prove-route``
+   * - ``route3.sby``, ``route4.sby``
+     - 7 each
+     - proved, unbounded
+     - ``make formal-prove-route3``, ``make formal-prove-route4``
    * - Route twins in Verilator
      - 7 and the route's own
      - no failure in 4 seeds of 200,000 cycles

@@ -93,7 +93,7 @@ with ``Re(w d) = Re(w) Re(d) - Im(w) Im(d)`` and ``Im(w d) = Re(w) Im(d) + Im(w)
 * ``tx_p = sat_16(rnd(S * acc_p, 32 - s_W))`` for ``s_W <= 32``;
 * ``tx_p = sat_16(S * acc_p * 2^(s_W-32))`` for ``s_W > 32``.
 
-A right shift of 55 or more gives 0, so the shift can be bounded there without changing a result. Each saturated part counts once in ``TX_CLIP``.
+A right shift of 55 or more gives 0 (56 or more at 16 layers, where the sum is one bit wider), so the shift can be bounded there without changing a result. Each saturated part counts once in ``TX_CLIP``.
 
 A subcarrier whose PRB has no downlink allocation, a vector of a zero-filled symbol and a padding vector of a short symbol give ``tx_p = 0`` on every port and count nothing in ``TX_CLIP``. ``DL_SCALE`` is the value of the active slot, which changes only at a bank swap.
 

@@ -1,7 +1,7 @@
 Test plan
 =========
 
-The block is verified at three levels. The transaction-level model in ``dv/model`` is checked against NumPy, SciPy and py3gpp by ``make test-model``, and its accuracy against float64 by ``make accuracy`` and ``make accuracy-dl``. The QR lanes, the order unit, the precoder and the combining array have unit testbenches (``make test-qr``, ``make test-order``, ``make test-prec``, ``make test-sfa``). The top level runs under the Verilator harness in ``dv/tb``, which drives every AXI4-Stream port and APB with random backpressure and gaps, and compares every ``m_axis_llr`` and ``m_axis_tx`` beat with the bit-accurate model. Top-level tests are listed with their seeds in ``dv/tests/cases/top_impl.txt`` (``make test-top``), ``dv/tests/cases/top_ref.txt`` (``make test-top-ref``) and ``dv/tests/cases/top_wide.txt`` (``make test-top-wide``). A test that fails on the current RTL is listed with its reason in ``dv/tests/known_issues.txt``, and the tables below name it all the same.
+The block is verified at three levels. The transaction-level model in ``dv/model`` is checked against NumPy, SciPy and py3gpp by ``make test-model``, and its accuracy against float64 by ``make accuracy`` and ``make accuracy-dl``. The QR lanes, the order unit, the precoder, the list detector, the combining array, the weight store and the coefficient cache have unit testbenches (``make test-qr`` and ``make test-qr-wide``, ``make test-order``, ``make test-prec``, ``make test-chase``, ``make test-sfa``, ``make test-wstore``, ``make test-cache``), each built at the reference, implementation and wide configurations (``make test-cache`` at the reference and wide ones), and each wide build checks its unit bit-exact against the model at 64 ports and 16 layers with a short case list. The top level runs under the Verilator harness in ``dv/tb``, which drives every AXI4-Stream port and APB with random backpressure and gaps, and compares every ``m_axis_llr`` and ``m_axis_tx`` beat with the bit-accurate model. Top-level tests are listed with their seeds in ``dv/tests/cases/top_impl.txt`` (``make test-top``), ``dv/tests/cases/top_ref.txt`` (``make test-top-ref``) and ``dv/tests/cases/top_wide.txt`` (``make test-top-wide``). A test that fails on the current RTL is listed with its reason in ``dv/tests/known_issues.txt``, and the tables below name it all the same.
 
 The tables map each requirement to the tests that show it. Test names are those of ``make test-top`` unless another target is given. A row that names no test is a gap.
 
@@ -189,9 +189,9 @@ A job starts when its header word is accepted. In every case that offers QR word
 
 Each step of the order unit also has a bench of its own, ``make test-order-STEP`` for ``fill``, ``front``, ``select``, ``sort`` and ``filter`` (``dv/unit/order/step_STEP``), which builds the step alone at both configurations, drives its token and the RAM rows it reads from the model's ``OrderTrace``, and compares every RAM write, every token field, the saturation total and the cycles per job with the trace. The benches add cases that real QR results rarely reach: saturating rows, clamped shifts, dead rows and stages, tied norms, rsqrt contention from a second requester and random backpressure. They run outside CI, because their ten Verilator builds would lengthen a two-core CI run that already takes most of its 90-minute aim. Their run time in CI was not measured. The six benches of the order unit share their configuration constants, bit helpers, channel generators and result checks through ``dv/unit/order/order_bench.h``. On the current tree every step bench passes at seed 1 in both configurations (fill 9 and 9 cases, front 14 and 14, select 9 and 9, sort 71 and 43, filter 74 and 58, reference and implementation).
 
-The benches take the configuration's structs from ``dv/unit/order/ilm_order_bench_pkg.sv``, which invokes ``ILM_TYPEDEF_ALL`` for the configuration that ``ILM_CFG_IMPL`` or ``ILM_CFG_WIDE`` selects. Their layer fields keep eight entries at the reference and implementation configurations, so the harnesses drive the same bits at both. The token holds only the configuration's layers, so header entries at or above that count are not carried, and the group record has one ``perm`` entry per layer of the configuration. Its feedback shift therefore starts at bit 46 at the reference configuration and at bit 34 at the implementation configuration.
+The benches take the configuration's structs from ``dv/unit/order/ilm_order_bench_pkg.sv``, which invokes ``ILM_TYPEDEF_ALL`` for the configuration that ``ILM_CFG_IMPL`` or ``ILM_CFG_WIDE`` selects. Their layer fields keep eight entries at the reference and implementation configurations, so the harnesses drive the same bits at both. The token holds only the configuration's layers, so header entries at or above that count are not carried, and the group record has one ``perm`` entry per layer of the configuration. Its feedback shift therefore starts at bit 46 at the reference configuration, at bit 34 at the implementation configuration and at bit 88 at the wide one, where the layer fields have 16 entries and ``perm`` entries are 4 bits.
 
-``make order-interval-wide`` builds ``ilm_order`` at the wide configuration with a driver that checks timing only (``dv/unit/order/wide/tb_interval.cpp``). It sends ten jobs of each program at 16 layers, then twelve jobs of mixed modes and layer counts, with QR words of random value and the weight store always ready. It compares no word with the model, and it fails if a job does not retire or if an interval exceeds 200 cycles. It runs outside CI, and no bit-exact bench of the order unit at 16 layers exists yet.
+``make order-interval-wide`` builds ``ilm_order`` at the wide configuration with a driver that checks timing only (``dv/unit/order/wide/tb_interval.cpp``). It sends ten jobs of each program at 16 layers, then twelve jobs of mixed modes and layer counts, with QR words of random value and the weight store always ready. It compares no word with the model, and it fails if a job does not retire or if an interval exceeds 200 cycles. It runs outside CI. The bit-exact check at 16 layers is the wide build of ``make test-order`` (seed 7 of ``dv/tests/cases/order.txt``), whose short case list of 20 cases and about 74 jobs covers LMMSE, decision feedback, Chase with lists of 1, 2, 4 and 8, layer counts 8, 9, 12 and 16, back-to-back jobs, backpressure and a reset, and compares every weight-store word with the model. It prints the worst interval per program without failing on it. ``--full`` runs the whole case list at the wide configuration, outside CI (three seeds passed on the final RTL, 225 cases each).
 
 Seeds beyond ``dv/tests/cases/order.txt`` are run outside CI through ``dv/unit/order/run.sh`` with a case list of new seeds. A sweep of 400 implementation and 312 reference seeds, on the RTL before the present step changes, passed every case but ``exponent-extremes`` at two reference seeds, where the bench kept a channel whose job did not saturate after 64 draws and so failed its own check that the case saturates. The bench now draws until a job saturates, and stops with an error after 4,096 draws, and both seeds are in the case list. A second sweep on the final RTL, of 300 implementation and 200 reference seeds drawn from ``random.Random(20261222)``, passed all 65,700 cases, with worst intervals of 198 cycles at 8 layers and 168 at 4. ``dv/unit/order/run.sh`` reads the known-issues list like the top-level runner, with each case named ``CONFIG/SEED/CASE``.
 
@@ -343,7 +343,7 @@ In Icarus (``iverilog -g2012``), with the library's own cell models, every flop 
 
 ``make gate-top`` builds the harness with every unit of ``GATE_UNITS`` as its netlist at once, under the RTL of ``ilm_top``, and runs the same case. Its reset check, ``make gate-reset-top``, joins the ten unit netlists under the netlist of the ``ilm_top`` glue that ``make synth-top`` leaves (mapped with every unit left as a black box) and checks the top-level pins and every unit's control outputs.
 
-Results of ``make gate`` at the implementation configuration follow, with the netlists of the synthesis table in the README: ``ilm_qr`` from commit c37cad2, ``ilm_order`` from commit 1ef8ce9 and the eight other units from commit d314887, whose files of those units are the final ones. The harness of the ``ilm_qr`` and ``ilm_prec`` rows was built from the final tree, and that of the other rows from commit dc40b42, whose files differ from the final tree only in the four ``$unsigned`` casts of ``ilm_qr`` (no change in simulation) and in files the harness does not read. The RTL run gave the same digest on both trees. Times are wall-clock on a machine shared with other builds, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist. The RTL run of ``ul_dl_short`` ended with digest 0xeaf5b7eef47ae707 at cycle 2,669, and every unit that passed ended with the same digest.
+The runs below are of the tree before the structs became sized by the configuration. No gate-level run was made of the current tree, whose units are synthesized through wrappers (see the README's known issues). Results of ``make gate`` at the implementation configuration follow, with the netlists of the synthesis table in the README: ``ilm_qr`` from commit c37cad2, ``ilm_order`` from commit 1ef8ce9 and the eight other units from commit d314887, whose files of those units are the final ones. The harness of the ``ilm_qr`` and ``ilm_prec`` rows was built from the final tree, and that of the other rows from commit dc40b42, whose files differ from the final tree only in the four ``$unsigned`` casts of ``ilm_qr`` (no change in simulation) and in files the harness does not read. The RTL run gave the same digest on both trees. Times are wall-clock on a machine shared with other builds, and a peak is the resident memory of the largest process (GNU ``time``). Cells are the leaf instances of the netlist. The RTL run of ``ul_dl_short`` ended with digest 0xeaf5b7eef47ae707 at cycle 2,669, and every unit that passed ended with the same digest.
 
 .. list-table::
    :header-rows: 1

@@ -103,7 +103,7 @@ Stage 0 lists the candidates once per vector. It ranks the levels of each dimens
    * - ``ilm_llr``, per bit lane
      - one product of a distance or cost term by the weight, in two halves, as in LMMSE mode
 
-The terms of a group are read once through the weight store's port (``WsReadChase``) into one of two entries, feedback region first and record region second, the second asked for as soon as the first is granted, when the first vector of the previous group arrives, or at the start of a slot for its first group. The record words come from the read that also serves the combiner when the two record requests meet, as described under the weight store's read port. The entry is published when its last word arrives, and each stage copies its own feedback row, layer terms and shift into its buffer for that entry a fixed number of cycles later, equal to the stage's distance from the input. Since the pipeline never stalls, the copy lands after the last vector that used the replaced terms has left the stage and before the first vector of the new group reaches it, even though the pipeline holds vectors of up to three groups. An entry is not refilled while any stage copy of it is still due. The output buffer copies the layer records, mode, layer count and order in the same way and hands them to ``ilm_llr`` with each vector, so ``ilm_llr`` does not read the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
+The terms of a group are read once through the weight store's port (``WsReadChase``), feedback region first and record region second, the second asked for as soon as the first is granted. The read of the next group is asked for one cycle after the first vector of a group is admitted, and the read of a slot's first group at the start of the slot, so a fill of 35 words at 16 layers ends within that group's 48 cycles. The record words come from the read that also serves the combiner when the two record requests meet, as described under the weight store's read port. Each word is written as it arrives into one of a few numbered slots of every stage's buffer and of the output record (three at 4 and 8 layers, four at 16), and a fill takes a slot that no vector in flight still reads. A group's first vector takes the slot of its group as it enters the detector, and every later vector of the group keeps that slot. A slot stays in use for 32, 48 or 80 cycles (4, 8 and 16 layers) after the last vector of its group enters, which covers the pipeline, and a fill waits while no slot is free. The output buffer hands the layer records, mode, layer count and order of the vector's slot to ``ilm_llr`` with each vector, so ``ilm_llr`` does not read the weight store. A group's first vector is admitted only when the detector's entry holds its terms.
 
 ``ilm_llr`` gathers the four pairs of a vector, orders the candidates by cost, and for each bit takes the first candidate in that order whose bit differs from the best one as the counter-hypothesis. The fallback uses the LMMSE PAM distances of the best candidate's ``u``, less the distance change between the nearest level and the best candidate's level in the list layer of Chase vectors.
 
