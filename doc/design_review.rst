@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. DR-19 to DR-22 come from a review of the plan for the rebuilt order unit, whose steps each hold one job and run a fixed program per mode and layer count, by a reader who had no part in that plan. Each row gives the failing case, its severity, the fix now in the design, the test or run that shows the fixed behaviour, and the last result of that test or run. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
+The plan was reviewed before design work by readers who had no part in it, working concrete cases through it. A second reading of the plan later added DR-12 to DR-17, and DR-18 was found by the model's ML check during the design of the list detector. DR-19 to DR-22 come from a review of the plan for the rebuilt order unit, whose steps each hold one job and run a fixed program per mode and layer count, by a reader who had no part in that plan. DR-23 to DR-28 come from two readings of the plan for the wide configuration (64 ports, 16 layers), the second looking for faults beyond the first. Each row gives the failing case, its severity, the fix now in the design, the test or run that shows the fixed behaviour, and the last result of that test or run. Test names are those of ``make test-top`` and ``make test-top-ref`` unless another target is named.
 
 .. list-table::
    :header-rows: 1
@@ -145,3 +145,39 @@ The plan was reviewed before design work by readers who had no part in it, worki
      - Each step has lanes of its own, so a job waits only for the step ahead of it to be free, and the select and sort steps share only the reciprocal square root. The bound is 200 cycles between job starts for every mode and layer count.
      - ``make test-order``: ``interval-lmmse-after-chase``, ``interval-df-after-chase``, ``interval-one-layer-after-full`` and ``interval-random-mix-*``, every interval against the bound of the job that opens it.
      - The four cases passed at both configurations with every seed of ``dv/tests/cases/order.txt`` on the final tree, worst interval 198 cycles at 8 layers and 168 at 4 layers.
+   * - DR-23
+     - A DDDSU pattern at 16 layers with per-PRB groups, the special slot committed as a 10-symbol downlink and a 2-symbol uplink processing slot. A slot's jobs start only at the swap before it, so each processing slot lasts at least as long as the next slot's weights. At one job per 400 cycles that is 110,000 cycles for the 26,208-cycle uplink half, and the period needs about 953,800 cycles against 921,600, so the backlog grows by about 32,000 cycles every 2.5 ms.
+     - critical
+     - The weight engine is to sustain one job every 200 cycles at 16 layers as at 8: four QR lanes of 40 complex multipliers, and order-unit and precoder lanes sized for 200 cycles.
+     - ``test-top-wide-dddsu`` (outside CI): a DDDSU sequence of processing slots at per-PRB groups, every slot's weights retired by its swap and no input wait. ``make test-qr`` (wide build), ``make test-prec`` (wide seeds) and ``make order-interval-wide`` measure the job interval of each engine at 16 layers.
+     - Not met. The QR lanes take 683 cycles per 80 x 16 job (limit 800, 170.7 on average over four lanes) and the precoder 157.1 cycles per job (worst 188, limit 200), but the order unit starts 16-layer jobs 470 to 610 cycles apart (``make order-interval-wide``), so the engine cannot keep a DDDSU period. ``test-top-wide-dddsu`` on commit adb9e1f measured 155,030 cycles of wait on ``s_axis_rx`` and 419,427 on ``s_axis_dl`` against the timetable.
+   * - DR-24
+     - One full per-PRB uplink slot at 16 layers with estimates at line rate (17,472 cycles of estimate beats): at 400 cycles a job the last job retires about 110,800 cycles after the first accepted beat, so DEADLINE's 64,000 raises LATE_JOB on every such slot, and the limit from the last beat holds only because the block holds the estimator back for about 90,000 cycles.
+     - major
+     - As DR-23. At 200 cycles a job the slot would retire about 56,300 cycles after the first accepted beat. The wide targets include the figure from the first beat.
+     - ``test-top-wide-weight-timing`` (outside CI): from the last and from the first accepted estimate beat, estimates at line rate, and LATE_JOB not raised.
+     - Not met while the order unit takes 470 to 610 cycles a job at 16 layers. ``test-top-wide-weight-timing`` on commit adb9e1f measured 7,191 cycles from the last accepted estimate beat and 169,172 from the first, with LATE_JOB raised.
+   * - DR-25
+     - A per-PRB group at 16 layers in Chase mode read through one weight-store port: the filter alone is 128 words of 288 bits and the feedback record about 20 more, against 48 cycles.
+     - major
+     - Each bank holds one store per reader with its own read port. The combiner store's words hold 32 coefficients at the wide configuration (four 288-bit macros side by side), so a group reads 33 combiner words and 35 detector words, each within 36 of 48 cycles. A build-time check in ``ilm_wstore`` and an assertion on each reader's words per group hold it.
+     - ``make test-wstore`` at every configuration; the wide per-PRB cases of ``make test-top-wide`` with the assertion ``ilm_io_admit_next_group_cached``.
+     - ``make test-wstore`` passed at all three configurations. The wide cases of ``make test-top-wide`` with uplink data passed with the assertion, once the list detector's read of the next group was moved to the admission of the group's first vector. Before that move its 35-word read ended about 51 cycles after that admission, past the 48 the assertion allows, because it started only when the vector reached the detector.
+   * - DR-26
+     - A full per-PRB Chase slot at 16 layers: the selection scores all 16 possible list layers with 15 Schur pivots each, plus 16 post-sort square roots and 16 unbiasing factors, about 272 reciprocal operations a job on one pipelined unit, so jobs start at least 272 cycles apart.
+     - major
+     - The number of reciprocal units is a configuration field, ``order_rsqrt_units``: one at the reference and implementation configurations, two at the wide one, where the selection and the post-sort each have their own.
+     - ``make test-order`` (wide build): Chase jobs back to back and mixed with the other modes at 16 layers, bit-exact with the model, every interval printed. ``make order-interval-wide`` fails above 200 cycles.
+     - Not met. The wide build of ``make test-order`` passed bit-exact with the model in every mode, but Chase jobs with lists of 2 to 8 start 610 cycles apart and the selection step alone holds a job 416 cycles (``make order-interval-wide``).
+   * - DR-27
+     - The same slot: the 16-layer chain (back-substitution about 90 cycles, ``Phi`` 30, Schur pivots over 200, post-sort over 200, filter and feedback about 100) holds at least four jobs in compute at once, and ``Q1`` must stay until the filter, so a ring or context count fixed at four lets jobs start only about 310 cycles apart.
+     - major
+     - A chain longer than 200 cycles is to be split into consecutive steps that each hold one job, and every row ring to have a slot for each job in flight between its writer and its last reader.
+     - ``make order-interval-wide`` and the ring-slot assertions of each ring.
+     - Not built. The steps still run the post-sort's pivots and each candidate's Schur pivots as one chain, the rings keep the slot counts of five steps, and the front holds a 16-layer job 609 cycles (``make order-interval-wide``).
+   * - DR-28
+     - The implementation build (4 layers) with one uplink descriptor of 6 layers and no co-scheduled partner: no rule drops it, and its job runs on hardware built for 4 layers, corrupting the group silently.
+     - minor
+     - A descriptor whose own layer count exceeds the configuration's is dropped with MALFORMED, reason LAYERS, and a co-scheduled descriptor that takes its group's total past the configuration's count with reason LAYER_SUM.
+     - ``descriptor_layer_limit`` (``make test-top``, ``make test-top-wide``): a 5-layer and a 6-layer descriptor at the implementation configuration, a 9-layer and a 10-layer one and a group past 16 layers at the wide one, each dropped with its reason and the rest of the slot bit-exact.
+     - ``descriptor_layer_limit`` passed in ``make test-top``. and in ``make test-top-wide``.
