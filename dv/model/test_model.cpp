@@ -327,12 +327,6 @@ Page traffic_page() {
   return page;
 }
 
-void send_all(Model& model, const SlotTraffic& traffic) {
-  for (const CeBlock& block : traffic.blocks) model.ce_block(block);
-  for (const auto& symbol : traffic.symbols)
-    for (const RxBeat& beat : symbol) model.rx_beat(beat);
-}
-
 // a clean slot: stream shape, then bit errors at high SNR
 void test_clean_slot(Arith arith) {
   Config cfg = cfg_impl();
@@ -941,11 +935,7 @@ void test_slot_modes() {
 // decision-feedback and Chase weights against the float64 model of the same mode
 void test_order_modes() {
   Rng rng(91);
-  int jobs = 0;
-  int reordered = 0;
-  double worst_filter = 0;
-  double worst_feedback = 0;
-  double worst_weight_db = 0;
+  OrderAccuracy accuracy;
   for (int n = 0; n < 300; ++n) {
     Config cfg = rng.uniform(0, 1) ? cfg_ref() : cfg_impl();
     int layers = rng.uniform(1, cfg.layers);
@@ -968,7 +958,6 @@ void test_order_modes() {
     QrFloat qf = qr_job_float(in);
     OrderResult fixed = order_job(qr, cfg.ports, layers, codes, mode, list);
     OrderFloat ref = order_float(qf, codes, mode, list);
-    ++jobs;
     ILM_CHECK(fixed.mode == mode && fixed.list_layer == fixed.perm[0]);
 
     // Chase with one candidate is decision feedback, word for word
@@ -982,43 +971,9 @@ void test_order_modes() {
       }
     }
 
-    bool same = true;
-    for (int s = 0; s < layers; ++s) same = same && fixed.perm[s] == ref.perm[s];
-    if (!same) {
-      // only a list-layer choice within rounding of the float optimum may differ
-      ++reordered;
-      int chosen = -1;
-      double best = 0;
-      for (int k = 0; k < layers; ++k) {
-        if (qf.perm[k] == fixed.perm[0]) chosen = k;
-        best = std::max(best, ref.selection[k]);
-      }
-      ILM_CHECK(mode == 2 && chosen >= 0 && ref.selection[chosen] >= best * (1 - 1e-3));
-      continue;
-    }
-    for (int k = 0; k < layers; ++k) {
-      double row = 0;
-      for (int p = 0; p < cfg.ports; ++p) row = std::max(row, std::abs(ref.filter[size_t(k) * cfg.ports + p]));
-      for (int p = 0; p < cfg.ports && row > 0; ++p) {
-        cint f = fixed.filter[size_t(k) * cfg.ports + p];
-        cdouble value(std::ldexp(f.real(), fixed.filter_shift - 9), std::ldexp(f.imag(), fixed.filter_shift - 9));
-        worst_filter = std::max(worst_filter, std::abs(value - ref.filter[size_t(k) * cfg.ports + p]) / row);
-      }
-      double weight = std::ldexp(double(fixed.w_m[k]), -fixed.w_s[k]);
-      if (ref.sinr[k] > 0.02 && ref.sinr[k] < 1000)
-        worst_weight_db = std::max(worst_weight_db, std::abs(10 * std::log10(weight / ref.weight[k])));
-    }
-    for (int s = 0; s < layers; ++s)
-      for (int t = 0; t < s; ++t) {
-        cint b = fixed.feedback[s][t];
-        cdouble value(std::ldexp(b.real(), fixed.feedback_shift - 16), std::ldexp(b.imag(), fixed.feedback_shift - 16));
-        worst_feedback = std::max(worst_feedback, std::abs(value - ref.feedback[s][t]) / std::max(1.0, std::abs(ref.feedback[s][t])));
-      }
+    accuracy.add(cfg, layers, mode, fixed, ref, qf);
   }
-  std::printf("  %d jobs, %d with a tied list layer, worst filter %.3g of its row, feedback %.3g, weight %.4f dB\n",
-              jobs, reordered, worst_filter, worst_feedback, worst_weight_db);
-  ILM_CHECK(worst_filter < 0.002 && worst_feedback < 0.002 && worst_weight_db < 0.05);
-  ILM_CHECK(reordered * 10 < jobs);
+  accuracy.check();
 }
 
 // the LLRs of detect_llrs are the clipped LLRs of the trace, and Chase with q = 1 is decision feedback

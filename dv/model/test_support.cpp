@@ -111,4 +111,54 @@ std::vector<int> collect(std::deque<LlrBeat>& beats) {
   return llrs;
 }
 
+void send_all(Model& model, const SlotTraffic& traffic) {
+  for (const CeBlock& block : traffic.blocks) model.ce_block(block);
+  for (const auto& symbol : traffic.symbols)
+    for (const RxBeat& beat : symbol) model.rx_beat(beat);
+}
+
+void OrderAccuracy::add(const Config& cfg, int layers, int mode, const OrderResult& fixed, const OrderFloat& ref,
+                        const QrFloat& qf) {
+  ++jobs;
+  bool same = true;
+  for (int s = 0; s < layers; ++s) same = same && fixed.perm[s] == ref.perm[s];
+  if (!same) {
+    // only a list-layer choice within rounding of the float optimum may differ
+    ++reordered;
+    int chosen = -1;
+    double best = 0;
+    for (int k = 0; k < layers; ++k) {
+      if (qf.perm[k] == fixed.perm[0]) chosen = k;
+      best = std::max(best, ref.selection[k]);
+    }
+    ILM_CHECK(mode == 2 && chosen >= 0 && ref.selection[chosen] >= best * (1 - 1e-3));
+    return;
+  }
+  for (int k = 0; k < layers; ++k) {
+    double row = 0;
+    for (int p = 0; p < cfg.ports; ++p) row = std::max(row, std::abs(ref.filter[size_t(k) * cfg.ports + p]));
+    for (int p = 0; p < cfg.ports && row > 0; ++p) {
+      cint f = fixed.filter[size_t(k) * cfg.ports + p];
+      cdouble value(std::ldexp(f.real(), fixed.filter_shift - 9), std::ldexp(f.imag(), fixed.filter_shift - 9));
+      worst_filter = std::max(worst_filter, std::abs(value - ref.filter[size_t(k) * cfg.ports + p]) / row);
+    }
+    double weight = std::ldexp(double(fixed.w_m[k]), -fixed.w_s[k]);
+    if (ref.sinr[k] > 0.02 && ref.sinr[k] < 1000)
+      worst_weight_db = std::max(worst_weight_db, std::abs(10 * std::log10(weight / ref.weight[k])));
+  }
+  for (int s = 0; s < layers; ++s)
+    for (int t = 0; t < s; ++t) {
+      cint b = fixed.feedback[s][t];
+      cdouble value(std::ldexp(b.real(), fixed.feedback_shift - 16), std::ldexp(b.imag(), fixed.feedback_shift - 16));
+      worst_feedback = std::max(worst_feedback, std::abs(value - ref.feedback[s][t]) / std::max(1.0, std::abs(ref.feedback[s][t])));
+    }
+}
+
+void OrderAccuracy::check() const {
+  std::printf("  %d jobs, %d with a tied list layer, worst filter %.3g of its row, feedback %.3g, weight %.4f dB\n",
+              jobs, reordered, worst_filter, worst_feedback, worst_weight_db);
+  ILM_CHECK(worst_filter < 0.002 && worst_feedback < 0.002 && worst_weight_db < 0.05);
+  ILM_CHECK(reordered * 10 < jobs);
+}
+
 }  // namespace ilm::test

@@ -44,4 +44,19 @@ std::vector<RxBeat> symbol_beats(const Config& cfg, int symbol, bool sos,
 // LLRs of one UE as delivered, keep applied
 std::vector<int> collect(std::deque<LlrBeat>& beats);
 
+void send_all(Model& model, const SlotTraffic& traffic);
+
+// worst deviations of bit-accurate order results from float64 over a run of jobs
+struct OrderAccuracy {
+  int jobs = 0;
+  int reordered = 0;
+  double worst_filter = 0;
+  double worst_feedback = 0;
+  double worst_weight_db = 0;
+
+  void add(const Config& cfg, int layers, int mode, const OrderResult& fixed, const OrderFloat& ref,
+           const QrFloat& qf);
+  void check() const;
+};
+
 }  // namespace ilm::test
