@@ -644,6 +644,13 @@ package ilm_pkg;
 
   localparam int unsigned IncW = 7;
 
+  // the precoder's own increment, never narrower than the other units'
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned prec_inc_w(ilm_cfg_t cfg);
+    return max2(IncW, $clog2(prec_sat_flags(cfg) + 1));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // reciprocal square root, shared by the QR lanes and used inside ilm_order
 
   localparam int unsigned RsqrtInW = 56;

@@ -6,7 +6,7 @@ module ilm_prec
     parameter type WsWriteT,
     parameter type PrecJobT,
     parameter type DlRecT,
-    localparam int unsigned SatIncW = max2(IncW, $clog2(prec_sat_flags(Cfg) + 1))
+    localparam int unsigned SatIncW = prec_inc_w(Cfg)
 ) (
     input logic clk,
     input logic rst_n,

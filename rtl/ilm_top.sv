@@ -217,7 +217,7 @@ module ilm_top
 
   logic [WeightIncW-1:0] qr_sat_inc;
   logic [WeightIncW-1:0] order_sat_inc;
-  logic [max2(IncW, $clog2(prec_sat_flags(Cfg) + 1))-1:0] prec_sat_inc;
+  logic [prec_inc_w(Cfg)-1:0] prec_sat_inc;
 
   logic [Cfg.qr_lanes-1:0] lane_ce_valid;
   logic [Cfg.qr_lanes-1:0] lane_ce_ready;
