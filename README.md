@@ -57,7 +57,7 @@ make lint elab test coverage mutants
 
 `make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` derives the initial value of every flop from each case's seed and prints that seed (`+verilator+seed+N` replaces it), so a command repeats its run exactly. `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs, and `make test-top-sweep`, outside CI, runs the implementation case list from new initial seeds and prints the command that repeats each failure. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. `make test` includes the wide configuration's top-level case list (`make test-top-wide`, one Verilator build shared by its cases) and the wide builds of the QR, order-unit, list-detector, precoder, combining-array, weight-store and coefficient-cache benches. `make lint` checks all three configurations and `make elab` the reference and implementation ones. Outside CI, `make test-top-wide-full-slot`, `make test-top-wide-weight-timing` and `make test-top-wide-dddsu` run the wide configuration's full-slot, weight-timing and DDDSU measurements, `make order-interval-wide` the order unit's job interval at 16 layers, and `make accuracy-wide` and `make accuracy-dl-wide` its accuracy. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
-A run of `.ci/run` on a fresh clone of commit adb9e1f with an empty HOME, pinned to two cores of this machine (`taskset -c 0,1 bash .ci/run`), passed in 3,229 s (54 minutes): lint 50 s, elaboration, tests and coverage 2,331 s (4,584 CPU-seconds), and the mutants 848 s (1,639 CPU-seconds), 42 killed and 1 proved equivalent of 43 run, with 7,635 ccache hits and 2,591 misses. Synthesis and the wide configuration's long runs used the machine's other cores at the same time. The commits after adb9e1f change only the README, the documents and the reasons in `dv/tests/known_issues.txt`, to which they add the long DDDSU run.
+A run of `.ci/run` on a fresh clone of commit adb9e1f with an empty HOME, pinned to two cores of this machine (`taskset -c 0,1 bash .ci/run`), passed in 3,229 s (54 minutes): lint 50 s, elaboration, tests and coverage 2,331 s (4,584 CPU-seconds), and the mutants 848 s (1,639 CPU-seconds), 42 killed and 1 proved equivalent of 43 run, with 7,635 ccache hits and 2,591 misses. Synthesis and the wide configuration's long runs used the machine's other cores at the same time. The commits after adb9e1f change the README, the documents and the reasons in `dv/tests/known_issues.txt` (to which they add the long DDDSU run), and two later ones share code without changing behaviour: the precoder's increment width comes from one package function and `rtl/ilm_wide.f` reads `rtl/ilm_ref.f` under its define, and the model tests share their order-result comparison. After those two, `make lint`, `make test-model`, `make test-prec`, `make test-top` and `make test-top-wide` were run and passed, with the same figures and the same listed failures, but `.ci/run` was not run again.
 
 ## Measured results
 
