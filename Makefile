@@ -195,6 +195,17 @@ synth:
 $(addprefix synth-,$(SYN_UNITS)): synth-%: syn/%/config.mk
 	@mkdir -p $(BUILD)/syn
 	$(ORFS) synth-report
+	$(call constraint_check,$*)
+
+# The constraints of a unit or sub-block are checked on its netlist: the stated clock, recovery and
+# removal at every reset pin, rst_n timed to the outputs it reaches, and the receiver hold at every
+# output. The top level's rst_n pin is asynchronous and false-pathed, so it is left out.
+constraint_check = $(if $(filter ilm_top,$(1)),@echo "$(1): unit constraint checks do not apply to the top level",\
+	LIBS="$(TOP_LIBS)" SDC=syn/constraint.sdc UNIT=$$(sed -n 's/^export DESIGN_NAME = //p' syn/$(1)/config.mk) \
+	NETLIST=$(BUILD)/syn/results/asap7/$(1)/base/1_2_yosys.v $(STA) -no_init -exit syn/constraint_check.tcl \
+	>$(BUILD)/syn/reports/asap7/$(1)/base/constraint_check.rpt 2>&1 \
+	|| { grep -v '^Warning' $(BUILD)/syn/reports/asap7/$(1)/base/constraint_check.rpt | tail -n 20; exit 1; }; \
+	grep '^pass\|^fail\|^constraint' $(BUILD)/syn/reports/asap7/$(1)/base/constraint_check.rpt)
 
 # sections of a unit whose synthesis keeps its hierarchy, from the netlist of its synth-UNIT run
 $(addprefix synth-sections-,$(SYN_UNITS)): synth-sections-%:
@@ -209,6 +220,8 @@ pnr:
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%: syn/%/config.mk
 	@mkdir -p $(BUILD)/syn
+	$(ORFS) synth
+	$(call constraint_check,$*)
 	$(ORFS)
 
 include syn/ilm_top.mk

@@ -6,8 +6,9 @@ import sys
 from pathlib import Path
 
 PEAK = re.compile(r"Peak memory: (\d+)KB")
-CORNER = re.compile(r"^(\w+) (setup|hold) (-?[\d.]+)$")
+CORNER = re.compile(r"^(\w+) (setup|hold|recovery|removal) (-?[\d.]+|none)$")
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 NETS = re.compile(r"^signal nets (\d+) unrouted (\d+)$", re.M)
 ROUTED_NETS = Path(__file__).with_name("routed_nets.py")
 
@@ -37,9 +38,12 @@ def corner_slack(path):
         match = CORNER.match(line.strip())
         if not match:
             raise Missing(f"unparsed line '{line}' in {path}")
-        slack[match.group(1), match.group(2)] = float(match.group(3))
+        # recovery and removal are none only in a block without reset pins
+        if match.group(3) == "none" and match.group(2) in ("setup", "hold"):
+            raise Missing(f"no {match.group(1)} {match.group(2)} paths in {path}")
+        slack[match.group(1), match.group(2)] = None if match.group(3) == "none" else float(match.group(3))
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in slack:
                 raise Missing(f"no {corner} {check} slack in {path}")
     return slack
@@ -89,9 +93,13 @@ def unit_row(work, variant, unit):
     memory = peak_memory(logs)
 
     figures = [f"{cells:,}", f"{macros}", f"{area:,.0f}"]
-    figures += [f"{slack[corner, check]:+.1f}" for corner in CORNERS for check in ("setup", "hold")]
+    figures += [
+        "none" if slack[corner, check] is None else f"{slack[corner, check]:+.1f}"
+        for corner in CORNERS
+        for check in CHECKS
+    ]
     figures += [f"{unrouted} of {nets:,}", f"{drc}", f"{memory:.1f}"]
-    failed = drc != 0 or unrouted != 0 or any(value < 0 for value in slack.values())
+    failed = drc != 0 or unrouted != 0 or any(value is not None and value < 0 for value in slack.values())
     return figures, failed
 
 
@@ -102,10 +110,11 @@ def main():
     variant = sys.argv[2]
     units = sys.argv[3:]
 
-    print("| Unit | Cells without fill | Macros | Area without fill (um^2) | WC setup slack (ps) "
-          "| WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Unrouted nets | Routing DRC "
-          "| Peak memory (GB) |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|")
+    slack_columns = [f"{corner} {check} slack (ps)" for corner in CORNERS for check in CHECKS]
+    columns = ["Unit", "Cells without fill", "Macros", "Area without fill (um^2)", *slack_columns,
+               "Unrouted nets", "Routing DRC", "Peak memory (GB)"]
+    print("| " + " | ".join(columns) + " |")
+    print("|" + "---|" * len(columns))
     errors = []
     for unit in units:
         try:
@@ -114,7 +123,7 @@ def main():
                 errors.append(f"{unit}: negative slack, unrouted nets or routing DRC")
         except Missing as error:
             errors.append(f"{unit}: {error}")
-            figures = ["missing"] * 10
+            figures = ["missing"] * (len(columns) - 1)
         print(f"| `{unit}` | " + " | ".join(figures) + " |")
 
     for error in errors:
