@@ -39,15 +39,23 @@ foreach pin $reset_pins {
     incr untimed
   }
 }
-set recovery [find_timing_paths -path_group asynchronous -path_delay max -sort_by_slack]
-set removal [find_timing_paths -path_group asynchronous -path_delay min -sort_by_slack]
+# A path end is read before the next search, which frees it.
+proc async_paths {delay} {
+  set paths [find_timing_paths -path_group asynchronous -path_delay $delay -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return {0 none}
+  }
+  return [list [llength $paths] [format %.2f [get_property [lindex $paths 0] slack]]]
+}
+lassign [async_paths max] recovery recovery_slack
+lassign [async_paths min] removal removal_slack
 if {[get_ports -quiet rst_n] eq ""} {
   verdict [expr {[llength $reset_pins] == 0}] "no rst_n port, reset pins [llength $reset_pins]"
 } else {
   verdict [expr {[llength $reset_pins] > 0 && $untimed == 0}] \
     "reset pins [llength $reset_pins], without recovery or removal check $untimed"
-  verdict [expr {[llength $recovery] > 0 && [llength $removal] > 0}] \
-    "recovery paths [llength $recovery], removal paths [llength $removal]"
+  verdict [expr {$recovery > 0 && $removal > 0}] \
+    "recovery paths $recovery, worst slack $recovery_slack, removal paths $removal, worst slack $removal_slack"
 }
 
 # rst_n through logic to an output
