@@ -406,7 +406,7 @@ The block has one reset, ``rst_n``, for its one clock domain. No port, unit or d
 
 Reset clears every register in the register map to its reset value, frees all three descriptor pages with their descriptors and slot settings, and empties every FIFO and pipeline. Everything in flight is dropped: estimate beats and jobs in the weight engine, vectors in the datapath, and LLR and TX beats not yet sent. Both weight banks count as empty, because no page is PENDING or ACTIVE after reset and a bank is read only after the jobs of a slot committed after the reset have written it. RAM contents are not cleared and are never read before they are written.
 
-While ``rst_n`` is low, and in the two cycles after it rises (the quiet cycles), ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low, so no port accepts a transfer while the logic behind it is in reset. ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low in the same cycles. Each port then behaves as follows:
+While ``rst_n`` is low, and in the two cycles after it rises (the quiet cycles, which end at the first and second rising edges of ``clk`` after ``rst_n`` rises), ``s_axis_ce_tready``, ``s_axis_rx_tready``, ``s_axis_dl_tready`` and ``pready`` are low, so no port accepts a transfer while the logic behind it is in reset. ``m_axis_llr_tvalid``, ``m_axis_tx_tvalid`` and ``irq`` are low in the same cycles. Each port then behaves as follows:
 
 .. list-table::
    :header-rows: 1
@@ -691,7 +691,7 @@ In a slot whose map holds both directions, ``s_axis_rx_tready`` stays low until 
 Throughput
 ~~~~~~~~~~
 
-The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/B`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/B)`` cycles through a whole slot's uplink symbols, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through its downlink symbols. ``m_axis_tx`` then carries ``P/B`` beats in every 4 cycles, one beat per cycle in the reference and wide configurations. A vector can complete one LLR beat for each of up to 16 UEs at once (16 one-layer 256QAM UEs at 16 layers, each filling its 32-LLR beat every 4 vectors), and the LLR FIFO takes such a vector without holding ``s_axis_rx`` while ``m_axis_llr_tready`` is high. Weights are ready in this sense for groups as small as one PRB in every detection mode, because the combiner and the list detector fetch the next group's terms while the current group streams, each on a weight-store port of its own.
+The datapath takes one vector every 4 cycles in either direction, and a vector never stalls once taken. Backpressure is applied only at the input port of the vector's direction. An uplink vector is taken only when the LLR FIFO has room for every LLR in flight, and a downlink vector only when the TX FIFO has room for the ``P/B`` beats of every downlink vector in flight. ``m_axis_llr_tready`` therefore holds only ``s_axis_rx``, and ``m_axis_tx_tready`` holds only ``s_axis_dl`` (and, in a mixed slot, the start of the uplink part). With the output port ready and weights ready, ``s_axis_rx_tready`` is high for at least one beat in every ``4 / (P/B)`` cycles through every uplink symbol of a slot that is received without a FRAMING event, and ``s_axis_dl_tready`` for at least one beat in every 4 cycles through such downlink symbols. While the block zero-fills a skipped symbol or pads a short one, it can hold ``tready`` low for some tens of cycles. ``m_axis_tx`` then carries ``P/B`` beats in every 4 cycles, one beat per cycle in the reference and wide configurations. A vector can complete one LLR beat for each of up to 16 UEs at once (16 one-layer 256QAM UEs at 16 layers, each filling its 32-LLR beat every 4 vectors), and the LLR FIFO takes such a vector without holding ``s_axis_rx`` while ``m_axis_llr_tready`` is high. Weights are ready in this sense for groups as small as one PRB in every detection mode, because the combiner and the list detector fetch the next group's terms while the current group streams, each on a weight-store port of its own.
 
 After a swap the combiner and the list detector fetch the first group's terms before the slot's first vector can enter the datapath. Each data port keeps taking beats at line rate in that time, into a buffer of 51 beats on ``s_axis_rx`` and 14 on ``s_axis_dl`` in the reference configuration (8 and 7 in the implementation configuration). A source that sends faster than line rate sees ``tready`` fall once its port's buffer is full.
 

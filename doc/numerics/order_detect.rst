@@ -130,7 +130,7 @@ The list gains are powers of two, ``γ_q^2 = 2^(g)``, with ``g`` from the table 
      - 2
      - 3
 
-The values come from Section 5.2.1 of the first reference document, which gives ``γ^2`` of 1, 2, 4 and ``∞`` for QPSK lists of 1 to 4, 2, 4 and 8 for 16QAM lists of 2, 3 and 8, and 4 and 8 for 64QAM lists of 4 and 8. A list size that the document does not give for a modulation takes the value the document gives for the same list size on the next smaller constellation, or failing that the value of the next shorter list it gives for the same constellation. 256QAM takes the values of 64QAM. A layer code that is not 1 to 4 takes ``g = 0``.
+The values come from Section 5.2.1 of the first reference document, which gives ``γ^2`` of 1, 2, 4 and ``∞`` for QPSK lists of 1 to 4, 2, 4 and 8 for 16QAM lists of 2, 3 and 8, and 4 and 8 for 64QAM lists of 4 and 8. A list size that the document does not give for a modulation takes the value of the next shorter list that the document gives for the same constellation, or failing that the value it gives for the same list size on the next smaller constellation. 256QAM takes the values of 64QAM. A layer code that is not 1 to 4 takes ``g = 0``.
 
 The stage MSEs of each candidate come from the Schur-complement recursion on the MSE matrix ``Ψ = Z Z^H``, which gives the same pivots as the post-sort without repeating it. ``Ψ`` is formed from the corrected rows ``ω`` before the post-sort changes them, for ``i <= j < L``:
 

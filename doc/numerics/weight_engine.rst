@@ -6,7 +6,7 @@ A QR lane takes the estimate blocks of one PRB group, averages them into ``H``, 
 Load and averaging
 ~~~~~~~~~~~~~~~~~~
 
-A job starts with its header beat, which carries ``job.layers`` (``L``), ``job.prb_count`` (``n``), ``job.dir`` and the noise level (``job.sigma_mant``, ``job.sigma_exp``). For an uplink job ``ilm_io`` fills the noise level from ``SIGMA``. For a downlink job it fills the same fields from ``ALPHA``, so the lane inserts ``sqrt(alpha)`` where an uplink job inserts ``sigma``, and every rule below that names ``sigma`` applies to ``sqrt(alpha)`` unchanged. The ``n`` PRB blocks of the group follow, each of ``L * P/N`` beats of ``N = max(8, P/4)`` ports. A PRB's exponent ``e`` and zero flag ``z`` are those of its first beat (column 0, beat 0). Data on any beat with ``zero`` set is taken as zero.
+A job starts with its header beat, which carries ``job.layers`` (``L``), ``job.prb_count`` (``n``), ``job.dir`` and the noise level (``job.sigma_mant``, ``job.sigma_exp``). For an uplink job ``ilm_io`` fills the noise level from ``SIGMA``. For a downlink job it fills the same fields from ``ALPHA``, so the lane inserts ``sqrt(alpha)`` where an uplink job inserts ``sigma``, and every rule below that names ``sigma`` applies to ``sqrt(alpha)`` unchanged. The ``n`` PRB blocks of the group follow, each of ``L * P/N`` beats of ``N = max(8, P/4)`` ports. A PRB's exponent ``e`` and zero flag ``z`` are those of its first beat (column 0, beat 0). ``z`` is set only for a PRB loaded as zero estimates (MISSING). A received block is added by its exponent even when all its mantissas are zero. Data on any beat with ``zero`` set is taken as zero.
 
 Each entry ``(i, j)`` with ``i < P`` and ``j < L`` has an accumulator ``acc_ij``, a 24-bit complex integer, and the group has one accumulator exponent ``e_acc``. Before the first block, ``acc = 0`` and ``e_acc = -32``. The blocks are added in the order they arrive. A block with ``z = 1`` changes nothing. For any other block, with estimate mantissa ``u_ij``, conjugated first when ``job.dir`` is 1 (downlink), each part of the block's contribution is::
 
