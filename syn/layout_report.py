@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
 import json
+import math
 import re
 import subprocess
 import sys
 from pathlib import Path
 
 PEAK = re.compile(r"Peak memory: (\d+)KB")
-CORNER = re.compile(r"^(\w+) (setup|hold|recovery|removal) (-?[\d.]+|none)$")
+CORNER = re.compile(r"^(\w+) (setup|hold|recovery|removal) (-?[\d.]+|none|untimed)$")
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold", "recovery", "removal")
 NETS = re.compile(r"^signal nets (\d+) unrouted (\d+)$", re.M)
@@ -38,10 +39,15 @@ def corner_slack(path):
         match = CORNER.match(line.strip())
         if not match:
             raise Missing(f"unparsed line '{line}' in {path}")
+        corner, check, value = match.groups()
+        if value == "untimed":
+            raise Missing(f"{corner} {check} untimed in {path}")
         # recovery and removal are none only in a block without reset pins
-        if match.group(3) == "none" and match.group(2) in ("setup", "hold"):
-            raise Missing(f"no {match.group(1)} {match.group(2)} paths in {path}")
-        slack[match.group(1), match.group(2)] = None if match.group(3) == "none" else float(match.group(3))
+        if value == "none" and check in ("setup", "hold"):
+            raise Missing(f"no {corner} {check} paths in {path}")
+        if (corner, check) in slack:
+            raise Missing(f"two {corner} {check} lines in {path}")
+        slack[corner, check] = None if value == "none" else float(value)
     for corner in CORNERS:
         for check in CHECKS:
             if (corner, check) not in slack:
@@ -99,7 +105,9 @@ def unit_row(work, variant, unit):
         for check in CHECKS
     ]
     figures += [f"{unrouted} of {nets:,}", f"{drc}", f"{memory:.1f}"]
-    failed = drc != 0 or unrouted != 0 or any(value is not None and value < 0 for value in slack.values())
+    # a slack printed as -0.00 is negative too
+    failed = drc != 0 or unrouted != 0 or any(
+        value is not None and math.copysign(1, value) < 0 for value in slack.values())
     return figures, failed
 
 
