@@ -184,7 +184,7 @@ The scaling section handles eight entries per cycle, one store word. It runs the
 
 The specification's limit is 200 cycles per job.
 
-Synthesis of ``ilm_prec`` alone at the implementation configuration (``make synth-ilm_prec``, stock flow, slow corner, 2,713 ps clock, before placement) gives 330,255 cells, 41,407 um^2 and a worst setup slack of +451 ps. The unit holds 4 complex multipliers of 32 by 25 bits in the solver, 16 real multipliers of 27 by 30 bits and one of 42 by 26 bits in the scaling section, and its own reciprocal square root.
+Synthesized alone at the implementation configuration (``make synth-ilm_prec``), the unit holds 4 complex multipliers of 32 by 25 bits in the solver, 16 real multipliers of 27 by 30 bits and one of 42 by 26 bits in the scaling section, and its own reciprocal square root. Its cells and slack are given with the other units in the README.
 
 The precoder's words and the order unit's words share the weight store's one write port through ``ilm_ws_merge``. It passes whole jobs, never interleaving the words of two jobs, and strictly in job sequence order: a job starts on whichever input offers the next sequence number, and the count returns to zero at each bank swap. Because a slot's downlink jobs come first in its job list, the precoder's jobs of a slot reach the store before its uplink jobs, and the scheduler counts retirements in the same order.
 

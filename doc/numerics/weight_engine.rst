@@ -175,7 +175,7 @@ The specification's limit is 400 cycles per lane for a 40 by 8 job and 800 cycle
 
 The lane registers the mantissa of the reciprocal square root response before it forms ``mu = rnd(m * m, 24)``, because the response comes from the shared unit with 30 % of the period already spent. The rounded square is written directly into the scale register of its buffer, so ``mu`` can be used three cycles after the response.
 
-Synthesis of one lane (``ilm_qr``) at the implementation configuration (``make synth-ilm_qr``, stock flow, slow corner, 2,713 ps clock, before placement) gives 293,691 cells, 35,043 um^2 and a worst setup slack of +233 ps. The elaborated lane holds 122 real multipliers: 48 in the MAC array, 48 in the squarers of the load and write paths, 16 by constants in the load path, 8 in the scaling pipeline and 2 for ``mu``.
+Synthesized at the implementation configuration (``make synth-ilm_qr``, whose cells and slack the README gives), the elaborated lane holds 122 real multipliers: 48 in the MAC array, 48 in the squarers of the load and write paths, 16 by constants in the load path, 8 in the scaling pipeline and 2 for ``mu``.
 
 Range of the noise level
 ~~~~~~~~~~~~~~~~~~~~~~~~
