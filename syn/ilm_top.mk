@@ -24,6 +24,7 @@ synth-top:
 	@mkdir -p $(TOP_MODELS) $(TOP_REPORT)
 	for unit in $(TOP_MODELLED); do \
 		LIBS="$(TOP_LIBS)" SDC=syn/constraint.sdc UNIT=$$unit \
+		DESIGN=$$(sed -n 's/^export DESIGN_NAME = //p' syn/$$unit/config.mk) \
 		NETLIST=$(TOP_WORK)/results/asap7/$$unit/base/1_2_yosys.v MODEL=$(TOP_MODELS)/$$unit.lib \
 		$(STA) -no_init -exit syn/ilm_top/model.tcl >$(TOP_MODELS)/$$unit.log 2>&1 \
 		|| { tail -n 20 $(TOP_MODELS)/$$unit.log; exit 1; }; \

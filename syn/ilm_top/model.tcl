@@ -2,10 +2,12 @@ foreach lib $::env(LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design $::env(UNIT)
+link_design $::env(DESIGN)
 read_sdc $::env(SDC)
 
-write_timing_model -library_name $::env(UNIT) $::env(MODEL)
+# The netlist's top is the unit's wrapper, and the model takes the unit's name, which the glue's
+# instances refer to.
+write_timing_model -library_name $::env(UNIT) -cell_name $::env(UNIT) $::env(MODEL)
 
 # outputs past the sender's share
 # The required time of an output is the period less its 30 % output delay, so the arrival is that
