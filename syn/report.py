@@ -191,6 +191,13 @@ def main():
         row("glue", cells, area, slack, multipliers(work, "ilm_top_glue"))
         row("total", total_cells, f"{total_area:.0f}", f"{min(slacks):.2f}" if slacks else None, "")
 
+        # the reset net is unbuffered in the glue netlist, so its slack is printed apart
+        reset = value(work / "reports" / "asap7" / "ilm_top_glue" / "base" / "timing.rpt",
+                      r"^reset slack max\s+(-?[\d.]+)")
+        if reset is None:
+            failures += 1
+        print(f"reset paths from the synchronizer, net unbuffered: {reset or 'missing'} ps")
+
         # unit outputs against the sender's 30 % share, for the units that have a model
         print()
         for unit in modelled:

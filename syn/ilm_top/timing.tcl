@@ -22,8 +22,25 @@ if {$missing} {
   exit 1
 }
 
-# The reset net out of the synchronizer is unbuffered until placement, so only data pins are timed
-# here and recovery is left to layout.
+# reset paths
+# The synchronized reset reaches every unit on one net that is unbuffered until placement, so
+# its paths are reported first and on their own line. The data paths are then timed with the
+# synchronizer's flops false-pathed, and the worst of them is the figure of the top level.
+set sync_flops [get_cells {u_rst_sync.*}]
+if {[llength $sync_flops] == 0} {
+  puts "error: no reset synchronizer flops"
+  exit 1
+}
+set reset_paths [find_timing_paths -from $sync_flops -path_delay max -sort_by_slack]
+if {[llength $reset_paths] == 0} {
+  puts "error: no timed path from the reset synchronizer"
+  exit 1
+}
+puts "reset slack max [format %.2f [get_property [lindex $reset_paths 0] slack]]"
+report_checks -from $sync_flops -path_delay max -fields {fanout cap}
+
+# data paths
+set_false_path -from $sync_flops
 report_checks -path_delay max -path_group clk -group_path_count 5 -fields {fanout}
 set worst [lindex [find_timing_paths -path_delay max -path_group clk -sort_by_slack] 0]
 puts "worst slack max [format %.2f [get_property $worst slack]]"
