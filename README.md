@@ -57,7 +57,7 @@ make lint elab test coverage mutants
 
 `make test` runs every unit and top-level test target side by side, the proofs (`make formal`) among them, and closes with `N passed, N failed`. Every test build counts line, branch and cover-property coverage, and each run writes its counts and the test plan's cover points, so `make coverage` only merges them (`verilator_coverage`), reports each unit against 90 % and checks every cover point in `dv/tests/cases/cover_points.txt`. It must run in the same make call as `make test`. Toggle coverage is left out of CI because it made a unit bench's run five times as long (`COVERAGE_FLAGS=--coverage` in a clean build turns it on). `make test-top` derives the initial value of every flop from each case's seed and prints that seed (`+verilator+seed+N` replaces it), so a command repeats its run exactly. `make test-top-init` runs twelve cases from three initial seeds each and requires identical outputs, and `make test-top-sweep`, outside CI, runs the implementation case list from new initial seeds and prints the command that repeats each failure. Mutant copies are built without coverage or module inlining and through ccache, so a mutant recompiles only its own module. `make test` includes the wide configuration's top-level case list (`make test-top-wide`, one Verilator build shared by its cases) and the wide builds of the QR, order-unit, list-detector, precoder, combining-array, weight-store and coefficient-cache benches. `make lint` checks all three configurations and `make elab` the reference and implementation ones. Outside CI, `make test-top-wide-full-slot`, `make test-top-wide-weight-timing` and `make test-top-wide-dddsu` run the wide configuration's full-slot, weight-timing and DDDSU measurements, `make order-interval-wide` the order unit's job interval at 16 layers, and `make accuracy-wide` and `make accuracy-dl-wide` its accuracy. Other targets: `make accuracy` and `make accuracy-dl` (also run by `make test`), the mutant equivalence proofs `make prove-chase` and `make prove-ws-merge` (run by `make mutants`), and outside CI `make synth`, `make synth-top` and `make pnr` (OpenROAD flow; `syn/layout_report.py` reads a finished layout's reports into the table below). Tools: Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Verible, ccache, Python 3 with NumPy, SciPy and py3gpp 0.6.0.
 
-A run of `.ci/run` on a fresh clone of commit adb9e1f with an empty HOME, pinned to two cores of this machine (`taskset -c 0,1 bash .ci/run`), passed in 3,229 s (54 minutes): lint 50 s, elaboration, tests and coverage 2,331 s (4,584 CPU-seconds), and the mutants 848 s (1,639 CPU-seconds), 42 killed and 1 proved equivalent of 43 run, with 7,635 ccache hits and 2,591 misses. Synthesis and the wide configuration's long runs used the machine's other cores at the same time. The commits after adb9e1f change the README, the documents and the reasons in `dv/tests/known_issues.txt` (to which they add the long DDDSU run), and two later ones share code without changing behaviour: the precoder's increment width comes from one package function and `rtl/ilm_wide.f` reads `rtl/ilm_ref.f` under its define, and the model tests share their order-result comparison. After those two, `make lint`, `make test-model`, `make test-prec`, `make test-top` and `make test-top-wide` were run and passed, with the same figures and the same listed failures, but `.ci/run` was not run again.
+A run of `.ci/run` on a fresh clone of commit 2bb7f9a with an empty HOME, on the machine's eight cores with nothing else running, passed in 1,266 s: lint 45 s, elaboration, tests and coverage 838 s (4,265 CPU-seconds), and the mutants 383 s (1,599 CPU-seconds), 42 killed and 1 proved equivalent of 43 run. Line and branch coverage was 94.3 % (`ilm_sfa`) to 100 %, with 124 of 124 cover points hit. The last run pinned to two cores (`taskset -c 0,1 bash .ci/run`) was made on commit adb9e1f, before two changes that share code without changing behaviour and before the changes to the flow scripts, and passed in 3,229 s (54 minutes). No two-core run of the current tree was made. The commits after 2bb7f9a change only the README.
 
 ## Measured results
 
@@ -106,56 +106,45 @@ Each figure is the one printed by the make target named beside it, at the config
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. For the same reason the 16QAM 16-layer sweep at 4 degrees of `make accuracy-wide` uses 4-wavelength spacing (with half-wavelength spacing the BER stays near 0.25 at 33 dB). The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-Synthesis at the implementation configuration, slow corner, 2,713 ps clock (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`). `ilm_qr` comes from commit c37cad2, `ilm_order` from commit 1ef8ce9 and the other units from commit d314887, and no file that those units read has changed since. The netlists of the eight units other than `ilm_qr` and `ilm_order` are identical, byte for byte, to those of the previous runs. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. Wall time and peak memory are those of these runs, which shared the machine with three other syntheses and the unit builds of the order designers (a load of about 20 on 8 cores), so the wall times are two to three times those of a quiet machine:
+Synthesis at the implementation configuration, slow corner, 368.64 MHz (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, each unit through its wrapper `syn/UNIT/UNIT_syn.sv`), from commit ccb239c, whose RTL is that of the current tree. Every run ended with the constraint check below and passed it. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. The setup slack is the worst over all paths of the clock. The removal slack is the worst at the reset pins with the reset net still ideal and unbuffered (see below). Wall time and peak memory are those of these runs, two at a time beside one layout:
 
-| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Wall time | Peak memory |
-|---|---|---|---|---|---|---|
-| `ilm_qr` (two lanes) | 295,969 | 35,278 | +237.6 | 122 (16) | 21 min | 1.8 GB |
-| `ilm_order` | 305,850 and 12 `fakeregfile_128x64` | 43,637 | +223.7 | 57 | 34 min | 1.9 GB |
-| `ilm_prec` | 326,259 | 41,054 | +347.8 | 91 | 86 min | 1.8 GB |
-| `ilm_chase` | 274,898 | 36,530 | +661.8 | 120 | 86 min | 1.6 GB |
-| `ilm_sfa` | 128,030 | 16,407 | +693.6 | 40 | 62 min | 0.9 GB |
-| `ilm_io` | 122,484 and 3 `fakeregfile_128x64` | 17,340 | +570.1 | none | 14 min | 0.9 GB |
-| `ilm_llr` | 85,516 | 11,031 | +485.3 | 27 | 13 min | 0.7 GB |
-| `ilm_sched` | 40,784 | 5,599 | +163.6 | 3 (1) | 7 min | 0.5 GB |
-| `ilm_regs` | 26,469 | 3,529 | +518.0 | none | 16 min | 0.4 GB |
-| `ilm_wstore` | 3,098 and 8 `fakeram7_256x256` | 22,406 | +951.5 | 4 (4) | under 1 min | 0.3 GB |
-| top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 26,267 | 3,638 | not reported | 5 | | |
+| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Worst removal slack before placement (ps) | Multipliers | Wall time | Peak memory |
+|---|---|---|---|---|---|---|---|
+| `ilm_qr` (two lanes) | 293,575 | 34,953 | -80.0 | -12.8 | 122 (16) | 25 min | 1.8 GB |
+| `ilm_order` | 302,499 and 12 `fakeregfile_128x64` | 43,304 | +238.2 | -12.8 | 58 (1) | 18 min | 1.9 GB |
+| `ilm_prec` | 329,519 | 41,345 | +536.9 | -12.8 | 91 | 25 min | 2.0 GB |
+| `ilm_chase` | 266,178 | 35,320 | +670.8 | -12.8 | 120 | 21 min | 1.7 GB |
+| `ilm_sfa` | 129,313 | 16,494 | +699.2 | -12.8 | 40 | 11 min | 1.0 GB |
+| `ilm_io` | 122,131 and 3 `fakeregfile_128x64` | 17,315 | +545.9 | -12.8 | none | 8 min | 1.0 GB |
+| `ilm_llr` | 83,405 | 10,791 | +389.0 | +1.8 | 27 | 6 min | 0.7 GB |
+| `ilm_sched` | 41,834 | 5,659 | +122.3 | -12.8 | 3 (1) | 3 min | 0.5 GB |
+| `ilm_regs` | 25,313 | 3,470 | +509.0 | -12.8 | none | 1 min | 0.5 GB |
+| `ilm_wstore` | 3,121 and 8 `fakeram7_256x256` | 22,408 | +903.5 | +1.8 | 4 (4) | under 1 min | 0.3 GB |
+| top-level glue (`ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge`, reset synchronizer) | 20,186 | 2,702 | +93.4 (paths between units, `make synth-top`) | | 5 | | |
 
-`ilm_order` is synthesized flat with the stock flow, like the other units.
+`ilm_order` is synthesized flat with the stock flow, like the other units. Before placement the minimum input delay of `rst_n` (30 ps) arrives at the reset pins directly, and the set pins of flops that reset to 1 need 42.84 ps of removal time at the slow corner, so eight units show -12.8 ps there. The constraint check requires every reset pin to be timed but does not judge its slack before the reset net is buffered. The layouts below judge recovery and removal at both corners.
 
-The units were synthesized again after their structs became sized by the configuration (`make synth-UNIT`, now through each unit's wrapper, same flow and clock), from the RTL of commit adb9e1f, on a machine shared with the wide configuration's top-level runs and the CI run. `ilm_prec` was not finished in time, so its row above stands for the earlier RTL:
+`syn/constraint.sdc` times the stated clock of 368.64 MHz (a period of 2,712.67 ps). Each unit port keeps 30 % of the period on either side, with the port delays taken from a flop clock pin because the register of the neighbouring unit sits behind a clock tree of the same latency. The minimum input delay is 30 ps and the minimum output delay is -20 ps, a receiver hold of 20 ps. A unit's `rst_n` is the output of the reset synchronizer in `ilm_top`, so it is timed like the unit's other inputs, its release is checked for recovery and removal at every reset pin, and its paths through logic to outputs (`pready`, `pslverr` and `tag_load` of `ilm_regs`) are timed. Only the `rst_n` pin of `ilm_top`, which reaches nothing but the synchronizer, is false-pathed. `make synth-UNIT` and `make pnr-UNIT` run `syn/constraint_check.tcl` on the unit's netlist before anything else reads it. The check fails unless the netlist has one clock at the stated period, every reset pin that is not tied off has a recovery and a removal check, every path from `rst_n` to an output is timed, and every output driven by logic has a hold check that requires 20 ps.
 
-| Unit | Cells | Area (um^2) | Worst setup slack (ps) | Multipliers | Cells before |
-|---|---|---|---|---|---|
-| `ilm_qr` (two lanes) | 293,575 | 34,953 | -79.7 | 122 (16) | 295,969 |
-| `ilm_order` | 302,499 and 12 `fakeregfile_128x64` | 43,304 | +238.4 | 58 (1) | 305,850 |
-| `ilm_chase` | 266,178 | 35,320 | +671.1 | 120 | 274,898 |
-| `ilm_sfa` | 129,313 | 16,494 | +699.5 | 40 | 128,030 |
-| `ilm_io` | 122,131 and 3 `fakeregfile_128x64` | 17,315 | +546.1 | none | 122,484 |
-| `ilm_llr` | 83,405 | 10,791 | +389.2 | 27 | 85,516 |
-| `ilm_sched` | 41,834 | 5,659 | +122.5 | 3 (1) | 40,784 |
-| `ilm_regs` | 25,313 | 3,470 | +509.1 | none | 26,469 |
-| `ilm_wstore` | 3,121 and 8 `fakeram7_256x256` | 22,408 | +903.7 | 4 (4) | 3,098 |
+`make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run took the ten netlists of the table above, in 4 minutes with a 1.2 GB peak. The ten units, each counted once per instance, and the glue come to 1,910,649 cells and 268,714 um^2. The worst path between units met with +93.4 ps, from `ilm_sched` `active_slot` through `ilm_io` `active_alloc_index`, `ilm_sched` `active_alloc` and `ilm_io` `prefetch` into `ilm_chase`. The synchronized reset reaches every unit on one net, which the glue netlist leaves unbuffered on one inverter (about 5,300 fF), so its paths miss by up to 42,705 ps there. `syn/ilm_top/timing.tcl` prints them on their own line and times the data paths with the synchronizer's flops false-pathed. The reset net after buffering is timed only inside the unit layouts. A flat synthesis of the whole top was not attempted.
 
-Port delays in `syn/constraint.sdc` are taken from a flop clock pin, because the register of the neighbouring unit sits behind a clock tree of the same latency. `make synth-top` synthesizes `ilm_top` with every unit reduced to its ports, replaces each unit by a timing model that OpenSTA extracts from the unit's own netlist, times the top level with them, and lists each unit's outputs that arrive after 30 % of the period. Its last run took the ten netlists of the table above, in 4 minutes with a 1.2 GB peak, reusing the glue netlist of the run before. The ten units and the glue come to 1,932,318 cells and 271,780 um^2. The worst path between units met with +169.5 ps, from `ilm_sched` `active_slot` through `ilm_io` `active_alloc_index`, `ilm_sched` `active_alloc` and `ilm_io` `sfa_prefetch` into `ilm_sfa`. A flat synthesis of the whole top was not attempted.
+Layout (`make pnr-UNIT`, implementation configuration, eight threads, one block at a time, the earlier runs with the unit syntheses above beside them), read by `syn/layout_report.py`. Every block was laid out from the RTL and constraints of the current tree, at commits 74cb4f9 to 2bb7f9a, which differ from it and from each other only in the flow's scripts and in the weight store's hold margin. The first four blocks to be laid out (`ilm_ws_merge`, `ilm_io_frame`, `ilm_chase_metric` and `ilm_rsqrt`) were reported by the earlier `syn/corner_slack.tcl`, which did not yet require a path at every reset pin. The current script, run again on their final databases, found every reset pin timed and gave the same figures for the first three. Cells and area leave out fill cells and macros, an unrouted net is a signal net with two or more pins and no wire in the final database (`syn/routed_nets.py`), and recovery and removal are the checks at the reset pins, none where no flop of the block is cleared by `rst_n`. Slacks are in ps:
 
-Layout (`make pnr-UNIT`, implementation configuration, eight threads, each run alone apart from unit tests, small gate-level builds and synthesis beside it), read by `syn/layout_report.py`. Cells and area leave out fill cells, and an unrouted net is a signal net with two or more pins and no wire in the final database (`syn/routed_nets.py`):
+| Block | Cells | Area (um^2) | WC setup | WC hold | WC recovery | WC removal | BC setup | BC hold | BC recovery | BC removal | Unrouted nets | Routing DRC | Peak memory | Wall time |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `ilm_regs` | 29,088 | 3,697 | +114.0 | +48.6 | +984.9 | +73.0 | +575.2 | +31.6 | +1,442.9 | +45.7 | 0 of 27,901 | 0 | 10.4 GB | 26 min |
+| `ilm_wstore` (8 `fakeram7_256x256`, hold repaired with a 30 ps margin) | 10,536 | 833 | +723.1 | +68.1 | +1,635.2 | +53.5 | +902.4 | +27.6 | +1,732.3 | +39.7 | 0 of 8,221 | 0 | 14.8 GB | 30 min |
+| `ilm_rsqrt` | 10,775 | 1,305 | +825.3 | +31.5 | +1,846.1 | +15.8 | +967.8 | +26.6 | +1,878.0 | +17.7 | 0 of 10,237 | 0 | 5.5 GB | 11 min |
+| `ilm_qr_route` (30 % utilization) | 10,521 | 1,444 | +762.6 | +65.0 | +1,852.6 | +28.3 | +933.3 | +34.1 | +1,877.8 | +28.4 | 0 of 10,652 | 0 | 10.9 GB | 12 min |
+| `ilm_ws_merge` (15 % utilization) | 1,927 | 152 | +451.5 | +74.0 | +1,877.2 | +31.5 | +771.3 | +42.1 | +1,889.5 | +28.8 | 0 of 2,384 | 0 | 2.5 GB | 3 min |
+| `ilm_qr_cmul` (sub-block of `ilm_qr`) | 20,026 | 2,318 | +85.7 | +20.1 | none | none | +1,050.1 | +25.1 | none | none | 0 of 19,108 | 0 | 7.1 GB | 13 min |
+| `ilm_chase_metric` (sub-block of `ilm_chase`) | 5,432 | 632 | +463.3 | +15.2 | none | none | +1,242.4 | +24.8 | none | none | 0 of 5,116 | 0 | 3.7 GB | 6 min |
+| `ilm_io_frame` (sub-block of `ilm_io`) | 4,425 | 510 | +228.0 | +47.1 | +1,589.5 | +19.5 | +686.4 | +35.6 | +1,754.5 | +25.0 | 0 of 4,483 | 0 | 3.3 GB | 4 min |
+| `ilm_llr_scale` (sub-block of `ilm_llr`) | 6,110 | 729 | +773.6 | +17.8 | none | none | +1,380.1 | +24.6 | none | none | 0 of 5,819 | 0 | 3.8 GB | 6 min |
 
-| Unit | Cells | Area (um^2) | WC setup slack (ps) | WC hold slack (ps) | BC setup slack (ps) | BC hold slack (ps) | Unrouted nets | Routing DRC | Peak memory | RTL |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `ilm_rsqrt` | 10,772 | 1,304 | +819.2 | +30.6 | +966.0 | +25.4 | 0 of 10,236 | 0 | 5.6 GB | commit d314887, the current RTL |
-| `ilm_qr_route` | 19,331 | 2,608 | +776.7 | +60.1 | +942.8 | +40.6 | 0 of 19,708 | 0 | 8.3 GB | commit d314887, the current RTL, at 30 % utilization (the first run, at 40 %, stopped in pin placement with 3,338 pins for 3,180 places) |
-| `ilm_ws_merge` | 1,908 | 150 | +407.1 | +61.1 | +737.4 | +43.0 | 0 of 2,371 | 0 | 3.3 GB | commit d314887, the current RTL, at 15 % utilization (the first run, at 40 %, stopped in pin placement with 951 pins for 612 places) |
-| `ilm_wstore` | 10,596 and 8 `fakeram7_256x256` | 830 (standard cells) | +738.0 | +72.6 | +916.9 | +7.3 | 0 of 8,279 | 0 | 14.7 GB | commit d314887, the current RTL |
-| `ilm_regs` | 29,356 | 3,682 | +131.4 | +37.3 | +589.9 | +27.6 | 0 of 28,159 | 0 | 9.4 GB | commit 16df61e, the tree before the configuration-sized structs |
-| `ilm_sched` | 41,563 after global routing | | +0.55 after global routing | +8.57 after global routing | | | | not finished: stopped by hand in the first optimization iteration of detailed routing (15,041 violations after the first pass), to leave memory for the CI run | 12.7 GB | commit 1f63f0b, the current `rtl/ilm_sched.sv` |
-| `ilm_qr_cmul` (sub-block of `ilm_qr`) | 20,032 | 2,317 | +74.3 | +18.6 | +1,040.0 | +22.9 | 0 of 19,115 | 0 | 6.0 GB | commit 16df61e |
-| `ilm_chase_metric` (sub-block of `ilm_chase`) | 5,432 | 632 | +455.1 | +15.8 | +1,237.2 | +24.8 | 0 of 5,116 | 0 | 3.2 GB | commit 16df61e |
-| `ilm_io_frame` (sub-block of `ilm_io`) | 4,504 | 516 | +176.4 | +43.1 | +655.4 | +32.5 | 0 of 4,556 | 0 | 2.3 GB | commit 16df61e |
-| `ilm_llr_scale` (sub-block of `ilm_llr`) | 6,109 | 729 | +769.2 | +17.7 | +1,377.3 | +24.3 | 0 of 5,819 | 0 | 2.8 GB | commit 16df61e |
+`ilm_llr_scale` keeps its `rst_n` port, but synthesis removes every flop that it clears, because they feed only an assertion.
 
-The `ilm_sched` run was the third, and each of the three stopped in detailed routing, so it is listed under known issues and was not run again. `ilm_regs` and the four sub-blocks above were laid out from commit 16df61e, one at a time with four threads, with unit benches and implementation-configuration top-level builds beside them. The structs of that tree are sized for 8 layers at every configuration, and the units' RTL has changed since (see Configurations), so these layouts stand for the tree they were run on. The sub-blocks `ilm_prec_lane` and `ilm_sfa_dl` were not laid out, to leave the machine for the wide configuration's top-level builds. About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. For each of them the largest repeated sub-block that fits has its own configuration in `syn/`, with the unit's configuration and SDC, and four of the six were laid out (table above):
+`ilm_sched` was not laid out with these constraints. Its three earlier runs, with `rst_n` false-pathed and a 2,713 ps clock, each stopped in detailed routing, the best after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing, so it is listed under known issues. The sub-blocks `ilm_prec_lane` and `ilm_sfa_dl` have configurations but have never been laid out. About 60,000 cells take 18 GB in ASAP7 layout, so a unit well above that does not fit the 24 GB machine. A smaller configuration of the same struct cannot bring the arithmetic units under that size, because 8 ports and 4 layers are already the smallest sizes the RTL accepts and the PRB count does not reach them. For each of them the largest repeated sub-block that fits has its own configuration in `syn/`, with the unit's configuration and SDC, and four of the six were laid out (table above). The cells of `ilm_prec_lane` and `ilm_sfa_dl` come from a synthesis of an earlier tree:
 
 | Unit | Sub-block (`make pnr-BLOCK`) | Instances | Cells after synthesis (`make synth-BLOCK`) |
 |---|---|---|---|
@@ -163,7 +152,7 @@ The `ilm_sched` run was the third, and each of the three stopped in detailed rou
 | `ilm_prec` | `ilm_prec_lane`, one solver lane | 4 | 30,611 |
 | `ilm_sfa` | `ilm_sfa_dl`, the downlink combiner (the one uplink lane, 66,439 cells, is too large) | 1 | 35,806 |
 | `ilm_chase` | `ilm_chase_metric`, one metric scaler (a whole stage is 51,420 to 61,771 cells) | 15 | 5,144 |
-| `ilm_io` | `ilm_io_frame`, the uplink frame parser (`ilm_io_admit` takes a type parameter that the flow cannot set) | 2 | 3,677 |
+| `ilm_io` | `ilm_io_frame`, the uplink frame parser (`ilm_io_admit` takes a type parameter that the flow cannot set) | 2 | 3,598 |
 | `ilm_llr` | `ilm_llr_scale`, one bit scaler | 8 | 5,806 |
 
 ## Known issues
@@ -174,10 +163,10 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 |---|---|
 | Order-unit multipliers | The order unit has 56 complex multipliers at the reference configuration (8, 8, 16, 8 and 16 in its fill, front, select, sort and filter steps) against the specification's 48. The filter needs 16 for its 2,048 products per job. With 8 selection lanes, which would make 48, `make test-order` at the reference configuration passed with a worst interval of 198 cycles, but the selection's own bench (`make test-order-select`, built with 8 lanes) measured 193 cycles at 8 layers back to back and 200 under contention for the reciprocal square root, against the bound of 200 and the bench's step limit of 190. A selection at the bound with no proof that its contention is the worst case was not taken, so the reference configuration keeps 16 selection lanes. This was the second attempt at 48. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
-| Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis tables), so none of them is laid out whole. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. The sub-blocks chosen to stand for six of them are small beside their units (3,677 to 35,806 cells against 85,516 to 326,259), so their layouts show little of the units' routing. |
-| Layout | Finished with every net routed, no routing DRC violation and positive setup and hold slack at both corners: `ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge` and `ilm_wstore` from commit d314887, and `ilm_regs` and the sub-blocks `ilm_qr_cmul`, `ilm_chase_metric`, `ilm_io_frame` and `ilm_llr_scale` from commit 16df61e. None of them was laid out again after the structs became sized by the configuration, which changed every unit's RTL. `ilm_sched` stopped in detailed routing in each of three runs (the third stopped by hand to leave memory for the CI run), after meeting setup (+0.55 ps) and hold (+8.57 ps) after global routing, and is listed here after those attempts. The sub-blocks `ilm_prec_lane` and `ilm_sfa_dl` have configurations but were not laid out, because the machine's time went to the wide configuration's top-level runs. |
-| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` (0.64) and `pending_alloc` (0.63), `page_clear` (0.40), `swap` (0.37), `pending_slot` (0.35), `active_slot` and `ue_totals` (0.34), `page_state` (0.33); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` and `tag_load` (0.42), `pready` (0.40), `tag_load_value` (0.31); `ilm_io` `active_alloc_index` (0.49), `prefetch` and `sfa_prefetch` (0.43), `dl_mode` (0.39), `sfa_flush` (0.35), `ce_first_beat` (0.33); `ilm_qr` `ce_ready`, `ilm_order` `qr_ready` and `ilm_wstore` `req_ready` (0.35). None was registered, and every path through them meets at the top level. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
-| Area of `ilm_order` | The flat synthesis at the implementation configuration gives 305,850 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+223.7 ps, `make synth-ilm_order`). This is the second attempt, after 358,998 cells in the first synthesis of the rebuilt unit. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
+| Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis table), so none of them is laid out whole. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. The sub-blocks chosen to stand for six of them are small beside their units (3,598 to 35,806 cells against 83,405 to 329,519), so their layouts show little of the units' routing. |
+| Layout | With the constraints of the current tree, `ilm_regs`, `ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge` and the sub-blocks `ilm_qr_cmul`, `ilm_chase_metric`, `ilm_io_frame` and `ilm_llr_scale` finished with every net routed, no routing DRC violation and positive setup, hold, recovery and removal slack at both corners (`make pnr-BLOCK`). `ilm_wstore` did so on its second run, with its hold repaired to a margin of 30 ps (`HOLD_SLACK_MARGIN` in `syn/ilm_wstore/config.mk`). Its first run, with no margin, met everything but hold at the fast corner, where the write-data flops missed the 50 ps hold of the macros' data pins by up to 26.2 ps. `ilm_sched` was not laid out with these constraints. Each of its three earlier runs, with `rst_n` false-pathed and a 2,713 ps clock, stopped in detailed routing, the best after +0.55 ps of setup and +8.57 ps of hold slack after global routing, and it was not run again. The sub-blocks `ilm_prec_lane` and `ilm_sfa_dl` have never been laid out. No layout covers the top level, so the synchronized reset net between the units is timed only unbuffered, by `make synth-top`. |
+| Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` and `pending_alloc` (0.65), `page_clear` (0.41), `ue_totals` (0.38), `swap` and `page_state` (0.37), `active_slot` and `pending_slot` (0.36); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.45), `pready` and `tag_load` (0.44), `tag_load_value` (0.31); `ilm_io` `prefetch` and `sfa_prefetch` (0.50), `active_alloc_index` (0.48), `dl_mode` (0.40), `sfa_flush` (0.37), `ce_first_beat` (0.32); `ilm_qr` `ce_ready` (0.38), `ilm_wstore` `req_ready` (0.37) and `ilm_order` `qr_ready` (0.34). None was registered, and every data path through them meets at the top level. The latest path from `rst_n` of `ilm_regs` to `pready`, `pslverr` or `tag_load` arrives earlier than the latest from `paddr`. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
+| Area of `ilm_order` | The flat synthesis of the current tree at the implementation configuration gives 302,499 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+238.2 ps, `make synth-ilm_order`). The second attempt at its area gave 305,850 cells, after 358,998 in the first synthesis of the rebuilt unit, and the configuration-sized structs took off the rest. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
 | Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs, and the mutant run builds the selection's bench for m59. That mutant, a wrong low bit in one partial product of the selection lane, was caught by `make test-order` at the reference configuration until the `exponent-extremes` case drew its channels anew, which moved the random draws of every later case, and it now passes every seed of the case list. `make test-order` therefore checks the selection's arithmetic only through the list layer it picks. |
 | Selection at one layer | The numerics specification skips the list-layer selection when `L = 1`, while the model forms `Psi` there for Chase jobs with a list of two or more and counts its saturations, and the front step follows the model. `Psi_00` of a consistent QR result stays below 2^30, so no count can arise from it by reasoning, but no test shows it. Found by comparing the model with the specification. |
 | Order unit at 16 layers | At the wide configuration `ilm_order` gives every weight-store word bit-exact with the model in every mode (the wide case list of `make test-order`, and three seeds of its full case list outside CI), but it starts 16-layer jobs 470 to 610 cycles apart against the specification's 200. `make order-interval-wide` measured 610 cycles between job starts in LMMSE, decision feedback and Chase with lists of 2 to 8, and 470 in Chase with a list of 0 or 1, and the wide case list of `make test-order` printed 491 (LMMSE), 470 (decision feedback), 470 (Chase, list of 0 or 1) and 610 (Chase, lists of 2 to 8). Every step holds a 16-layer job longer than 200 cycles: fill 356, front 609, select 416, sort 485 and filter 566 (worst over 60 jobs, from taking a job to offering it). The steps still keep one job each and run the post-sort's pivots and each candidate's Schur pivots as one chain, and the number of steps and the ring slot counts (`OrderSteps`, `OrderQSlots`, `OrderRSlots`, `OrderRowSlots`, `OrderPsiSlots`, `OrderStageSlots` in the package) are the same at every configuration, where the plan has them follow the number of jobs in flight. The front uses at most one lane per layer, so its 609 cycles do not shrink with more lanes, and the wide configuration sets 16 front lanes. With `order_rsqrt_units` at 2 the selection and the post-sort each have a reciprocal square root of their own, so the selection's 16 candidates of 15 pivots still share one unit, and a larger count has no effect. The other lane counts of `IlmCfgWide` (32, 64, 32 and 128 in the fill, select, sort and filter) are placeholders, because lanes alone cannot bring the steps to 200 cycles. |
@@ -187,7 +176,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | QR orthogonality bound | In `make test-model`, one job of a seeded draw of 344 random 40 x 8 jobs (8 layers, sigma at 2^-8 of the largest channel entry, 5 degrees) has `Q^H Q - I` at 1.255 of the bound that the numerics specification states for 40 x 8. The Measured results' 0.48 of the bound comes from the fixed case list. The case (`qr_bound_ref`) stays in, listed in `dv/tests/known_issues.txt`. At 80 x 16 the worst of 96 jobs is 0.597 of the bound stated for that size. |
 | Wide elaboration | `make elab` checks the reference and implementation configurations only. Yosys did not finish reading the precoder alone at the wide configuration in 15 minutes (7.4 GB), because its job buffers are flops read by a variable index, so the wide build has no elaboration check for latches, loops or undriven nets. `make lint` covers it with Verilator and slang. |
 | Flop arrays read by index | The QR lanes keep each job's extended matrix in flops read by variable row and column (`ilm_qr_matrix`), about 123,000 flops a lane at the wide configuration, and the precoder keeps its job buffers the same way (about 197,000 bits at the wide configuration), where RAM wrappers read by address are the rule. At the implementation configuration the row index of the QR matrix is the slowest input of the lane's multipliers (below). |
-| Synthesis after the configuration change | Of the units synthesized again from the current RTL (second synthesis table), `ilm_qr`, `ilm_order`, `ilm_chase`, `ilm_io`, `ilm_llr` and `ilm_regs` are smaller than before, and three grew: `ilm_sched` from 40,784 to 41,834 cells (the layer-count checks of the descriptor walk), `ilm_sfa` from 128,030 to 129,313 and `ilm_wstore` from 3,098 to 3,121. `ilm_qr` misses the clock by 79.7 ps at the slow corner (was +237.6 ps), on a path from the row index of the lane's operand register through the matrix read multiplexers into a multiplier's partial products. `ilm_prec` was not synthesized again, so the rule that no implementation netlist grows is not shown for it. |
+| Synthesis | `ilm_qr` misses the clock by 80.0 ps at the slow corner before placement (`make synth-ilm_qr`), on a path from the row index of the lane's operand register through the matrix read multiplexers into a multiplier's partial products. Against the syntheses made before the structs became sized by the configuration, four units grew: `ilm_sched` from 40,784 to 41,834 cells (the layer-count checks of the descriptor walk), `ilm_sfa` from 128,030 to 129,313, `ilm_wstore` from 3,098 to 3,121 and `ilm_prec` from 326,259 to 329,519. Before placement eight units show -12.8 ps of removal slack at the set pins of flops that reset to 1, with the reset net still ideal. The constraint check requires those checks to exist but does not judge them, and of the eight only `ilm_regs` has been laid out (removal +73.0 ps at WC and +45.7 ps at BC), so the removal of `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_sched` after buffering has not been shown. |
 | Mutant draws | The rows whose lines are gone left the table (m21, m31, m39, m41 and m42, and the control c31), and the rows whose lines moved, m13, m30 and m50 into the files split from their units, follow them. No rows were drawn on the lines changed for the configuration-sized structs and the wide configuration. |
 | Files past 600 lines | `rtl/ilm_prec_solve.sv` has 679 lines (about 524 of logic) and `rtl/ilm_order_sort.sv` about 623 lines of logic and `rtl/ilm_order_sort_rows.sv` about 602, after the splits of this change. |
 | Struct ports | `ilm_qr_load` and `ilm_qr_out` carry the job between them as a vector of `$bits(ce_beat.job)` bits rather than as a `JobT` type parameter. |
