@@ -106,7 +106,7 @@ Each figure is the one printed by the make target named beside it, at the config
 
 The BER points use 5,000 vectors each, eight points a sweep. The 16QAM 8-layer sweep at 4 degrees uses 4-wavelength element spacing, because with half-wavelength spacing it never reaches a BER of 1e-3. For the same reason the 16QAM 16-layer sweep at 4 degrees of `make accuracy-wide` uses 4-wavelength spacing (with half-wavelength spacing the BER stays near 0.25 at 33 dB). The BER and LLR figures are measured on the bit-accurate model, and the top-level tests show the RTL bit-exact with that model in every mode.
 
-Synthesis at the implementation configuration, slow corner, 368.64 MHz (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, each unit through its wrapper `syn/UNIT/UNIT_syn.sv`), from commit ccb239c, whose RTL is that of the current tree. Every run ended with the constraint check below and passed it. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. The setup slack is the worst over all paths of the clock. The removal slack is the worst at the reset pins with the reset net still ideal and unbuffered (see below). Wall time and peak memory are those of these runs, two at a time beside one layout:
+Synthesis at the implementation configuration, slow corner, 368.64 MHz (`make synth-UNIT`, stock flow with `SYNTH_ARGS = -noabc`, each unit through its wrapper `syn/UNIT/UNIT_syn.sv`), from commit ccb239c, whose RTL is that of the current tree. Every run ended with the constraint check below and passed it, and the check of the current tree, run again on the ten netlists, passed too. Multipliers are the generic `$mul` and `$macc` products of the coarse netlist, as `syn/report.py` counts them, and products by a constant are given in parentheses. The setup slack is the worst over all paths of the clock. The removal slack is the worst at the reset pins with the reset net still ideal and unbuffered (see below). Wall time and peak memory are those of these runs, two at a time beside one layout:
 
 | Unit | Cells | Area (um^2) | Worst setup slack (ps) | Worst removal slack before placement (ps) | Multipliers | Wall time | Peak memory |
 |---|---|---|---|---|---|---|---|
