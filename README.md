@@ -164,7 +164,7 @@ Targets missed and weaknesses found, each with its reason. Failing tests are als
 | Order-unit multipliers | The order unit has 56 complex multipliers at the reference configuration (8, 8, 16, 8 and 16 in its fill, front, select, sort and filter steps) against the specification's 48. The filter needs 16 for its 2,048 products per job. With 8 selection lanes, which would make 48, `make test-order` at the reference configuration passed with a worst interval of 198 cycles, but the selection's own bench (`make test-order-select`, built with 8 lanes) measured 193 cycles at 8 layers back to back and 200 under contention for the reciprocal square root, against the bound of 200 and the bench's step limit of 190. A selection at the bound with no proof that its contention is the worst case was not taken, so the reference configuration keeps 16 selection lanes. This was the second attempt at 48. |
 | Reference elaboration | `make elab` keeps the hierarchy and checks each module on its own, once for every set of instances with identical bodies (read_slang's instance caching). `make elab-ref` took 624 CPU-seconds on one core with a 3.9 GB peak on a machine shared with other builds, against 1,446 CPU-seconds and 5.6 GB without instance caching in a two-core CI run. A combinational loop through module ports is not seen by these checks and is left to lint, where Verilator reports it. |
 | Units too large for layout | `ilm_qr`, `ilm_order`, `ilm_prec`, `ilm_chase`, `ilm_sfa`, `ilm_io` and `ilm_llr` are each far above the roughly 60,000 cells that one layout run can hold on a 24 GB machine, at every configuration the RTL accepts (see the synthesis table), so none of them is laid out whole. The architecture's aim of under 40,000 cells per unit at the implementation configuration is missed by every arithmetic unit. The sub-blocks chosen to stand for six of them are small beside their units (3,598 to 35,806 cells against 83,405 to 329,519), so their layouts show little of the units' routing. |
-| Layout | With the constraints of the current tree, `ilm_regs`, `ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge` and the sub-blocks `ilm_qr_cmul`, `ilm_chase_metric`, `ilm_io_frame` and `ilm_llr_scale` finished with every net routed, no routing DRC violation and positive setup, hold, recovery and removal slack at both corners (`make pnr-BLOCK`). `ilm_wstore` did so on its second run, with its hold repaired to a margin of 30 ps (`HOLD_SLACK_MARGIN` in `syn/ilm_wstore/config.mk`). Its first run, with no margin, met everything but hold at the fast corner, where the write-data flops missed the 50 ps hold of the macros' data pins by up to 26.2 ps. `ilm_sched` was not laid out with these constraints. Each of its three earlier runs, with `rst_n` false-pathed and a 2,713 ps clock, stopped in detailed routing, the best after +0.55 ps of setup and +8.57 ps of hold slack after global routing, and it was not run again. The sub-blocks `ilm_prec_lane` and `ilm_sfa_dl` have never been laid out. No layout covers the top level, so the synchronized reset net between the units is timed only unbuffered, by `make synth-top`. |
+| Layout | With the constraints of the current tree, `ilm_regs`, `ilm_rsqrt`, `ilm_qr_route`, `ilm_ws_merge` and the sub-blocks `ilm_qr_cmul`, `ilm_chase_metric`, `ilm_io_frame` and `ilm_llr_scale` finished with every net routed, no routing DRC violation and positive setup, hold, recovery and removal slack at both corners (`make pnr-BLOCK`), where the three sub-blocks without reset flops have no recovery or removal check. `ilm_wstore` did so on its second run, with its hold repaired to a margin of 30 ps (`HOLD_SLACK_MARGIN` in `syn/ilm_wstore/config.mk`). Its first run, with no margin, met everything but hold at the fast corner, where the write-data flops missed the 50 ps hold of the macros' data pins by up to 26.2 ps. `ilm_sched` was not laid out with these constraints. Each of its three earlier runs, with `rst_n` false-pathed and a 2,713 ps clock, stopped in detailed routing, the best after +0.55 ps of setup and +8.57 ps of hold slack after global routing, and it was not run again. The sub-blocks `ilm_prec_lane` and `ilm_sfa_dl` have never been laid out. No layout covers the top level, so the synchronized reset net between the units is timed only unbuffered, by `make synth-top`. |
 | Port budgets between units | Each unit is synthesized against 30 % of the period on each side of its ports, which bounds a path between units only if both sides keep to it. `make synth-top` on the current netlists lists these outputs as arriving later, as a share of the period: `ilm_sched` `active_alloc` and `pending_alloc` (0.65), `page_clear` (0.41), `ue_totals` (0.38), `swap` and `page_state` (0.37), `active_slot` and `pending_slot` (0.36); `ilm_regs` `prdata` (0.51), `desc_rd_data` (0.47), `pslverr` (0.45), `pready` and `tag_load` (0.44), `tag_load_value` (0.31); `ilm_io` `prefetch` and `sfa_prefetch` (0.50), `active_alloc_index` (0.48), `dl_mode` (0.40), `sfa_flush` (0.37), `ce_first_beat` (0.32); `ilm_qr` `ce_ready` (0.38), `ilm_wstore` `req_ready` (0.37) and `ilm_order` `qr_ready` (0.34). None was registered, and every data path through them meets at the top level. The latest path from `rst_n` of `ilm_regs` to `pready`, `pslverr` or `tag_load` arrives earlier than the latest from `paddr`. `active_alloc`, `pending_alloc` and `desc_rd_data` are reads by an index that the receiving unit sends in the same cycle, and `active_alloc_index`, `prefetch` and `sfa_prefetch` carry that index and its result on, so a register would add a cycle to every allocation walk. `prdata`, `pready` and `pslverr` complete an APB access in its access phase, and a register would add a wait state to every access. `tag_load` and `tag_load_value` pass an APB write to `ilm_io` in the cycle it is taken. `swap`, `page_clear`, `sfa_flush`, `dl_mode` and `ce_first_beat` are strobes of the same cycle's handshake or slot start, and `req_ready` is the weight store's grant of the same cycle's requests. `active_slot`, `pending_slot`, `ue_totals`, `page_state`, `ce_ready` and `qr_ready` are formed inside their units from the units' own state, so a copy registered from next-state logic may keep the cycle behaviour. That was not tried, because it would change `ilm_sched`, `ilm_qr` and `ilm_order` after their netlists had gone into the gate-level runs. |
 | Area of `ilm_order` | The flat synthesis of the current tree at the implementation configuration gives 302,499 cells and 12 register-file macros against the specification's 150,000 cells, with the clock met (+238.2 ps, `make synth-ilm_order`). The second attempt at its area gave 305,850 cells, after 358,998 in the first synthesis of the rebuilt unit, and the configuration-sized structs took off the rest. The second attempt moved the fill, front, sort and filter onto one sliced multiplier (`ilm_order_mult`), gave the fill's Gram lane three real products, made the single sort lane take two cycles for each complex product on two real products with its working rows in one RAM per entry, let the filter's `η` borrow the gain multiplier of `φ`, gave the selection's candidates one shared row write, and put the R and Gram rows in one RAM large enough for a macro. Standalone synthesis of each step with the same flow gave, before and after: front 64,422 and 62,245 cells, fill 30,681 and 27,221, select 82,631 and 77,961, sort 82,365 and 65,132, filter 46,369 and 35,926. About 36,300 flops remain. The largest parts are the token register of every step (about 1,750 bits each, with an enable multiplexer per bit), the candidate arrays of the selection (pivot rows, coefficients and diagonals written with enables) and, in every step, the lane and scale multipliers, about a third of each step's cells. Reaching 150,000 would take multipliers shared between the users inside a step and a token narrowed to the fields each step reads, both of which change the steps' programs and cycle counts. Neither was done. |
 | Order-unit step benches | `make test-order-STEP` for the five steps of `ilm_order` runs outside CI (see the test plan, Order unit), because its ten Verilator builds would lengthen the two-core CI run. In CI the unit is checked by `make test-order`, the top-level tests and the order proofs, and the mutant run builds the selection's bench for m59. That mutant, a wrong low bit in one partial product of the selection lane, was caught by `make test-order` at the reference configuration until the `exponent-extremes` case drew its channels anew, which moved the random draws of every later case, and it now passes every seed of the case list. `make test-order` therefore checks the selection's arithmetic only through the list layer it picks. |
