@@ -28,9 +28,10 @@ proc worst {corner group delay} {
   return [format %.2f [get_property [lindex $paths 0] slack]]
 }
 
+# The one search over every reset pin gives both the coverage and the worst slack.
 proc worst_reset {corner delay pins} {
   set paths [find_timing_paths -to $pins -path_group asynchronous -path_delay $delay -corner $corner \
-    -group_path_count [llength $pins] -endpoint_path_count 1]
+    -group_path_count [llength $pins] -endpoint_path_count 1 -sort_by_slack]
   set ends [dict create]
   foreach path $paths {
     dict set ends [get_full_name [get_property $path endpoint]] 1
@@ -38,7 +39,7 @@ proc worst_reset {corner delay pins} {
   if {[dict size $ends] < [llength $pins]} {
     return untimed
   }
-  return [worst $corner asynchronous $delay]
+  return [format %.2f [get_property [lindex $paths 0] slack]]
 }
 
 set report [open $::env(REPORTS_DIR)/6_corner_slack.rpt w]
